@@ -1,0 +1,212 @@
+=======================================
+Turtledove-DFE Architecture Specification
+=======================================
+
+1 Structure
+===========
+
+The block is built from eleven units under ``tdv_top``. Shared types and
+constants are in ``tdv_pkg`` and shared building blocks in ``rtl/common``. The
+port names of every unit are those connected in ``tdv_top``, and the sections
+below give the rules that the units meet on.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Unit
+     - Module
+     - Content
+   * - Symbol intake
+     - ``tdv_intake``
+     - Input stream, descriptors, first peak, three buffers of 4096 x 256 bits
+       and their role crossbar, slot busy counts
+   * - TR pass engine
+     - ``tdv_tr_engine``
+     - Sixteen-lane sweep and the sixteen-bank kernel store
+   * - TR step control
+     - ``tdv_tr_step``
+     - Step, early exit, pass count and deadline, statistics
+   * - Guard insertion
+     - ``tdv_guard``
+     - Drain schedule, cyclic prefix, underflow, time base, TR deadline
+   * - Interpolator
+     - ``tdv_interp``
+     - Three half-band stages and the peak limiter
+   * - Predistorter datapath
+     - ``tdv_dpd``
+     - Input FIR, magnitude, PWL gain, output FIR, two banks
+   * - Observation alignment
+     - ``tdv_obs_align``
+     - Capture RAMs, delay and gain estimation, replay
+   * - Regression accumulator
+     - ``tdv_regress``
+     - Basis columns, Gram matrix and cross vector
+   * - Solver
+     - ``tdv_solver``
+     - Complex Cholesky with Tikhonov term and pivot check
+   * - Adaptation sequencer
+     - ``tdv_adapt``
+     - Rounds of alternating least squares, damping, rollback
+   * - Registers
+     - ``tdv_regs``
+     - APB4 register file, kernel load path, status, counters, interrupt
+
+The common blocks are the one-port RAM wrapper ``tdv_ram_1p`` (read data two
+cycles after the request, registered straight out of the macro), the pipelined
+integer square root ``tdv_isqrt`` and the pipelined divider ``tdv_div``.
+
+2 Enable
+========
+
+The transmit path from guard insertion to the DAC advances only in enabled
+cycles, ``tx_enable = i_dac_tready | ~o_dac_tvalid``. Every register of guard
+insertion, the interpolator and the DPD that carries samples, markers, slot
+phases or the time base is written only when ``i_enable`` is high. Intake and
+the registers run on every cycle.
+
+3 Symbol Store
+==============
+
+3.1 Buffers
+-----------
+
+Each buffer holds 4096 words of eight samples, sample 8w + j in bits
+32j + 31 to 32j of word w. A buffer is four row banks selected by w mod 4, each
+four ``RM_IHPSG13_1P_1024x64`` macros wide and addressed by w / 4. Word pair p
+is words 2p and 2p + 1, in row banks 0 and 1 for even p and 2 and 3 for odd p.
+
+3.2 States and rotation
+-----------------------
+
+A buffer moves FREE, FILL, WAIT_TR, TR, WAIT_OUT, DRAIN and back to FREE. The
+fill, reduce and drain pointers each advance by one modulo three, so symbols
+keep their order and each buffer has one owner at a time.
+
+.. list-table:: Buffer transitions
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - From
+     - To
+     - Condition
+   * - FREE
+     - FILL
+     - first beat of a valid symbol at the fill pointer
+   * - FILL
+     - WAIT_TR
+     - symbol closed and zero fill complete; fill pointer advances
+   * - WAIT_TR
+     - TR
+     - at the reduce pointer, TR wanted, ``i_tr_take``
+   * - WAIT_TR
+     - WAIT_OUT
+     - at the reduce pointer, TR not wanted or no engine; reduce pointer
+       advances
+   * - TR
+     - WAIT_OUT
+     - ``i_tr_done``; reduce pointer advances
+   * - WAIT_OUT
+     - DRAIN
+     - at the drain pointer, ``i_drain_start``
+   * - DRAIN
+     - FREE
+     - ``i_drain_done``; drain pointer advances
+
+TR is wanted when the descriptor's ``tr_en`` and ``kernel_valid`` are set and
+``i_tr_present`` is high. A symbol whose ``tr_en`` is set and whose slot is not
+valid raises ``o_evt_kernel_invalid`` as it leaves FILL.
+
+3.3 Ports of the store
+----------------------
+
+The drain port reads one word per request with ``i_drain_rd_en`` and
+``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word two cycles later
+until the next read returns. The TR port reads a word pair with ``i_tr_rd_en``
+and ``i_tr_rd_pair`` (data two cycles later on ``o_tr_rd_data``, word 2p in the
+low half) and writes a pair with ``i_tr_wr_en``. The engine never reads and
+writes the same row bank in one cycle. Each port reaches only the buffer in its
+own role.
+
+3.4 Descriptor
+--------------
+
+``sym_desc_t`` holds what every later unit needs, all sampled at the first beat
+except the error flags, the first peak and ``fill_done``. ``fill_done`` is the
+time base value in the cycle the buffer leaves FILL.
+
+4 Internal Events
+=================
+
+Events are one-cycle pulses to the registers, which count them and set status
+bits. ``o_evt_early_last``, ``o_evt_late_last`` and ``o_evt_symbol_in`` pulse
+once per symbol as its buffer leaves FILL, ``o_evt_bad_code`` once per
+discarded symbol at its first beat, and ``o_evt_late_beat`` once per discarded
+late beat. Guard insertion pulses ``o_evt_symbol_out`` in the slot that carries
+a marker, ``o_evt_underflow`` in the first zero slot of an underflow and
+``o_evt_size_change`` with the marker slot of a symbol whose size changed.
+
+5 Guard Insertion
+=================
+
+Guard insertion owns the time base ``o_timestamp``, which counts enabled cycles
+from zero after reset. ``o_valid`` is high in every enabled cycle whose time
+base is a multiple of 8, and ``o_sample`` and ``o_marker`` hold the slot's
+sample in that cycle. It prefetches words through the drain port, so a prefix
+that starts inside a word (G = 76 at 1K, for example) costs nothing. It asserts
+``o_drain_start`` in the cycle it takes a buffer and ``o_drain_done`` once the
+last word of that buffer has been read.
+
+6 Interpolator
+==============
+
+Stage 1 takes a sample when ``i_valid`` is high. Each stage time-shares its
+multipliers over the enabled cycles between its input samples, with the
+pre-add of symmetric samples, the multiply and the accumulate in separate
+register stages. The limiter takes one sample per enabled cycle, and the
+interpolator delivers one sample and marker per enabled cycle on ``o_sample``
+and ``o_marker``. ``i_lim_clip`` and ``i_lim_bypass`` are sampled with each
+marker at the limiter input.
+
+7 Predistorter
+==============
+
+7.1 Datapath
+------------
+
+The DPD takes one sample per enabled cycle. Every multiplier output is
+registered, and no stage holds both a multiply and an add. Each sample carries
+its bank and mode bits down the pipeline, and every stage reads its
+coefficients from the bank that its sample carries. The bypass output is the
+input delayed by the datapath latency. ``o_tap_x`` and ``o_tap_u`` present the
+input and output of the same sample together, in the cycle that sample leaves.
+
+7.2 Banks
+---------
+
+Both banks are held in flops. The registers write one word at a time with
+``i_coef_wr_en``, only to a bank that ``o_bank_locked`` shows unlocked in that
+cycle. ``i_coef_rd_en`` returns the word on ``o_coef_rd_data`` one cycle later.
+``i_switch_req`` is a one-cycle pulse. ``o_switch_done`` and
+``o_switch_timeout`` are one-cycle pulses. ``i_mode`` is the programmed mode,
+which the DPD applies with the next marker, and ``o_active_mode`` is the mode
+at its input.
+
+8 Timing Constants
+==================
+
+The constants below complete Table 10.2 of the interface specification.
+
+.. list-table:: Timing constants of this design
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Name
+     - Value
+     - Note
+   * - D_F
+     - to be measured
+     - intake
+   * - L_TX
+     - to be measured
+     - guard output register, interpolator, limiter and DPD

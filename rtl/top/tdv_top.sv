@@ -1,0 +1,377 @@
+// =============================================================================
+// tdv_top.sv : Turtledove-DFE top level
+// =============================================================================
+module tdv_top
+  import tdv_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Modulator stream
+    input  logic                  i_in_tvalid,
+    output logic                  o_in_tready,
+    input  logic [ CSAMPLE_W-1:0] i_in_tdata,
+    input  logic                  i_in_tlast,
+    input  logic [IN_TUSER_W-1:0] i_in_tuser,
+
+    // DAC stream
+    output logic                   o_dac_tvalid,
+    input  logic                   i_dac_tready,
+    output logic [  CSAMPLE_W-1:0] o_dac_tdata,
+    output logic [DAC_TUSER_W-1:0] o_dac_tuser,
+
+    // Observation stream
+    input  logic                 i_obs_tvalid,
+    output logic                 o_obs_tready,
+    input  logic [CSAMPLE_W-1:0] i_obs_tdata,
+
+    // APB4 completer
+    input  logic        i_apb_psel,
+    input  logic        i_apb_penable,
+    input  logic        i_apb_pwrite,
+    input  logic [11:0] i_apb_paddr,
+    input  logic [31:0] i_apb_pwdata,
+    input  logic [ 3:0] i_apb_pstrb,
+    input  logic [ 2:0] i_apb_pprot,
+    output logic [31:0] o_apb_prdata,
+    output logic        o_apb_pready,
+    output logic        o_apb_pslverr,
+
+    output logic o_irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Transmit enable
+  // ---------------------------------------------------------------------------
+  logic tx_enable;
+
+  assign tx_enable = i_dac_tready | ~o_dac_tvalid;
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+  intake_cfg_t                     intake_cfg;
+  logic        [    NUM_SLOTS-1:0] slot_valid;
+  logic        [KERNEL_BASE_W-1:0] slot_base          [  NUM_SLOTS];
+  logic        [    NUM_SLOTS-1:0] slot_busy;
+
+  buf_state_e                      buf_state          [NUM_BUFFERS];
+  sym_desc_t                       buf_desc           [NUM_BUFFERS];
+  logic        [    BUF_IDX_W-1:0] fill_ptr;
+  logic        [    BUF_IDX_W-1:0] reduce_ptr;
+  logic        [    BUF_IDX_W-1:0] drain_ptr;
+
+  logic                            drain_start;
+  logic                            drain_done;
+  logic                            drain_rd_en;
+  logic        [  WORD_ADDR_W-1:0] drain_rd_addr;
+  logic        [       WORD_W-1:0] drain_rd_data;
+
+  logic                            tr_take;
+  logic                            tr_done;
+  logic                            tr_rd_en;
+  logic        [  PAIR_ADDR_W-1:0] tr_rd_pair;
+  logic        [     2*WORD_W-1:0] tr_rd_data;
+  logic                            tr_wr_en;
+  logic        [  PAIR_ADDR_W-1:0] tr_wr_pair;
+  logic        [     2*WORD_W-1:0] tr_wr_data;
+
+  logic        [       TIME_W-1:0] timestamp;
+  logic        [       TIME_W-1:0] tr_deadline;
+  logic                            tr_deadline_valid;
+
+  logic                            evt_early_last;
+  logic                            evt_late_last;
+  logic                            evt_late_beat;
+  logic                            evt_bad_code;
+  logic                            evt_symbol_in;
+  logic                            evt_kernel_invalid;
+  logic                            evt_underflow;
+  logic                            evt_size_change;
+  logic                            evt_symbol_out;
+
+  csample_t                        guard_sample;
+  logic                            guard_valid;
+  logic                            guard_marker;
+  csample_t                        interp_sample;
+  logic                            interp_marker;
+  logic        [             15:0] lim_clip;
+  logic                            lim_bypass;
+
+  dpd_mode_e                       dpd_mode;
+  logic                            coef_wr_en;
+  logic                            coef_wr_bank;
+  logic        [ BANK_INDEX_W-1:0] coef_wr_index;
+  logic        [             31:0] coef_wr_data;
+  logic                            coef_rd_en;
+  logic                            coef_rd_bank;
+  logic        [ BANK_INDEX_W-1:0] coef_rd_index;
+  logic        [             31:0] coef_rd_data;
+  logic                            switch_req;
+  logic        [             31:0] switch_timeout;
+  logic                            switch_pending;
+  logic                            switch_done;
+  logic                            switch_timeout_evt;
+  logic                            active_bank;
+  logic        [              1:0] bank_locked;
+  dpd_mode_e                       active_mode;
+  csample_t                        tap_x;
+  csample_t                        tap_u;
+  logic                            tap_valid;
+  logic                            tap_marker;
+  csample_t                        dac_sample;
+  logic                            dac_marker;
+
+  logic                            kern_wr_en;
+  logic        [KERNEL_ADDR_W-1:0] kern_wr_addr;
+  logic        [    CSAMPLE_W-1:0] kern_wr_data;
+  logic                            kern_wr_ready;
+  logic                            kern_queue_empty;
+
+  // ---------------------------------------------------------------------------
+  // Symbol intake and store
+  // ---------------------------------------------------------------------------
+  tdv_intake u_intake (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_in_tvalid         (i_in_tvalid),
+      .o_in_tready         (o_in_tready),
+      .i_in_tdata          (i_in_tdata),
+      .i_in_tlast          (i_in_tlast),
+      .i_in_tuser          (i_in_tuser),
+      .i_cfg               (intake_cfg),
+      .i_tr_present        (1'b0),
+      .i_slot_valid        (slot_valid),
+      .i_slot_base         (slot_base),
+      .o_slot_busy         (slot_busy),
+      .i_timestamp         (timestamp),
+      .o_buf_state         (buf_state),
+      .o_buf_desc          (buf_desc),
+      .o_fill_ptr          (fill_ptr),
+      .o_reduce_ptr        (reduce_ptr),
+      .o_drain_ptr         (drain_ptr),
+      .i_drain_start       (drain_start),
+      .i_drain_done        (drain_done),
+      .i_drain_rd_en       (drain_rd_en),
+      .i_drain_rd_addr     (drain_rd_addr),
+      .o_drain_rd_data     (drain_rd_data),
+      .i_tr_take           (tr_take),
+      .i_tr_done           (tr_done),
+      .i_tr_rd_en          (tr_rd_en),
+      .i_tr_rd_pair        (tr_rd_pair),
+      .o_tr_rd_data        (tr_rd_data),
+      .i_tr_wr_en          (tr_wr_en),
+      .i_tr_wr_pair        (tr_wr_pair),
+      .i_tr_wr_data        (tr_wr_data),
+      .o_evt_early_last    (evt_early_last),
+      .o_evt_late_last     (evt_late_last),
+      .o_evt_late_beat     (evt_late_beat),
+      .o_evt_bad_code      (evt_bad_code),
+      .o_evt_symbol_in     (evt_symbol_in),
+      .o_evt_kernel_invalid(evt_kernel_invalid)
+  );
+
+  // The TR pass engine is not part of this build, so every symbol takes the
+  // store's TR-off path and the engine's store port stays idle.
+  assign tr_take    = 1'b0;
+  assign tr_done    = 1'b0;
+  assign tr_rd_en   = 1'b0;
+  assign tr_rd_pair = '0;
+  assign tr_wr_en   = 1'b0;
+  assign tr_wr_pair = '0;
+  assign tr_wr_data = '0;
+
+  // ---------------------------------------------------------------------------
+  // Guard insertion
+  // ---------------------------------------------------------------------------
+  tdv_guard u_guard (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (tx_enable),
+      .o_timestamp        (timestamp),
+      .i_buf_state        (buf_state),
+      .i_buf_desc         (buf_desc),
+      .i_drain_ptr        (drain_ptr),
+      .i_reduce_ptr       (reduce_ptr),
+      .o_drain_start      (drain_start),
+      .o_drain_done       (drain_done),
+      .o_drain_rd_en      (drain_rd_en),
+      .o_drain_rd_addr    (drain_rd_addr),
+      .i_drain_rd_data    (drain_rd_data),
+      .o_tr_deadline      (tr_deadline),
+      .o_tr_deadline_valid(tr_deadline_valid),
+      .o_sample           (guard_sample),
+      .o_valid            (guard_valid),
+      .o_marker           (guard_marker),
+      .o_evt_underflow    (evt_underflow),
+      .o_evt_size_change  (evt_size_change),
+      .o_evt_symbol_out   (evt_symbol_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Interpolator and peak limiter
+  // ---------------------------------------------------------------------------
+  tdv_interp u_interp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (tx_enable),
+      .i_valid     (guard_valid),
+      .i_sample    (guard_sample),
+      .i_marker    (guard_marker),
+      .i_lim_clip  (lim_clip),
+      .i_lim_bypass(lim_bypass),
+      .o_sample    (interp_sample),
+      .o_marker    (interp_marker)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Predistorter datapath
+  // ---------------------------------------------------------------------------
+  tdv_dpd u_dpd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (tx_enable),
+      .i_sample        (interp_sample),
+      .i_marker        (interp_marker),
+      .i_mode          (dpd_mode),
+      .i_coef_wr_en    (coef_wr_en),
+      .i_coef_wr_bank  (coef_wr_bank),
+      .i_coef_wr_index (coef_wr_index),
+      .i_coef_wr_data  (coef_wr_data),
+      .i_coef_rd_en    (coef_rd_en),
+      .i_coef_rd_bank  (coef_rd_bank),
+      .i_coef_rd_index (coef_rd_index),
+      .o_coef_rd_data  (coef_rd_data),
+      .i_switch_req    (switch_req),
+      .i_switch_timeout(switch_timeout),
+      .o_switch_pending(switch_pending),
+      .o_switch_done   (switch_done),
+      .o_switch_timeout(switch_timeout_evt),
+      .o_active_bank   (active_bank),
+      .o_bank_locked   (bank_locked),
+      .o_active_mode   (active_mode),
+      .o_tap_x         (tap_x),
+      .o_tap_u         (tap_u),
+      .o_tap_valid     (tap_valid),
+      .o_tap_marker    (tap_marker),
+      .o_sample        (dac_sample),
+      .o_marker        (dac_marker)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DAC stream
+  // ---------------------------------------------------------------------------
+  logic dac_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dac_valid_r <= 1'b0;
+    end else begin
+      dac_valid_r <= 1'b1;
+    end
+  end
+
+  assign o_dac_tvalid = dac_valid_r;
+  assign o_dac_tdata  = dac_sample;
+  assign o_dac_tuser  = dac_marker;
+
+  // ---------------------------------------------------------------------------
+  // Observation stream
+  // ---------------------------------------------------------------------------
+  // Capture and alignment are not part of this build. The stream is accepted
+  // outside reset and its data is not used.
+  logic obs_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      obs_ready_r <= 1'b0;
+    end else begin
+      obs_ready_r <= 1'b1;
+    end
+  end
+
+  assign o_obs_tready = obs_ready_r;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  tdv_regs u_regs (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_apb_psel          (i_apb_psel),
+      .i_apb_penable       (i_apb_penable),
+      .i_apb_pwrite        (i_apb_pwrite),
+      .i_apb_paddr         (i_apb_paddr),
+      .i_apb_pwdata        (i_apb_pwdata),
+      .i_apb_pstrb         (i_apb_pstrb),
+      .i_apb_pprot         (i_apb_pprot),
+      .o_apb_prdata        (o_apb_prdata),
+      .o_apb_pready        (o_apb_pready),
+      .o_apb_pslverr       (o_apb_pslverr),
+      .o_irq               (o_irq),
+      .o_intake_cfg        (intake_cfg),
+      .o_slot_valid        (slot_valid),
+      .o_slot_base         (slot_base),
+      .i_slot_busy         (slot_busy),
+      .o_lim_clip          (lim_clip),
+      .o_lim_bypass        (lim_bypass),
+      .o_dpd_mode          (dpd_mode),
+      .o_coef_wr_en        (coef_wr_en),
+      .o_coef_wr_bank      (coef_wr_bank),
+      .o_coef_wr_index     (coef_wr_index),
+      .o_coef_wr_data      (coef_wr_data),
+      .o_coef_rd_en        (coef_rd_en),
+      .o_coef_rd_bank      (coef_rd_bank),
+      .o_coef_rd_index     (coef_rd_index),
+      .i_coef_rd_data      (coef_rd_data),
+      .o_switch_req        (switch_req),
+      .o_switch_timeout    (switch_timeout),
+      .i_switch_pending    (switch_pending),
+      .i_switch_done       (switch_done),
+      .i_switch_timeout    (switch_timeout_evt),
+      .i_active_bank       (active_bank),
+      .i_bank_locked       (bank_locked),
+      .i_active_mode       (active_mode),
+      .o_kern_wr_en        (kern_wr_en),
+      .o_kern_wr_addr      (kern_wr_addr),
+      .o_kern_wr_data      (kern_wr_data),
+      .i_kern_wr_ready     (kern_wr_ready),
+      .i_kern_queue_empty  (kern_queue_empty),
+      .i_buf_state         (buf_state),
+      .i_fill_ptr          (fill_ptr),
+      .i_reduce_ptr        (reduce_ptr),
+      .i_drain_ptr         (drain_ptr),
+      .i_timestamp         (timestamp),
+      .i_evt_early_last    (evt_early_last),
+      .i_evt_late_last     (evt_late_last),
+      .i_evt_late_beat     (evt_late_beat),
+      .i_evt_bad_code      (evt_bad_code),
+      .i_evt_symbol_in     (evt_symbol_in),
+      .i_evt_kernel_invalid(evt_kernel_invalid),
+      .i_evt_underflow     (evt_underflow),
+      .i_evt_size_change   (evt_size_change),
+      .i_evt_symbol_out    (evt_symbol_out)
+  );
+
+  // The kernel store belongs to the TR pass engine, which is not part of this
+  // build. Kernel words are accepted and dropped.
+  assign kern_wr_ready    = 1'b1;
+  assign kern_queue_empty = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !o_in_tready && !o_obs_tready && !o_dac_tvalid && !o_apb_pready);
+  a_dac_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dac_tvalid && !i_dac_tready) |=> $stable(
+      o_dac_tdata
+  ) && $stable(
+      o_dac_tuser
+  ));
+`endif
+
+endmodule
