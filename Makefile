@@ -1,0 +1,41 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and synthesis
+# =============================================================================
+SHELL      := /bin/bash
+BUILD      ?= build
+TOP        := tdv_top
+FILELIST   := rtl/tdv_top.f
+SRAM_DIR   ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+              $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test synth pnr dpd-figures mutants clean
+
+all: ci
+
+# Lint, elaboration and every test, with one closing count line
+ci:
+	@scripts/run_checks.sh lint elab test
+
+lint:
+	@scripts/run_checks.sh lint
+
+elab:
+	@scripts/run_checks.sh elab
+
+test:
+	@scripts/run_checks.sh test
+
+# DPD datapath figures: bit-exact and NMSE against the floating-point model
+dpd-figures:
+	@dv/unit/dpd/run.sh
+
+mutants:
+	@dv/mutants/run_mutants.sh $(UNITS)
+
+synth:
+	@syn/run_synth.sh
+
+clean:
+	rm -rf $(BUILD)

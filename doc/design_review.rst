@@ -1,0 +1,137 @@
+==============================
+Turtledove-DFE Design Review
+==============================
+
+1 Method
+========
+
+The plan was read against the requirements by reviewers with no part in it.
+They worked concrete cases through the plan step by step and recomputed its
+budgets. A second reading added the adaptation cases of section 3. Every
+finding below was fixed in the specification before the RTL was written.
+
+2 Transmit Path and Solver Findings
+===================================
+
+The findings on the transmit path, the kernel store and the solver are listed
+below with the test or run that covers each fix.
+
+.. list-table:: Transmit path and solver findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Real-time source at 8K, guard 1/8, first symbol without TR. Draining
+       starts when a symbol is ready, so each later symbol closes as its
+       predecessor ends and the deadline leaves 0 to 7 passes.
+     - high
+     - Fixed drain schedule from fill-done plus the TR reserve, deadline at the
+       symbol's own scheduled start (interface specification, section 10.1).
+     - Schedule part: top case ``realtime_underflow``. Passes per symbol: not
+       yet written (TR engine not built).
+   * - R4
+     - 8K traffic on slot (0, 8K) while software reloads the same kernel. A
+       write lands before a queued symbol's TR.
+     - high
+     - Per-slot busy count over FILL, WAIT_TR and TR, refusal of writes into a
+       valid or busy slot, VALID set only after the queue drains.
+     - Refusal rule: ``unit_regs``. Data carriers under reload: not yet
+       written (TR engine not built).
+   * - R5
+     - A 32K size change, or two 32K symbol types, needs two 32K kernels in an
+       eight-bank store of 32K samples.
+     - medium
+     - Sixteen banks of 4096 samples (64K samples).
+     - Not yet written (TR engine not built). Size change with three buffers
+       busy: top case ``size_change_busy``.
+   * - R6
+     - 32 passes of an eight-sample sweep need L <= G/8, one cycle at 1K with
+       guard 1/128.
+     - high
+     - Two words per cycle (sixteen lanes), four row banks per buffer, L at
+       most 32, so L <= N/16 + G/8 holds at every size and guard.
+     - Store geometry and pair port: ``unit_intake``. Pass timing run: not
+       yet written (TR engine not built).
+   * - R8
+     - A 32-bit significand gives about 2^-15 forward error at condition 1e4.
+     - high
+     - About 40-bit significand, or 32 bits with one refinement step.
+     - Not yet written (solver not built).
+
+3 Adaptation Findings
+=====================
+
+The findings on the adaptation loop are listed below. The predistorter part of
+A4 is built. The others are rules of the adaptation specification for units
+still to be built, and each has its planned test.
+
+.. list-table:: Adaptation findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R2
+     - Limiter at 0.7 of full scale, so knots 23 to 31 see no sample. Their
+       Gram rows are zero and every round is rejected.
+     - high
+     - Knot range register, per-knot counts, sparse knots held, Tikhonov floor,
+       too few trained knots rejected.
+     - Planned: closed loop with the limiter active, and a constant-envelope
+       capture that must leave the live bank unchanged.
+   * - R3
+     - 8K with guard 1/4. The next round captures before the switch lands, so
+       it measures the old bank and the shadow is overwritten.
+     - high
+     - Switch-done event, settling time, bank recorded at capture start and
+       end, E/P kept per bank, shadow written only after the check.
+     - Switch-done timing: ``unit_dpd_tb``. Planned: rollback at 1K and 32K.
+   * - R7
+     - A 16K capture with d0 = 32 reads y past the captured data.
+     - medium
+     - y memory 72 samples longer than x and u.
+     - Planned: alignment at d0 = 0 and 63 with a full capture.
+   * - A1
+     - A rejected capture right after a switch clears the "previous round
+       switched" condition, so the new bank is never judged and the good bank
+       is overwritten.
+     - high
+     - Unchecked flag kept until a capture judges the bank, no shadow write
+       while it is set, rollback after ``CHECK_REJECT_LIMIT`` rejected checks.
+     - Planned: switch to a worse bank followed by one rejected capture.
+   * - A2
+     - The bank written by the last counted round is never measured.
+     - high
+     - A final check with rollback runs before ``ADAPT_DONE``.
+     - Planned: a bad last round must be rolled back.
+   * - A3
+     - Amplifier with 15% compression, limiter at 1.0, knot range 1.03. Knots
+       28 to 31 never see samples, so peaks stay uncorrected near -36 dB NMSE.
+     - high
+     - Sparse knots above the highest trained knot take its solved gain.
+     - Planned: the closed-loop case of the finding, against the -40 dB
+       target.
+   * - A4
+     - Bank A identity, bank B with h_in = j and h_out = -j. At a switch, old
+       samples already past the input filter meet B's output filter and leave
+       rotated by 90 degrees.
+     - high
+     - Bank and mode carried with each sample, old bank locked and switch-done
+       delayed until the last old sample has left.
+     - ``unit_dpd_smoke`` (identity-equivalent banks across a switch) and the
+       bit-exact bank switch test of ``unit_dpd_tb``.
+   * - A5
+     - 32K, guard 1/128. After a rollback request the next round captures the
+       bad bank at once and switches to it again.
+     - high
+     - Rollback waits for its switch-done, and every E/P is tagged with the
+       bank its capture recorded.
+     - Planned: rollback at 32K with markers far apart.

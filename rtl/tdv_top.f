@@ -1,0 +1,10 @@
+rtl/common/tdv_pkg.sv
+rtl/common/tdv_ram_1p.sv
+rtl/common/tdv_isqrt.sv
+rtl/common/tdv_div.sv
+-f rtl/intake/intake.f
+-f rtl/guard/guard.f
+-f rtl/interp/interp.f
+-f rtl/dpd/dpd.f
+-f rtl/regs/regs.f
+rtl/top/tdv_top.sv

@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# =============================================================================
+# elab.sh : Yosys elaboration checks on the synthesis build
+# =============================================================================
+set -u
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+
+sram_dir=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+log=build/logs/elab.log
+mkdir -p build/logs
+for size in 1024x64 2048x64; do
+  if [ ! -f "$sram_dir/RM_IHPSG13_1P_${size}_c2_bm_bist.v" ]; then
+    echo "FAIL elab: SRAM model for $size not found (PDK_ROOT unset or kit missing)"
+    exit 1
+  fi
+done
+
+# Latches, loops, undriven and multiply driven nets all fail the run.
+yosys -q -l "$log" -p "
+  read_verilog -lib $sram_dir/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
+  read_verilog -lib $sram_dir/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
+  read_slang -DTDV_SRAM_MACRO -DSYNTHESIS --top tdv_top -f rtl/tdv_top.f
+  hierarchy -check -top tdv_top
+  proc
+  flatten
+  opt_clean
+  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+  check -assert -noinit
+" >/dev/null 2>&1
+rc=$?
+if [ $rc -eq 0 ]; then
+  echo "PASS elab"
+else
+  echo "FAIL elab: yosys exit $rc, see $log"
+  grep -iE "error|warning|found" "$log" | head -n 20
+fi
+exit $rc

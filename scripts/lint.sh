@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# =============================================================================
+# lint.sh : Verilator and slang lint of each shipped build
+# =============================================================================
+set -u
+cd "$(dirname "$0")/.."
+
+sram_dir=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+sram_models=("$sram_dir/RM_IHPSG13_1P_1024x64_c2_bm_bist.v"
+             "$sram_dir/RM_IHPSG13_1P_2048x64_c2_bm_bist.v")
+log=build/logs
+mkdir -p "$log"
+status=0
+
+# Run one lint command and report it
+check() {
+  local name=$1
+  shift
+  if "$@" >"$log/lint_$name.log" 2>&1; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name: see $log/lint_$name.log"
+    tail -n 20 "$log/lint_$name.log"
+    status=1
+  fi
+}
+
+# ---------------------------------------------------------------------------
+# Simulation build (behavioural RAM models)
+# ---------------------------------------------------------------------------
+check verilator_sim verilator --lint-only -Wall --top-module tdv_top \
+  scripts/lint_waivers.vlt -f rtl/tdv_top.f
+check slang_sim slang --top tdv_top -Weverything -f rtl/tdv_top.f
+
+# ---------------------------------------------------------------------------
+# Synthesis build (PDK SRAM macros)
+# ---------------------------------------------------------------------------
+for model in "${sram_models[@]}"; do
+  if [ ! -f "$model" ]; then
+    echo "FAIL macro_build: SRAM model $model not found (PDK_ROOT unset or kit missing)"
+    exit 1
+  fi
+done
+check verilator_macro verilator --lint-only -Wall --top-module tdv_top -DTDV_SRAM_MACRO \
+  scripts/lint_waivers.vlt -f rtl/tdv_top.f "${sram_models[@]}"
+check slang_macro slang --top tdv_top -DTDV_SRAM_MACRO -Weverything \
+  --suppress-warnings "$sram_dir" -f rtl/tdv_top.f "${sram_models[@]}"
+
+exit $status

@@ -1,0 +1,7 @@
+`verilator_config
+// =============================================================================
+// lint_waivers.vlt : Verilator lint waivers with reasons
+// =============================================================================
+
+// PDK SRAM models are third-party files read only for their port lists
+lint_off -file "*/sg13g2_sram/verilog/*"

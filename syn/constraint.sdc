@@ -1,0 +1,15 @@
+# =============================================================================
+# constraint.sdc : one clock at 512/7 MHz, port delays
+# =============================================================================
+set clk_period 13.672
+set io_max     [expr {$clk_period * 0.3}]
+set io_min     0.5
+
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+set_clock_uncertainty 0.3 [get_clocks core_clock]
+
+set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay  -max $io_max -clock core_clock $inputs
+set_input_delay  -min $io_min -clock core_clock $inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
