@@ -60,7 +60,8 @@ integer square root ``tdv_isqrt`` and the pipelined divider ``tdv_div``.
 ========
 
 The transmit path from guard insertion to the DAC advances only in enabled
-cycles, ``tx_enable = i_dac_tready | ~o_dac_tvalid``. Every register of guard
+cycles, ``tx_enable = i_dac_tready & o_dac_tvalid``, so an enabled cycle is
+exactly a DAC transfer. Every register of guard
 insertion, the interpolator and the DPD that carries samples, markers, slot
 phases or the time base is written only when ``i_enable`` is high. Intake and
 the registers run on every cycle.

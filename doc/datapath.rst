@@ -78,11 +78,10 @@ For sample x(n) with components I and Q, the peak power is
 the largest P(n) over the N written samples, and the lowest index wins a tie.
 For the first pass the peak comes from intake, over the samples as received.
 
-Let A be ``TR_CLIP`` and mu be ``TR_CFG.STEP_GAIN``. If ``P(m) <= A^2`` the
-symbol needs no further pass (early exit). Otherwise the step is computed as
-follows.
+Let A be ``TR_CLIP`` and mu be ``TR_CFG.STEP_GAIN``. With ``r = isqrt(P(m))`` (16 bits), if
+``r <= A`` the symbol needs no further pass (early exit). Otherwise the step is
+computed as follows.
 
-* ``r = isqrt(P(m))`` (16 bits)
 * ``q = div(A << 15, r)`` (less than 2^15, because r > A)
 * ``e = 2^15 - q``
 * ``k = rnd(mu e, 15)``
@@ -250,4 +249,5 @@ The floating-point model evaluates the same equations in double precision with
 no rounding or saturation, with f and s taken from the real ratio r S, and the
 same clamp at knot 31. The target NMSE of the fixed-point DPD against it is
 -65 dB or better, measured over a symbol of full-scale OFDM after the limiter
-with coefficients within the formats' ranges.
+with coefficients within the formats' ranges and an output that stays below
+full scale, because the fixed-point output saturates at 16 bits.

@@ -259,7 +259,8 @@ N of 1K and above). A discarded symbol never reaches the DAC.
 ``o_dac_tvalid`` is low in reset and high in every other cycle, so the DAC sees
 a continuous stream. A sample transfers on every rising edge at which
 ``i_dac_tready`` is high. The transmit path from guard insertion to the DAC
-advances only on such enabled cycles, so ``i_dac_tready`` low stalls it with
+advances only on such enabled cycles (one per DAC transfer, none in the first
+cycle after reset), so ``i_dac_tready`` low stalls it with
 every sample held. ``o_dac_tdata`` and ``o_dac_tuser`` are stable while
 ``i_dac_tready`` is low.
 
@@ -873,7 +874,7 @@ The adaptation registers are listed below.
    * - 0x22C
      - ``COARSE_DELAY``
      - RW
-     - 0
+     - 16
      - Coarse observation delay D_coarse in cycles, 4 to 65535
    * - 0x230
      - ``CLIP_LIMIT``

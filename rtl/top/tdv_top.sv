@@ -45,7 +45,7 @@ module tdv_top
   // ---------------------------------------------------------------------------
   logic tx_enable;
 
-  assign tx_enable = i_dac_tready | ~o_dac_tvalid;
+  assign tx_enable = i_dac_tready & o_dac_tvalid;
 
   // ---------------------------------------------------------------------------
   // Interconnect

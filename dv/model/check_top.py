@@ -1,0 +1,808 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_top.py : top-level run checker against the reference model
+# =============================================================================
+"""Compare a top-level run folder with the reference model.
+
+Usage: check_top.py RUN_DIR
+
+The run folder holds the files of gen_vectors.py and those the testbench
+recorded (dac.txt, events.txt). Prints a short report and a final line
+``PASS name`` or ``FAIL name: reason``, and exits non-zero on failure.
+"""
+
+import itertools
+import json
+import os
+import re
+import sys
+
+import numpy as np
+
+import tdv_model as model
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+REPO_ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+ARCH_DOC = os.path.join(REPO_ROOT, "doc", "architecture.rst")
+
+# Bound on the enabled cycles a marker spends between the limiter input and
+# the DAC, used only while L_TX is not documented.
+LATENCY_BOUND = 512
+REPORT_MISMATCHES = 5
+MAX_HYPOTHESES = 256
+
+# Limiter look-ahead plus the half-band reach of an unseen next symbol
+TAIL_UNKNOWN = 8 * 7 + model.INTERP_IMAGE_OFFSET
+
+STATUS_BITS = {
+    "IN_EARLY_LAST": 0, "IN_LATE_LAST": 1, "IN_BAD_CODE": 2, "UNDERFLOW": 3,
+    "SIZE_CHANGE": 4, "SWITCH_DONE": 5, "SWITCH_TIMEOUT": 6, "KERNEL_INVALID": 7,
+    "TR_DEADLINE": 8, "KERNEL_REFUSED": 9,
+}
+ADAPT_STATUS_MASK = 0x00FF0000
+
+CTRL = model.REGISTERS["CTRL"][0]
+LIM_CLIP = model.REGISTERS["LIM_CLIP"][0]
+DPD_SWITCH = model.REGISTERS["DPD_SWITCH"][0]
+SWITCH_TIMEOUT = model.REGISTERS["SWITCH_TIMEOUT"][0]
+STATUS = model.REGISTERS["STATUS"][0]
+KDATA = model.REGISTERS["KDATA"][0]
+ADAPT_CTRL = model.REGISTERS["ADAPT_CTRL"][0]
+
+
+def timing_constants():
+    """D_F and L_TX from the architecture specification, None if not given."""
+    values = {"D_F": None, "L_TX": None}
+    try:
+        with open(ARCH_DOC) as handle:
+            text = handle.read()
+    except OSError:
+        return values
+    for name in values:
+        match = re.search(r"\*\s+-\s+" + name + r"\s*\n\s+-\s+(\S[^\n]*)", text)
+        if match and re.fullmatch(r"\d+", match.group(1).strip()):
+            values[name] = int(match.group(1).strip())
+    return values
+
+
+# =============================================================================
+# Run folder
+# =============================================================================
+
+def read_lines(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def read_beats(run_dir):
+    return [(int(gap), int(word, 16), int(tlast), int(user, 16))
+            for gap, word, tlast, user in read_lines(os.path.join(run_dir, "beats.txt"))]
+
+
+def read_dac(run_dir):
+    """DAC transfers split at reset lines, and whether any reset line was seen."""
+    segments = [[]]
+    for fields in read_lines(os.path.join(run_dir, "dac.txt")):
+        if fields[0] == "reset":
+            segments.append([])
+        else:
+            segments[-1].append((int(fields[0], 16), int(fields[1])))
+    return segments, len(segments) > 1
+
+
+def read_events(run_dir):
+    """Events split at resets, each segment a dict of lists."""
+    segments = [_event_segment(None)]
+    for fields in read_lines(os.path.join(run_dir, "events.txt")):
+        kind = fields[0]
+        if kind == "reset":
+            segments.append(_event_segment(int(fields[1])))
+        elif kind in ("inlast", "marker"):
+            segments[-1][kind].append((int(fields[1]), int(fields[2])))
+        elif kind == "apb":
+            segments[-1]["apb"].append({
+                "cycle": int(fields[1]),
+                "write": fields[2] == "W",
+                "addr": int(fields[3], 16),
+                "data": int(fields[4], 16),
+                "pslverr": int(fields[5]),
+            })
+    return segments
+
+
+def _event_segment(cycle):
+    return {"reset": cycle, "inlast": [], "marker": [], "apb": []}
+
+
+# =============================================================================
+# Checker
+# =============================================================================
+
+class Report:
+
+    def __init__(self):
+        self.errors = []
+        self.notes = []
+
+    def error(self, text):
+        self.errors.append(text)
+
+    def note(self, text):
+        self.notes.append(text)
+
+
+class TopChecker:
+
+    def __init__(self, run_dir):
+        self.run_dir = run_dir
+        with open(os.path.join(run_dir, "expected.json")) as handle:
+            self.expected = json.load(handle)
+        self.name = self.expected["name"]
+        self.report = Report()
+        self.constants = timing_constants()
+        self.beats = read_beats(run_dir)
+        self.ready_pct = max(1, int(self.expected["config"]["dac_ready_pct"]))
+        latency = self.constants["L_TX"] or LATENCY_BOUND
+        self.ambiguity = 4 * latency * 100 // self.ready_pct + 64
+
+    # Epochs
+    def epochs(self):
+        dac_segments, has_reset_lines = read_dac(self.run_dir)
+        event_segments = read_events(self.run_dir)
+        if not has_reset_lines and len(event_segments) > 1:
+            dac_segments = self._split_dac(dac_segments[0], event_segments)
+        if len(dac_segments) != len(event_segments):
+            self.report.error(f"dac.txt has {len(dac_segments)} reset segments, "
+                              f"events.txt has {len(event_segments)}")
+            return []
+        wanted = 2 if self.expected["config"]["reset_at_beat"] >= 0 else 1
+        if len(dac_segments) < wanted:
+            self.report.error(f"{len(dac_segments) - 1} resets recorded, {wanted - 1} mid-traffic reset expected")
+            return []
+        for dac, events in zip(dac_segments[:-wanted], event_segments[:-wanted]):
+            if events["marker"] or any(marker for _, marker in dac):
+                self.report.error("markers before the reset that starts the test")
+        return list(zip(dac_segments[-wanted:], event_segments[-wanted:]))
+
+    def _split_dac(self, lines, event_segments):
+        markers = [index for index, (_, marker) in enumerate(lines) if marker]
+        bounds = []
+        seen = len(event_segments[0]["marker"])
+        for events in event_segments[1:]:
+            if not events["marker"]:
+                self.report.error("cannot place a reset in dac.txt (no reset line and no marker after it)")
+                return [lines]
+            bounds.append(markers[seen] - events["marker"][0][1])
+            seen += len(events["marker"])
+        edges = [0] + bounds + [len(lines)]
+        return [lines[edges[i]:edges[i + 1]] for i in range(len(edges) - 1)]
+
+    def run(self):
+        epochs = self.epochs()
+        if not epochs:
+            return self.report
+        symbols = self.expected["symbols"]
+        operations = list(self.expected["apb"])
+        observed_apb = [transfer for _, events in epochs for transfer in events["apb"]]
+        leading = sum(len(events["apb"]) for events in read_events(self.run_dir)[:-len(epochs)])
+        if leading:
+            self.report.error(f"{leading} APB transfers before the reset that starts the test")
+        if len(observed_apb) != len(operations):
+            self.report.error(f"{len(observed_apb)} APB transfers recorded, {len(operations)} expected")
+
+        start = 0
+        for number, (dac, events) in enumerate(epochs):
+            count = len(events["apb"])
+            epoch = Epoch(self, number, number == len(epochs) - 1, dac, events,
+                          [symbol for symbol in symbols if symbol["epoch"] == number],
+                          operations[start:start + count])
+            start += count
+            epoch.check()
+        return self.report
+
+
+# =============================================================================
+# One reset epoch
+# =============================================================================
+
+class Epoch:
+
+    def __init__(self, checker, number, last, dac, events, symbols, operations):
+        self.checker = checker
+        self.report = checker.report
+        self.constants = checker.constants
+        self.number = number
+        self.last = last
+        self.dac = dac
+        self.events = events
+        self.symbols = symbols
+        self.operations = operations
+        self.tag = f"epoch {number}"
+        self.words = np.array([word for word, _ in dac], dtype=np.int64)
+        self.marker_flags = np.array([marker for _, marker in dac], dtype=bool)
+        self.marker_pos = np.nonzero(self.marker_flags)[0]
+        self.sent = []
+        self.underflows = 0
+        self.size_changes = 0
+        self.plan = None
+
+    def check(self):
+        self.match_apb()
+        self.check_markers()
+        self.check_schedule()
+        self.check_stream()
+        self.check_apb()
+
+    # APB transfers against the operations
+    def match_apb(self):
+        self.transfers = []
+        for operation, transfer in zip(self.operations, self.events["apb"]):
+            if operation["write"] != transfer["write"] or operation["addr"] != transfer["addr"]:
+                self.report.error(f"{self.tag}: APB transfer at cycle {transfer['cycle']} is "
+                                  f"{'W' if transfer['write'] else 'R'} {transfer['addr']:03x}, "
+                                  f"expected {'W' if operation['write'] else 'R'} {operation['addr']:03x}")
+            self.transfers.append((operation, transfer))
+
+    # Markers
+    def check_markers(self):
+        event_markers = self.events["marker"]
+        positions = self.marker_pos.tolist()
+        if len(event_markers) != len(positions):
+            self.report.error(f"{self.tag}: {len(event_markers)} marker events, {len(positions)} markers in dac.txt")
+        elif any(stamp != position for (_, stamp), position in zip(event_markers, positions)):
+            self.report.error(f"{self.tag}: marker timestamps differ from their dac.txt positions")
+        self.marker_cycles = [cycle for cycle, _ in event_markers]
+
+        valid = [symbol for symbol in self.symbols if symbol["valid"]]
+        count = len(positions)
+        if count > len(valid):
+            self.report.error(f"{self.tag}: {count} markers for {len(valid)} symbols")
+            count = len(valid)
+        elif self.last and count < len(valid):
+            self.report.error(f"{self.tag}: {count} markers for {len(valid)} symbols, "
+                              f"symbol {valid[count]['index']} never started")
+        self.sent = valid[:count]
+        self.report.note(f"{self.tag}: {len(positions)} markers, {len(valid)} valid symbols")
+
+    # Drain schedule
+    def check_schedule(self):
+        positions = self.marker_pos.tolist()[:len(self.sent)]
+        closers = [symbol for symbol in self.symbols if symbol["closing_line"] is not None]
+        inlast = self.events["inlast"]
+        if len(inlast) != len(closers):
+            self.report.error(f"{self.tag}: {len(inlast)} inlast events, {len(closers)} closing beats")
+        closed = {symbol["index"]: event for symbol, event in zip(closers, inlast)}
+
+        self.restart = []
+        offsets = []
+        for k, symbol in enumerate(self.sent):
+            period = symbol["n_points"] + symbol["g_points"]
+            if k > 0:
+                previous = self.sent[k - 1]
+                previous_period = previous["n_points"] + previous["g_points"]
+                delta = positions[k] - positions[k - 1]
+                if delta % 8:
+                    self.report.error(f"{self.tag}: marker of symbol {symbol['index']} is {delta} samples "
+                                      f"after the previous one, not a whole number of slots")
+                zero_slots = delta // 8 - previous_period
+                if zero_slots < 0:
+                    self.report.error(f"{self.tag}: symbol {symbol['index']} starts {-zero_slots} slots "
+                                      f"before symbol {previous['index']} ends")
+                if zero_slots > 0:
+                    self.underflows += 1
+                if symbol["n_points"] != previous["n_points"]:
+                    self.size_changes += 1
+                restart = zero_slots > 0
+            else:
+                restart = True
+            self.restart.append(restart)
+
+            event = closed.get(symbol["index"])
+            if event is None:
+                continue
+            stamp = event[1]
+            if stamp >= positions[k]:
+                self.report.error(f"{self.tag}: symbol {symbol['index']} left the DAC before its closing beat")
+            if restart:
+                reserve = symbol["reserve"] * period // 2
+                offset = positions[k] - (stamp + reserve)
+                offsets.append((symbol, offset, reserve))
+
+        # Restart placement against the fill-done time and the TR reserve
+        d_f, l_tx = self.constants["D_F"], self.constants["L_TX"]
+        for symbol, offset, reserve in offsets:
+            if offset < 0:
+                self.report.error(f"{self.tag}: symbol {symbol['index']} started {-offset} cycles "
+                                  f"before its fill-done time plus TR reserve")
+            elif d_f is not None and l_tx is not None:
+                low = d_f + l_tx
+                high = low + 8 + (8 if reserve < 256 else 0)
+                if not low <= offset < high:
+                    self.report.error(f"{self.tag}: symbol {symbol['index']} restarted {offset} cycles after "
+                                      f"closing beat plus reserve, expected {low} to {high - 1}")
+        if offsets:
+            values = [offset for _, offset, _ in offsets]
+            self.report.note(f"{self.tag}: restart offset (D_F + L_TX + slot rounding) "
+                             f"observed {min(values)} to {max(values)}")
+            if d_f is None or l_tx is None:
+                if max(values) - min(values) >= 16:
+                    self.report.error(f"{self.tag}: restart offsets spread from {min(values)} to {max(values)}")
+            estimate = min(values) - 7 if d_f is None or l_tx is None else d_f + l_tx
+
+            # An underflow needs a symbol that was not ready
+            for k, symbol in enumerate(self.sent):
+                event = closed.get(symbol["index"])
+                if k == 0 or not self.restart[k] or event is None:
+                    continue
+                previous = self.sent[k - 1]
+                scheduled = positions[k - 1] + 8 * (previous["n_points"] + previous["g_points"])
+                if event[1] + estimate + 16 <= scheduled:
+                    self.report.error(f"{self.tag}: underflow before symbol {symbol['index']} although it "
+                                      f"closed at timestamp {event[1]}, slot due at {scheduled}")
+
+        positions_text = ", ".join(str(position) for position in positions[:8])
+        self.report.note(f"{self.tag}: markers at {positions_text}{' ...' if len(positions) > 8 else ''}, "
+                         f"{self.underflows} underflows")
+
+    # Sample stream
+    def slot_stream(self):
+        positions = self.marker_pos.tolist()[:len(self.sent)]
+        length = len(self.dac)
+        if not positions:
+            return None
+        first = positions[0]
+        lead = max(0, -((model.INTERP_IMAGE_OFFSET - first) // 8))
+        self.offset = 8 * lead + model.INTERP_IMAGE_OFFSET - first
+        slots = (length + self.offset) // 8 + 4
+        slot_i = np.zeros(slots, dtype=np.int64)
+        slot_q = np.zeros(slots, dtype=np.int64)
+        slot_marker = np.zeros(slots, dtype=bool)
+        self.slot_owner = np.full(slots, -1, dtype=np.int64)
+        for symbol, position in zip(self.sent, positions):
+            start = lead + (position - first) // 8
+            body_i, body_q = self.symbol_samples(symbol)
+            n, g = symbol["n_points"], symbol["g_points"]
+            samples_i = np.concatenate([body_i[n - g:], body_i])
+            samples_q = np.concatenate([body_q[n - g:], body_q])
+            stop = min(slots, start + n + g)
+            slot_i[start:stop] = samples_i[:stop - start]
+            slot_q[start:stop] = samples_q[:stop - start]
+            slot_marker[start] = True
+            self.slot_owner[start:stop] = symbol["index"]
+        return slot_i, slot_q, slot_marker
+
+    def symbol_samples(self, symbol):
+        n = symbol["n_points"]
+        first = symbol["first_line"]
+        taken = min(n, symbol["n_beats"])
+        words = [self.checker.beats[first + beat][1] for beat in range(taken)]
+        body_i = np.zeros(n, dtype=np.int64)
+        body_q = np.zeros(n, dtype=np.int64)
+        for beat, word in enumerate(words):
+            body_i[beat], body_q[beat] = model.unpack_sample(word)
+        return body_i, body_q
+
+    def check_stream(self):
+        observed_i = ((self.words & 0xFFFF) ^ 0x8000) - 0x8000
+        observed_q = (((self.words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+        stream = self.slot_stream()
+        if stream is None:
+            nonzero = np.nonzero(self.words)[0]
+            if len(nonzero):
+                self.report.error(f"{self.tag}: DAC sample {nonzero[0]} is {self.words[nonzero[0]]:08x} "
+                                  f"with no symbol sent (expected 00000000)")
+            self.plan = self.control_plan([])
+            return
+
+        if any(symbol["tr_wanted"] for symbol in self.sent) and self.kernels_loaded():
+            self.report.error(f"{self.tag}: a symbol may run TR with a loaded kernel, which this checker does not model")
+
+        interp_i, interp_q, interp_marker = model.interp_marked(*stream)
+        span = len(self.dac)
+        compare = span if self.last else max(0, span - TAIL_UNKNOWN)
+        window = slice(self.offset, self.offset + span)
+        expected_marker = interp_marker[window]
+        if not np.array_equal(expected_marker[:compare], self.marker_flags[:compare]):
+            self.report.error(f"{self.tag}: marker positions differ from the model")
+
+        best = None
+        marker_at = np.nonzero(interp_marker)[0]
+        for plan in self.hypotheses():
+            controls = self.sample_controls(plan, interp_marker, marker_at)
+            lim_i, lim_q = model.limiter(interp_i, interp_q, controls["clip"], controls["lim_bypass"])
+            u_i, u_q = model.dpd(lim_i, lim_q, controls["bank"], controls["dpd_bypass"], plan["banks"])
+            wrong = np.nonzero((u_i[window][:compare] != observed_i[:compare])
+                               | (u_q[window][:compare] != observed_q[:compare]))[0]
+            if best is None or len(wrong) < len(best[1]):
+                best = (plan, wrong, u_i[window], u_q[window])
+            if not len(wrong):
+                break
+
+        plan, wrong, expected_i, expected_q = best
+        self.plan = plan
+        if plan["ambiguous"]:
+            self.report.note(f"{self.tag}: {plan['ambiguous']} register changes near a marker, "
+                             f"resolved as {plan['choice']}")
+        if compare < span:
+            self.report.note(f"{self.tag}: last {span - compare} samples before the reset not compared")
+        self.report.note(f"{self.tag}: {compare} DAC samples compared, {len(wrong)} differ")
+        for j in wrong[:REPORT_MISMATCHES]:
+            slot = (j + self.offset - model.INTERP_IMAGE_OFFSET) // 8
+            owner = self.slot_owner[slot] if 0 <= slot < len(self.slot_owner) else -1
+            where = f"symbol {owner}" if owner >= 0 else "zero slot"
+            stimulus = (int(stream[0][slot]), int(stream[1][slot])) if 0 <= slot < len(stream[0]) else (0, 0)
+            self.report.error(f"{self.tag}: DAC sample {j} ({where}, slot sample {stimulus}): expected "
+                              f"({int(expected_i[j])}, {int(expected_q[j])}), observed "
+                              f"({int(observed_i[j])}, {int(observed_q[j])})")
+
+    def kernels_loaded(self):
+        for operation, transfer in self.transfers:
+            name = model.register_name(operation["addr"]) or ""
+            if operation["write"] and name.startswith("SLOT[") and operation["data"] >> 31 and not transfer["pslverr"]:
+                return True
+        return False
+
+    # Register changes that take effect at markers
+    def control_items(self):
+        """Writes that act at a marker, each with its candidate markers."""
+        items = []
+        cycles = self.marker_cycles[:len(self.sent)]
+        timeout = model.REGISTERS["SWITCH_TIMEOUT"][2]
+        for operation, transfer in self.transfers:
+            if not operation["write"] or transfer["pslverr"]:
+                continue
+            addr, data, cycle = operation["addr"], operation["data"], transfer["cycle"]
+            if addr == SWITCH_TIMEOUT:
+                timeout = data
+                continue
+            first = next((k for k, mark in enumerate(cycles) if mark > cycle), len(cycles))
+            near = first < len(cycles) and cycles[first] - cycle <= self.checker.ambiguity
+            candidates = [first, first + 1] if near else [first]
+            if addr == CTRL:
+                items.append({"cycle": cycle, "unit": "lim", "key": "lim_bypass",
+                              "value": bool(data >> 4 & 1), "candidates": candidates})
+                items.append({"cycle": cycle, "unit": "dpd", "key": "mode",
+                              "value": data & 3, "candidates": candidates})
+            elif addr == LIM_CLIP:
+                items.append({"cycle": cycle, "unit": "lim", "key": "clip",
+                              "value": data & 0xFFFF, "candidates": candidates})
+            elif addr == DPD_SWITCH and data & 1:
+                options = []
+                for k in candidates:
+                    wait = (cycles[k] - cycle) if k < len(cycles) else None
+                    if wait is None or wait > timeout + self.checker.ambiguity:
+                        options.append(None)
+                    elif wait >= timeout - self.checker.ambiguity:
+                        options.extend([k, None])
+                    else:
+                        options.append(k)
+                items.append({"cycle": cycle, "unit": "dpd", "key": "switch", "value": 1,
+                              "candidates": list(dict.fromkeys(options))})
+        return items
+
+    def hypotheses(self):
+        items = self.control_items()
+        choices = [item["candidates"] for item in items]
+        ambiguous = sum(1 for options in choices if len(options) > 1)
+        combos = itertools.product(*choices)
+        count = 0
+        for combo in combos:
+            if not self._monotonic(items, combo):
+                continue
+            count += 1
+            if count > MAX_HYPOTHESES:
+                return
+            plan = self.control_plan(list(zip(items, combo)))
+            plan["ambiguous"] = ambiguous
+            plan["choice"] = [k for k, options in zip(combo, choices) if len(options) > 1]
+            yield plan
+
+    @staticmethod
+    def _monotonic(items, combo):
+        latest = {}
+        for item, k in zip(items, combo):
+            if k is None:
+                continue
+            if k < latest.get(item["unit"], -1):
+                return False
+            latest[item["unit"]] = k
+        return True
+
+    def control_plan(self, assigned):
+        """Per-marker controls and bank versions for one assignment."""
+        count = len(self.sent)
+        clip = model.REGISTERS["LIM_CLIP"][2]
+        lim_bypass = False
+        mode = 0
+        active = 0
+        banks = [model.DpdBank.identity(), model.DpdBank.identity()]
+        contents = [model.DpdBank.identity(), model.DpdBank.identity()]
+        version = [0, 1]
+        per_marker = {"clip": [], "lim_bypass": [], "bank": [], "dpd_bypass": []}
+        switches = []
+        timeouts = 0
+
+        # Bank writes in time order, snapshots at each switch request
+        bank_writes = []
+        for operation, transfer in self.transfers:
+            name = model.register_name(operation["addr"]) or ""
+            if operation["write"] and name.startswith("BANK") and not transfer["pslverr"]:
+                bank_writes.append((transfer["cycle"], int(name[4]), int(name[6:-1]), operation["data"]))
+        snapshots = []
+        for item, k in assigned:
+            if item["key"] == "switch":
+                snapshot = [bank.copy() for bank in contents]
+                for cycle, bank, index, data in bank_writes:
+                    if cycle < item["cycle"]:
+                        snapshot[bank].write_word(index, data)
+                snapshots.append((item, k, snapshot))
+                if k is None:
+                    timeouts += 1
+
+        by_marker = {}
+        for item, k in assigned:
+            if k is not None and k < count:
+                by_marker.setdefault(k, []).append(item)
+        for k in range(count):
+            for item in sorted(by_marker.get(k, []), key=lambda entry: entry["cycle"]):
+                if item["key"] == "clip":
+                    clip = item["value"]
+                elif item["key"] == "lim_bypass":
+                    lim_bypass = item["value"]
+                elif item["key"] == "mode":
+                    mode = item["value"]
+                elif item["key"] == "switch":
+                    snapshot = next(snap for entry, _, snap in snapshots if entry is item)
+                    active = 1 - active
+                    banks.append(snapshot[active])
+                    version[active] = len(banks) - 1
+                    switches.append(k)
+            per_marker["clip"].append(clip)
+            per_marker["lim_bypass"].append(lim_bypass)
+            per_marker["bank"].append(version[active])
+            per_marker["dpd_bypass"].append(mode == 0)
+        pending = any(k is not None and k >= count for _, k in assigned if _["key"] == "switch")
+        return {"per_marker": per_marker, "banks": banks, "switches": len(switches),
+                "timeouts": timeouts, "active": active, "mode": mode, "pending": pending,
+                "ambiguous": 0, "choice": []}
+
+    def sample_controls(self, plan, interp_marker, marker_at):
+        per_marker = plan["per_marker"]
+        reset = {"clip": model.REGISTERS["LIM_CLIP"][2], "lim_bypass": False, "bank": 0, "dpd_bypass": True}
+        controls = {}
+        for key, initial in reset.items():
+            values = per_marker[key] + [per_marker[key][-1] if per_marker[key] else initial] * (
+                max(0, len(marker_at) - len(per_marker[key])))
+            controls[key] = model.per_marker(interp_marker, values, initial)
+        return controls
+
+    # APB results
+    def check_apb(self):
+        registers = {name: entry[2] for name, entry in model.REGISTERS.items()}
+        written = set()
+        banks = [model.DpdBank.identity(), model.DpdBank.identity()]
+        cleared = 0
+        slots = [0] * model.NUM_SLOTS
+        touched = set()
+        end_line = self.checker.expected["lines"]
+        for operation, transfer in self.transfers:
+            addr, cycle = operation["addr"], transfer["cycle"]
+            name = model.register_name(addr & ~3)
+            observed_err = bool(transfer["pslverr"])
+            label = f"{self.tag}: {'W' if operation['write'] else 'R'} {addr:03x} ({name or 'unmapped'}) at cycle {cycle}"
+
+            if operation["write"]:
+                expect = operation["expect_err"]
+                if expect is None:
+                    expect = model.static_write_error(addr, operation["data"])
+                if expect is None:
+                    expect = self.dynamic_write_error(name, cycle, registers)
+                if expect is not None and expect != observed_err:
+                    self.report.error(f"{label}: pslverr {int(observed_err)}, expected {int(expect)}")
+                if observed_err:
+                    continue
+                data = operation["data"]
+                touched.add(name)
+                if name == "STATUS":
+                    cleared |= data
+                elif name.startswith("BANK"):
+                    banks[int(name[4])].write_word(int(name[6:-1]), data)
+                elif name.startswith("SLOT["):
+                    slots[int(name[5:-1])] = data & 0x8000003F
+                elif name in registers and model.REGISTERS[name][1] == "RW":
+                    mask = model.REGISTERS[name][3]
+                    registers[name] = data if mask is None else data & mask
+                    written.add(name)
+                continue
+
+            # Reads
+            expect_err = not (name is not None and (addr & 3) == 0)
+            if name in ("CAP_X", "CAP_U", "CAP_Y"):
+                expect_err = None
+            if expect_err is not None and observed_err != expect_err:
+                self.report.error(f"{label}: pslverr {int(observed_err)}, expected {int(expect_err)}")
+            if operation["data"] is not None:
+                value, mask = operation["data"], 0xFFFFFFFF
+            elif operation["at_beat"] == end_line and self.last:
+                value, mask = self.end_value(name, registers, cleared, touched, transfer)
+            else:
+                value, mask = self.static_value(name, registers, written, banks, slots, touched)
+            if value is not None and not observed_err and (transfer["data"] ^ value) & mask:
+                self.report.error(f"{label}: read {transfer['data']:08x}, expected {value:08x}"
+                                  f"{'' if mask == 0xFFFFFFFF else f' under mask {mask:08x}'}")
+
+    def static_value(self, name, registers, written, banks, slots, touched):
+        if name is None:
+            return None, 0
+        if name == "ID":
+            return model.ID_VALUE, 0xFFFFFFFF
+        if name.startswith("BANK"):
+            if self.sent and any(key.startswith("DPD_SWITCH") for key in touched):
+                return None, 0
+            return banks[int(name[4])].read_word(int(name[6:-1])), 0xFFFFFFFF
+        if name.startswith("SLOT["):
+            if "KDATA" in touched:
+                return None, 0
+            return slots[int(name[5:-1])], 0x8000003F
+        entry = model.REGISTERS.get(name)
+        if entry and entry[1] == "RW" and name not in ("KADDR", "KDATA", "CAP_ADDR"):
+            if entry[3] is None and name in written:
+                return None, 0
+            return registers[name], 0xFFFFFFFF
+        return None, 0
+
+    def end_value(self, name, registers, cleared, touched, transfer):
+        """Expected value of an end-of-run read."""
+        sent = self.sent
+        valid = [symbol for symbol in self.symbols if symbol["valid"]]
+        plan = self.plan
+        switches = plan["switches"] if plan else 0
+        counters = {
+            "CNT_SYM_IN": len(valid),
+            "CNT_SYM_OUT": len(sent),
+            "CNT_EARLY_LAST": sum(symbol["early_last"] for symbol in valid),
+            "CNT_LATE_BEATS": sum(symbol["late_beats"] for symbol in valid),
+            "CNT_BAD_CODE": sum(symbol["bad_code"] for symbol in self.symbols),
+            "CNT_SWITCH": switches,
+        }
+        if name in counters:
+            return counters[name], 0xFFFFFFFF
+        if name == "TIMESTAMP":
+            self.end_timestamp = transfer["data"]
+            if abs(transfer["data"] - len(self.dac)) > 1024:
+                self.report.error(f"{self.tag}: TIMESTAMP read {transfer['data']} at the end, "
+                                  f"{len(self.dac)} DAC transfers recorded")
+            return None, 0
+        trailing = self.trailing_underflow()
+        if name == "CNT_UNDERFLOW":
+            if trailing is None:
+                if transfer["data"] not in (self.underflows, self.underflows + 1):
+                    self.report.error(f"{self.tag}: CNT_UNDERFLOW {transfer['data']}, expected "
+                                      f"{self.underflows} or {self.underflows + 1}")
+                return None, 0
+            return self.underflows + int(trailing), 0xFFFFFFFF
+        if name == "STATUS":
+            bits = {
+                "IN_EARLY_LAST": any(symbol["early_last"] for symbol in valid),
+                "IN_LATE_LAST": any(symbol["late_last"] for symbol in valid),
+                "IN_BAD_CODE": any(symbol["bad_code"] for symbol in self.symbols),
+                "UNDERFLOW": self.underflows > 0 or bool(trailing),
+                "SIZE_CHANGE": self.size_changes > 0,
+                "SWITCH_DONE": switches > 0,
+                "SWITCH_TIMEOUT": bool(plan and plan["timeouts"]),
+                "KERNEL_INVALID": any(symbol["tr_wanted"] for symbol in valid),
+                "TR_DEADLINE": False,
+                "KERNEL_REFUSED": False,
+            }
+            value = sum(1 << STATUS_BITS[key] for key, flag in bits.items() if flag)
+            mask = 0xFFFFFFFF & ~cleared
+            if trailing is None:
+                mask &= ~(1 << STATUS_BITS["UNDERFLOW"])
+            if "KDATA" in touched:
+                mask &= ~(1 << STATUS_BITS["KERNEL_REFUSED"])
+            if any(key.startswith("SLOT[") for key in touched):
+                mask &= ~((1 << STATUS_BITS["KERNEL_INVALID"]) | (1 << STATUS_BITS["TR_DEADLINE"]))
+            if "ADAPT_CTRL" in touched:
+                mask &= ~ADAPT_STATUS_MASK
+            return value, mask
+        if name == "DPD_SWITCH" and plan:
+            active = plan["active"]
+            locked = 3 if plan["pending"] else 1 << active
+            value = (int(plan["pending"]) << 4) | (active << 8) | (locked << 12) | (plan["mode"] << 16)
+            return value, 0xFFFFFFFF
+        if name in registers and model.REGISTERS[name][1] == "RW":
+            return registers[name], 0xFFFFFFFF if model.REGISTERS[name][3] is not None else 0
+        return None, 0
+
+    def trailing_underflow(self):
+        """Whether the zero slot after the last symbol was due by the end reads."""
+        if not self.sent:
+            return False
+        stamp = getattr(self, "end_timestamp", None)
+        if stamp is None:
+            return None
+        last = self.sent[-1]
+        end = int(self.marker_pos[len(self.sent) - 1]) + 8 * (last["n_points"] + last["g_points"])
+        latency = self.constants["L_TX"]
+        earliest = end - (latency if latency is not None else LATENCY_BOUND)
+        if stamp > end + 8:
+            return True
+        if stamp < earliest - 8:
+            return False
+        return None
+
+    def dynamic_write_error(self, name, cycle, registers):
+        """PSLVERR of a switch request or bank write where it is certain."""
+        if name is None or not (name == "DPD_SWITCH" or name.startswith("BANK")):
+            return None
+        if (registers["CTRL"] & 3) == 2:
+            return True
+        cycles = self.marker_cycles
+        margin = self.checker.ambiguity
+        timeout = registers["SWITCH_TIMEOUT"]
+        active = 0
+        for operation, transfer in self.transfers:
+            if transfer["cycle"] >= cycle:
+                break
+            if operation["addr"] != DPD_SWITCH or not operation["data"] & 1 or transfer["pslverr"]:
+                continue
+            request = transfer["cycle"]
+            after = [mark for mark in cycles if mark > request]
+            if not after:
+                if cycle - request < timeout - margin:
+                    return True
+                if cycle - request <= timeout + margin:
+                    return None
+                continue
+            if after[0] - request > timeout + margin:
+                continue
+            if after[0] - request >= timeout - margin:
+                return None
+            if cycle < after[0] - margin:
+                return True
+            if cycle <= after[0] + 16:
+                return None
+            active = 1 - active
+        if name == "DPD_SWITCH":
+            return False
+        return int(name[4]) == active
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: check_top.py RUN_DIR", file=sys.stderr)
+        return 2
+    run_dir = argv[1]
+    name = os.path.basename(os.path.normpath(run_dir))
+    try:
+        checker = TopChecker(run_dir)
+        name = checker.name
+        report = checker.run()
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        print(f"FAIL {name}: cannot check run ({type(error).__name__}: {error})")
+        return 1
+
+    constants = checker.constants
+    print(f"timing constants: D_F {constants['D_F']}, L_TX {constants['L_TX']}")
+    for line in report.notes:
+        print(f"  {line}")
+    for line in report.errors[:20]:
+        print(f"  error: {line}")
+    if len(report.errors) > 20:
+        print(f"  ... {len(report.errors) - 20} more errors")
+    if report.errors:
+        print(f"FAIL {name}: {report.errors[0]}")
+        return 1
+    print(f"PASS {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,479 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_vectors.py : test case to testbench vector files
+# =============================================================================
+"""Turn a top-level test case into the files the testbench reads.
+
+Usage: gen_vectors.py CASE.json RUN_DIR
+
+Test case (dv/tests/cases/NAME.json)
+------------------------------------
+``seed``
+    Seed of every random choice in the case.
+``symbols``
+    List of symbols, each with ``size``, ``guard``, ``type`` and ``tr_en``
+    (sideband codes), ``kind`` and ``content``, and optionally ``repeat``.
+    ``kind`` is ``normal`` (N beats), ``early_last`` (``length`` beats),
+    ``late_last`` (N + ``extra`` beats), ``bad_size`` or ``bad_guard``
+    (``length`` beats, default 1024, with size code 6 or guard code 7 unless
+    the codes given are already invalid). N is taken from ``FRAME`` when
+    ``CTRL.SB_OVERRIDE`` is set at the first beat.
+    ``content`` is ``"ofdm"``, ``"random"`` or ``"ramp"``, or an object with
+    ``type`` and its parameters (ofdm: ``occupied``, ``rms``, ``qam``; random:
+    ``amplitude``; ramp: ``start``).
+    Pacing: ``gap_cycles_mean`` (mean idle cycles before each beat),
+    ``"pace": "realtime"`` (one beat per 8 cycles) and ``gap_before`` (extra
+    idle cycles before the first beat). Each may also be given at the top of
+    the case as the default for every symbol.
+``apb``
+    List of operations with ``at_beat`` (a beat index as numbered in
+    beats.txt, or ``"end"``), ``op`` (``write``, ``read`` or ``bank``),
+    ``addr`` (number or register name such as ``CTRL``, ``SLOT[3]``,
+    ``BANK1[16]``), ``data`` (value to write, or the expected read value) and
+    ``expect_err`` (0, 1 or null for "decided by the checker"). A ``bank``
+    operation writes all 97 words of bank ``bank`` with ``coef`` set to
+    ``"identity"``, ``"random"`` (optional ``spread``) or a list of 97 words.
+``dac_ready_pct``, ``run_after_last``, ``reset_at_beat``, ``end_reads``
+    DAC ready probability in percent, cycles to run after the last beat, an
+    optional reset before that beat (a symbol that it cuts is abandoned and
+    the next symbol starts at that beat), and whether the standard end-of-run
+    reads of counters and status are appended (default true).
+
+Run folder, written here
+------------------------
+``beats.txt``
+    ``gap tdata_hex8 tlast tuser_hex3`` per beat. ``gap`` is the idle cycles
+    before the beat is presented. ``tlast`` is 0 (none), 1 (tlast, closing
+    beat), 2 (closing beat N without tlast, drive tlast low) or 3 (tlast that
+    ends discarded beats). Drive ``i_in_tlast`` with bit 0 of the field and
+    log ``inlast`` for fields 1 and 2.
+``apb.txt``
+    ``at_beat W|R addr_hex data_hex8 expect_err``. Operations of beat k run
+    after beat k - 1 has transferred and before beat k is presented, in file
+    order, after a reset at that beat. Operations with at_beat equal to the
+    number of beats run after ``run_after_last`` cycles.
+``config.txt``
+    ``key value`` lines: seed, dac_ready_pct, run_after_last,
+    watchdog_cycles, reset_at_beat (-1 for none).
+``expected.json``
+    Symbol and APB digest for the checker.
+
+Run folder, written by the testbench
+------------------------------------
+``dac.txt``
+    ``tdata_hex8 marker`` per DAC transfer, and a line ``reset`` at each
+    reset.
+``events.txt``
+    ``inlast <cycle> <timestamp>`` per accepted closing beat,
+    ``marker <cycle> <timestamp>`` per DAC marker transfer,
+    ``apb <cycle> R|W addr_hex data_hex8 pslverr`` per completed transfer
+    (data is the read data for reads) and ``reset <cycle>`` at each reset.
+    The cycle counts clocks from the start and the timestamp counts DAC
+    transfers since the last reset.
+
+The testbench records and does not judge. check_top.py compares.
+"""
+
+import json
+import os
+import sys
+
+import numpy as np
+
+import tdv_model as model
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+GUARD_NUMERATOR = (2, 8, 16, 19, 32, 38, 64)
+REALTIME_GAP = 7
+DEFAULT_BAD_LENGTH = 1024
+
+END_READS = (
+    "TIMESTAMP",
+    "STATUS",
+    "CNT_SYM_IN",
+    "CNT_SYM_OUT",
+    "CNT_EARLY_LAST",
+    "CNT_LATE_BEATS",
+    "CNT_BAD_CODE",
+    "CNT_UNDERFLOW",
+    "CNT_SWITCH",
+    "DPD_SWITCH",
+    "CTRL",
+)
+
+CTRL_TR_EN = 1 << 2
+CTRL_SB_OVERRIDE = 1 << 3
+
+
+def fft_points(size_code):
+    return 1024 << size_code
+
+
+def guard_points(size_code, guard_code):
+    return (fft_points(size_code) * GUARD_NUMERATOR[guard_code]) >> 8
+
+
+def code_valid(size_code, guard_code):
+    return size_code <= 5 and guard_code <= 6
+
+
+def parse_int(value):
+    if isinstance(value, str):
+        return int(value, 0)
+    return int(value)
+
+
+# =============================================================================
+# APB operations
+# =============================================================================
+
+def expand_apb(case, rng):
+    """Normalize the case's operations into single transfers."""
+    operations = []
+    for order, entry in enumerate(case.get("apb", [])):
+        at_beat = entry.get("at_beat", "end")
+        at_beat = at_beat if at_beat == "end" else int(at_beat)
+        op = entry["op"].lower()
+        if op == "bank":
+            operations.extend(_bank_writes(entry, at_beat, rng, order))
+            continue
+        addr = entry["addr"]
+        addr = model.register_address(addr) if isinstance(addr, str) and not addr[:1].isdigit() else parse_int(addr)
+        data = entry.get("data")
+        expect_err = entry.get("expect_err")
+        operations.append({
+            "at_beat": at_beat,
+            "write": op == "write",
+            "addr": addr,
+            "data": None if data is None else parse_int(data) & 0xFFFFFFFF,
+            "expect_err": None if expect_err is None else bool(expect_err),
+            "order": order,
+        })
+    return operations
+
+
+def _bank_writes(entry, at_beat, rng, order):
+    coef = entry.get("coef", "identity")
+    if coef == "identity":
+        words = model.DpdBank.identity().to_words()
+    elif coef == "random":
+        spread = float(entry.get("spread", 0.1))
+        words = model.DpdBank.random(rng, tap_spread=spread, knot_spread=spread).to_words()
+    else:
+        words = [parse_int(word) for word in coef]
+    base = model.BANK_WINDOW_BASE + model.BANK_WINDOW_STRIDE * int(entry["bank"])
+    expect_err = entry.get("expect_err")
+    return [{
+        "at_beat": at_beat,
+        "write": True,
+        "addr": base + 4 * index,
+        "data": word,
+        "expect_err": None if expect_err is None else bool(expect_err),
+        "order": order,
+    } for index, word in enumerate(words)]
+
+
+def _operation_key(operation):
+    at_beat = operation["at_beat"]
+    return (float("inf") if at_beat == "end" else int(at_beat), operation["order"])
+
+
+# =============================================================================
+# Symbol content
+# =============================================================================
+
+def content_samples(spec, seed, index, n_points, n_beats):
+    """Samples for the beats of one symbol."""
+    if isinstance(spec, str):
+        spec = {"type": spec}
+    elif "type" not in spec and len(spec) == 1:
+        kind, params = next(iter(spec.items()))
+        spec = dict(params or {}, type=kind)
+    rng = np.random.default_rng([seed, index])
+    length = max(n_points, n_beats)
+    kind = spec.get("type", "ofdm")
+    if kind == "ofdm":
+        codes_i, codes_q, _ = model.ofdm_symbol(
+            rng, n_points, float(spec.get("occupied", 0.8)), float(spec.get("rms", 0.25)),
+            int(spec.get("qam", 64)))
+        if length > n_points:
+            tail_i, tail_q = model.random_symbol(rng, length - n_points, 0.25)
+            codes_i = np.concatenate([codes_i, tail_i])
+            codes_q = np.concatenate([codes_q, tail_q])
+    elif kind == "random":
+        codes_i, codes_q = model.random_symbol(rng, length, float(spec.get("amplitude", 1.0)))
+    elif kind == "ramp":
+        codes_i, codes_q = model.ramp_symbol(length, int(spec.get("start", 0)))
+    else:
+        raise ValueError(f"unknown content {kind}")
+    return codes_i[:n_beats], codes_q[:n_beats]
+
+
+# =============================================================================
+# Generation
+# =============================================================================
+
+class Generator:
+
+    def __init__(self, case, name):
+        self.case = case
+        self.name = name
+        self.seed = int(case.get("seed", 1))
+        self.rng = np.random.default_rng(self.seed)
+        self.operations = expand_apb(case, self.rng)
+        self.reset_line = case.get("reset_at_beat")
+        self.reset_line = -1 if self.reset_line is None else int(self.reset_line)
+        self.beats = []
+        self.symbols = []
+        self.epoch = 0
+        self.operations.sort(key=_operation_key)
+        self.next_operation = 0
+        self.registers = self._reset_registers()
+
+    @staticmethod
+    def _reset_registers():
+        return {name: model.REGISTERS[name][2] for name in ("CTRL", "FRAME", "TR_CFG")}
+
+    # Register state seen by symbol fields
+    def _apply_operations(self, upto, inclusive):
+        while self.next_operation < len(self.operations):
+            operation = self.operations[self.next_operation]
+            at_beat = operation["at_beat"]
+            if at_beat == "end" or at_beat > upto or (at_beat == upto and not inclusive):
+                return
+            self._apply_write(operation)
+            self.next_operation += 1
+
+    def _apply_write(self, operation):
+        if not operation["write"]:
+            return
+        name = model.register_name(operation["addr"])
+        if name not in self.registers:
+            return
+        if operation["expect_err"] or model.static_write_error(operation["addr"], operation["data"]):
+            return
+        mask = model.REGISTERS[name][3]
+        self.registers[name] = operation["data"] & mask
+
+    def _advance(self, line):
+        """Bring the register state to the moment beat line is presented."""
+        if line == self.reset_line:
+            self._apply_operations(line, inclusive=False)
+            self.registers = self._reset_registers()
+            self.epoch += 1
+        self._apply_operations(line, inclusive=True)
+
+    def _gap(self, spec):
+        pace = spec.get("pace", self.case.get("pace"))
+        if pace == "realtime":
+            return REALTIME_GAP
+        mean = float(spec.get("gap_cycles_mean", self.case.get("gap_cycles_mean", 0)))
+        if mean <= 0:
+            return 0
+        return int(self.rng.geometric(1.0 / (mean + 1.0)) - 1)
+
+    def run(self):
+        entries = []
+        for spec in self.case["symbols"]:
+            entries.extend([spec] * int(spec.get("repeat", 1)))
+
+        for spec in entries:
+            self._symbol(spec, len(self.symbols))
+
+        # A reset after the last beat
+        total = len(self.beats)
+        if self.reset_line > total:
+            raise ValueError("reset_at_beat lies past the last beat")
+        if self.reset_line == total:
+            self._advance(total)
+        for operation in self.operations:
+            if operation["at_beat"] == "end" or operation["at_beat"] >= total:
+                operation["at_beat"] = total
+        self._apply_operations(total, inclusive=True)
+
+        if self.case.get("end_reads", True):
+            for name in END_READS:
+                self.operations.append({
+                    "at_beat": total,
+                    "write": False,
+                    "addr": model.register_address(name),
+                    "data": None,
+                    "expect_err": False,
+                    "order": len(self.operations),
+                })
+        self.operations.sort(key=lambda operation: (operation["at_beat"], operation["order"]))
+
+    def _symbol(self, spec, index):
+        first = len(self.beats)
+        self._advance(first)
+
+        # Sideband and effective codes
+        kind = spec.get("kind", "normal")
+        size_code = int(spec.get("size", 0))
+        guard_code = int(spec.get("guard", 4))
+        if kind == "bad_size" and size_code <= 5:
+            size_code = 6
+        if kind == "bad_guard" and guard_code <= 6:
+            guard_code = 7
+        sym_type = int(spec.get("type", 0))
+        tr_en = int(spec.get("tr_en", 0))
+        tuser = size_code | (guard_code << 3) | (sym_type << 6) | (tr_en << 8)
+
+        ctrl = self.registers["CTRL"]
+        override = bool(ctrl & CTRL_SB_OVERRIDE)
+        if override:
+            frame = self.registers["FRAME"]
+            eff_size, eff_guard = frame & 7, (frame >> 4) & 7
+        else:
+            eff_size, eff_guard = size_code, guard_code
+        valid = code_valid(eff_size, eff_guard)
+        n_points = fft_points(eff_size) if valid else 0
+        g_points = guard_points(eff_size, eff_guard) if valid else 0
+
+        # Beat count
+        if kind in ("normal",):
+            n_beats = n_points if valid else DEFAULT_BAD_LENGTH
+        elif kind == "early_last":
+            n_beats = int(spec["length"])
+        elif kind == "late_last":
+            n_beats = (n_points if valid else DEFAULT_BAD_LENGTH) + int(spec.get("extra", 1))
+        elif kind in ("bad_size", "bad_guard"):
+            n_beats = int(spec.get("length", DEFAULT_BAD_LENGTH))
+        else:
+            raise ValueError(f"unknown kind {kind}")
+        if n_beats < 1:
+            raise ValueError("a symbol has at least one beat")
+
+        # Reset inside the symbol abandons it
+        abandoned = first < self.reset_line < first + n_beats
+        if abandoned:
+            n_beats = self.reset_line - first
+
+        content_points = n_points if valid else max(1024, n_beats)
+        codes_i, codes_q = content_samples(spec.get("content", "ofdm"), self.seed, index,
+                                           content_points, n_beats)
+
+        # Closing beat
+        closing = None
+        early = late = False
+        if not abandoned:
+            if not valid:
+                closing = n_beats - 1
+            elif n_beats < n_points:
+                closing, early = n_beats - 1, True
+            elif n_beats == n_points:
+                closing = n_beats - 1
+            else:
+                closing, late = n_points - 1, True
+
+        noise = self.case.get("tuser_noise", True)
+        gap_before = int(spec.get("gap_before", self.case.get("gap_before", 0)))
+        for beat in range(n_beats):
+            if beat > 0:
+                self._advance(first + beat)
+            gap = self._gap(spec) + (gap_before if beat == 0 else 0)
+            last = not abandoned and beat == n_beats - 1
+            if beat == closing:
+                tlast = 1 if last else 2
+            elif last:
+                tlast = 3
+            else:
+                tlast = 0
+            user = tuser if beat == 0 or not noise else int(self.rng.integers(0, 512))
+            word = model.pack_sample(codes_i[beat], codes_q[beat])
+            self.beats.append((gap, word, tlast, user))
+
+        self.symbols.append({
+            "index": index,
+            "epoch": self.epoch,
+            "first_line": first,
+            "n_beats": n_beats,
+            "closing_line": None if closing is None else first + closing,
+            "size_code": size_code,
+            "guard_code": guard_code,
+            "type": sym_type,
+            "tr_en": tr_en,
+            "override": override,
+            "eff_size": eff_size,
+            "eff_guard": eff_guard,
+            "valid": valid and not abandoned,
+            "bad_code": not valid and not abandoned,
+            "abandoned": abandoned,
+            "n_points": n_points,
+            "g_points": g_points,
+            "early_last": early,
+            "late_last": late,
+            "late_beats": max(0, n_beats - n_points) if valid and not abandoned else 0,
+            "tr_wanted": bool(tr_en and (ctrl & CTRL_TR_EN)),
+            "reserve": (self.registers["TR_CFG"] >> 8) & 0x1F,
+        })
+
+    # Output files
+    def watchdog(self):
+        cycles = sum(gap + 1 for gap, _, _, _ in self.beats)
+        for symbol in self.symbols:
+            if symbol["valid"]:
+                cycles += 16 * (symbol["n_points"] + symbol["g_points"])
+        cycles += int(self.case.get("run_after_last", 10000))
+        ready = max(5, int(self.case.get("dac_ready_pct", 100))) / 100.0
+        return int(cycles / ready * 1.5) + 200000
+
+    def write(self, run_dir):
+        os.makedirs(run_dir, exist_ok=True)
+        with open(os.path.join(run_dir, "beats.txt"), "w") as handle:
+            for gap, word, tlast, user in self.beats:
+                handle.write(f"{gap} {word:08x} {tlast} {user:03x}\n")
+
+        with open(os.path.join(run_dir, "apb.txt"), "w") as handle:
+            for operation in self.operations:
+                data = operation["data"] if operation["data"] is not None else 0
+                err = operation["expect_err"]
+                if err is None and operation["write"]:
+                    err = model.static_write_error(operation["addr"], data)
+                letter = "W" if operation["write"] else "R"
+                handle.write(f"{operation['at_beat']} {letter} {operation['addr']:03x} "
+                             f"{data:08x} {int(bool(err))}\n")
+
+        config = {
+            "seed": self.seed,
+            "dac_ready_pct": int(self.case.get("dac_ready_pct", 100)),
+            "run_after_last": int(self.case.get("run_after_last", 10000)),
+            "watchdog_cycles": self.watchdog(),
+            "reset_at_beat": self.reset_line,
+        }
+        with open(os.path.join(run_dir, "config.txt"), "w") as handle:
+            for key, value in config.items():
+                handle.write(f"{key} {value}\n")
+
+        expected = {
+            "name": self.name,
+            "config": config,
+            "lines": len(self.beats),
+            "symbols": self.symbols,
+            "apb": self.operations,
+        }
+        with open(os.path.join(run_dir, "expected.json"), "w") as handle:
+            json.dump(expected, handle, indent=1)
+
+
+def main(argv):
+    if len(argv) != 3:
+        print("usage: gen_vectors.py CASE.json RUN_DIR", file=sys.stderr)
+        return 2
+    with open(argv[1]) as handle:
+        case = json.load(handle)
+    name = os.path.splitext(os.path.basename(argv[1]))[0]
+    generator = Generator(case, name)
+    generator.run()
+    generator.write(argv[2])
+    valid = sum(1 for symbol in generator.symbols if symbol["valid"])
+    print(f"{name}: {len(generator.beats)} beats, {len(generator.symbols)} symbols "
+          f"({valid} valid), {len(generator.operations)} APB transfers")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_model.py : self-tests of the reference model
+# =============================================================================
+import math
+import sys
+
+import numpy as np
+
+import tdv_model as model
+
+# =============================================================================
+# Scalar references
+# =============================================================================
+# Straight per-sample loops over Python ints, written apart from the
+# vectorized model so that the two can be compared.
+
+
+def scalar_dpd(x_i, x_q, bank_sel, bypass, banks):
+    w_hist = []
+    x_hist = []
+    out_i = []
+    out_q = []
+    for n in range(len(x_i)):
+        bank = banks[int(bank_sel[n])]
+        x_hist.insert(0, (int(x_i[n]), int(x_q[n])))
+        acc_i = acc_q = 0
+        for t in range(8):
+            if t < len(x_hist):
+                a_i, a_q = x_hist[t]
+                h_i, h_q = int(bank.h_in[t, 0]), int(bank.h_in[t, 1])
+                acc_i += h_i * a_i - h_q * a_q
+                acc_q += h_i * a_q + h_q * a_i
+        v_i = model.sat(model.rnd(acc_i, 16), 18)
+        v_q = model.sat(model.rnd(acc_q, 16), 18)
+        r = math.isqrt(v_i * v_i + v_q * v_q)
+        product = r * bank.knot_scale
+        s = product >> 27
+        f = (product >> 11) % (1 << 16)
+        if s >= 31:
+            s, f = 30, 1 << 16
+        k0 = bank.knots[s]
+        k1 = bank.knots[s + 1]
+        g_i = int(k0[0]) + model.rnd((int(k1[0]) - int(k0[0])) * f, 16)
+        g_q = int(k0[1]) + model.rnd((int(k1[1]) - int(k0[1])) * f, 16)
+        w_i = model.sat(model.rnd(v_i * g_i - v_q * g_q, 16), 18)
+        w_q = model.sat(model.rnd(v_i * g_q + v_q * g_i, 16), 18)
+        w_hist.insert(0, (w_i, w_q))
+        acc_i = acc_q = 0
+        for t in range(8):
+            if t < len(w_hist):
+                a_i, a_q = w_hist[t]
+                h_i, h_q = int(bank.h_out[t, 0]), int(bank.h_out[t, 1])
+                acc_i += h_i * a_i - h_q * a_q
+                acc_q += h_i * a_q + h_q * a_i
+        if bypass[n]:
+            out_i.append(int(x_i[n]))
+            out_q.append(int(x_q[n]))
+        else:
+            out_i.append(model.sat(model.rnd(acc_i, 16), 16))
+            out_q.append(model.sat(model.rnd(acc_q, 16), 16))
+    return np.array(out_i), np.array(out_q)
+
+
+def scalar_halfband(x, stage):
+    taps = model.halfband_taps(stage)
+    delay = model.halfband_delay(stage)
+    out = []
+    for m in range(len(x)):
+        acc = sum(taps[j] * int(x[m - j]) for j in range(len(taps)) if m - j >= 0)
+        out.append(model.sat(model.rnd(acc, 17), 16))
+        out.append(int(x[m - delay]) if m - delay >= 0 else 0)
+    return np.array(out)
+
+
+def scalar_limiter(x_i, x_q, clip, bypass):
+    window = model.limiter_window()
+    length = len(x_i)
+    reduction = []
+    for n in range(length):
+        r = math.isqrt(int(x_i[n]) ** 2 + int(x_q[n]) ** 2)
+        gain = (int(clip[n]) << 15) // r if r > clip[n] else 1 << 15
+        reduction.append((1 << 15) - gain)
+    out_i = []
+    out_q = []
+    for n in range(length):
+        weighted = 0
+        for k in range(-7, 8):
+            if 0 <= n + k < length:
+                weighted = max(weighted, (reduction[n + k] * window[k + 7]) >> 15)
+        if bypass[n]:
+            out_i.append(int(x_i[n]))
+            out_q.append(int(x_q[n]))
+        else:
+            out_i.append(model.rnd(int(x_i[n]) * ((1 << 15) - weighted), 15))
+            out_q.append(model.rnd(int(x_q[n]) * ((1 << 15) - weighted), 15))
+    return np.array(out_i), np.array(out_q)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+def test_operators():
+    assert model.rnd(3, 1) == 2 and model.rnd(-3, 1) == -1 and model.rnd(-1, 1) == 0
+    assert model.rnd(np.array([5, -5, -6]), 2).tolist() == [1, -1, -1]
+    assert model.sat(40000, 16) == 32767 and model.sat(-40000, 16) == -32768
+    rng = np.random.default_rng(7)
+    values = rng.integers(0, 1 << 50, size=20000)
+    values[:4] = [0, 1, (1 << 50) - 1, (1 << 36) - 1]
+    roots = model.isqrt(values)
+    assert all(int(r) == math.isqrt(int(v)) for r, v in zip(roots, values))
+    assert model.div(7, 2) == 3
+
+
+def test_identity_dpd():
+    rng = np.random.default_rng(1)
+    x_i, x_q = model.random_symbol(rng, 4000)
+    x_i[:4] = [-32768, 32767, -32768, 32767]
+    x_q[:4] = [-32768, -32768, 32767, 32767]
+    for scale in (0, 1, model.KNOT_SCALE_RESET, (1 << 20) - 1):
+        bank = model.DpdBank.identity(scale)
+        u_i, u_q = model.dpd(x_i, x_q, 0, False, [bank, bank])
+        assert np.array_equal(u_i, x_i) and np.array_equal(u_q, x_q), scale
+
+
+def test_dpd_against_scalar():
+    rng = np.random.default_rng(2)
+    length = 600
+    x_i, x_q = model.random_symbol(rng, length)
+    bank_sel = (np.arange(length) // 150) % 2
+    bypass = (np.arange(length) // 100) % 3 == 2
+    for full in (False, True):
+        banks = [model.DpdBank.random(rng, full_range=full) for _ in range(2)]
+        expected = scalar_dpd(x_i, x_q, bank_sel, bypass, banks)
+        observed = model.dpd(x_i, x_q, bank_sel, bypass, banks)
+        assert np.array_equal(expected[0], observed[0]) and np.array_equal(expected[1], observed[1])
+
+
+def test_bank_words():
+    rng = np.random.default_rng(3)
+    bank = model.DpdBank.random(rng, full_range=True)
+    words = bank.to_words()
+    assert len(words) == model.BANK_WORDS
+    for form in (words, bank.to_read_words()):
+        again = model.DpdBank.from_words(form)
+        assert np.array_equal(again.h_in, bank.h_in) and np.array_equal(again.knots, bank.knots)
+        assert np.array_equal(again.h_out, bank.h_out) and again.knot_scale == bank.knot_scale
+    identity = model.DpdBank.identity().to_words()
+    assert identity[0] == 0x10000 and identity[16] == 0x10000 and identity[17] == 0
+    assert identity[80] == 0x10000 and identity[96] == 0x1F000
+
+
+def test_halfband():
+    rng = np.random.default_rng(4)
+    for stage in range(3):
+        assert sum(model.halfband_taps(stage)) == 1 << 17
+        x = rng.integers(-32768, 32768, size=300)
+        assert np.array_equal(model.halfband(x, stage), scalar_halfband(x, stage))
+
+    # DC gain of the cascade is exactly one once the histories fill
+    level = np.full(64, 12345, dtype=np.int64)
+    y_i, y_q = model.interp(level, -level)
+    assert np.all(y_i[200:] == 12345) and np.all(y_q[200:] == -12345)
+
+
+def test_marker_image():
+    rng = np.random.default_rng(5)
+    x_i, x_q = model.random_symbol(rng, 40)
+    marker = np.zeros(40, dtype=bool)
+    marker[[3, 17]] = True
+    y_i, y_q, y_marker = model.interp_marked(x_i, x_q, marker)
+    positions = np.nonzero(y_marker)[0]
+    assert positions.tolist() == [8 * 3 + model.INTERP_IMAGE_OFFSET, 8 * 17 + model.INTERP_IMAGE_OFFSET]
+    assert y_i[positions[0]] == x_i[3] and y_q[positions[1]] == x_q[17]
+
+
+def test_limiter():
+    rng = np.random.default_rng(6)
+    length = 3000
+    x_i, x_q = model.random_symbol(rng, length)
+    clip = np.where(np.arange(length) < 1500, 20000, 9000)
+    bypass = (np.arange(length) // 250) % 5 == 4
+    expected = scalar_limiter(x_i, x_q, clip, bypass)
+    observed = model.limiter(x_i, x_q, clip, bypass)
+    assert np.array_equal(expected[0], observed[0]) and np.array_equal(expected[1], observed[1])
+
+    # Bound on the limited samples
+    magnitude = np.hypot(observed[0], observed[1])
+    assert np.all(magnitude[~bypass] <= clip[~bypass] + 2)
+    assert np.array_equal(observed[0][bypass], x_i[bypass])
+
+    # Bypass everywhere and a clip at full scale are both transparent
+    same = model.limiter(x_i, x_q, 20000, True)
+    assert np.array_equal(same[0], x_i)
+    quiet = model.limiter(x_i // 2, x_q // 2, 0x7FFF, False)
+    assert np.array_equal(quiet[0], x_i // 2)
+
+
+def test_float_dpd_nmse():
+    rng = np.random.default_rng(8)
+    x_i, x_q, _ = model.ofdm_symbol(rng, 8192, occupied=0.8, rms=0.3)
+    slot_i, slot_q = model.interp(x_i, x_q)
+    lim_i, lim_q = model.limiter(slot_i, slot_q, 0x7000, False)
+    # The fixed-point output saturates at full scale and the reference does
+    # not, so the banks are kept mild enough that no output reaches it.
+    for _ in range(4):
+        bank = model.DpdBank.random(rng, knot_spread=0.05, range_low=0.9, range_high=1.1)
+        fixed = model.dpd(lim_i, lim_q, 0, False, [bank, bank])
+        real = model.dpd(model.to_real(lim_i), model.to_real(lim_q), 0, False, [bank, bank], fixed=False)
+        assert max(np.max(np.abs(real[0])), np.max(np.abs(real[1]))) < 1.0
+        nmse = model.nmse_db(real, (model.to_real(fixed[0]), model.to_real(fixed[1])))
+        assert nmse <= -65.0, nmse
+
+
+def test_float_identity():
+    rng = np.random.default_rng(9)
+    x = rng.uniform(-1, 1, size=500)
+    bank = model.DpdBank.identity()
+    u_i, u_q = model.dpd(x, -x, 0, False, [bank, bank], fixed=False)
+    assert np.allclose(u_i, x) and np.allclose(u_q, -x)
+    y_i, _ = model.interp(np.full(50, 0.5), np.zeros(50), fixed=False)
+    assert np.allclose(y_i[200:], 0.5)
+
+
+def test_tone_reservation():
+    rng = np.random.default_rng(10)
+    x_i, x_q, _ = model.ofdm_symbol(rng, 1024, occupied=0.8, rms=0.2)
+    kernel_i = np.zeros(1024, dtype=np.int64)
+    kernel_q = np.zeros(1024, dtype=np.int64)
+    kernel_i[0] = 1 << model.KERNEL_FRAC
+    clip = 16500
+    y_i, y_q, stats = model.tone_reservation(x_i, x_q, kernel_i, kernel_q, 32, clip, 0x8000)
+    # A peak left a code above the clip gets a step that rounds to zero, so
+    # the pass count can be used up without a clear exit.
+    assert stats["passes"] > 0 and stats["peak_after"] <= clip + 2
+    changed = np.nonzero((y_i != x_i) | (y_q != x_q))[0]
+    assert set(changed.tolist()) <= set(stats["peaks"])
+
+    # Floating-point mode with the same unit kernel lands on the clip exactly
+    f_i, f_q, f_stats = model.tone_reservation(
+        model.to_real(x_i), model.to_real(x_q), kernel_i / 16384.0, kernel_q / 16384.0,
+        32, clip / 32768.0, 1.0, fixed=False)
+    assert f_stats["peak_after"] <= clip / 32768.0 + 1e-12
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+
+def main():
+    failed = 0
+    for name, test in sorted(globals().items()):
+        if not name.startswith("test_") or not callable(test):
+            continue
+        try:
+            test()
+            print(f"PASS {name}")
+        except AssertionError as error:
+            failed += 1
+            print(f"FAIL {name}: {error}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
