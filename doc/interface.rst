@@ -673,7 +673,7 @@ event in the same cycle as a clearing write leaves the bit set.
      - a symbol starts draining with a size other than the previous symbol's
    * - 5
      - ``SWITCH_DONE``
-     - the last sample of the previous bank leaves the DPD after a switch
+     - the marker sample of a switch is first presented on ``o_dac_tdata``
    * - 6
      - ``SWITCH_TIMEOUT``
      - a switch request saw no marker within ``SWITCH_TIMEOUT``
@@ -1005,9 +1005,15 @@ that enters the DPD datapath selects the other bank for itself and every later
 sample, clears ``PENDING`` and sets ``TRANSITION``. Every DPD output sample is
 computed entirely with the bank and mode that its input sample carried, so
 samples already inside the datapath finish with the previous bank. When the
-marker sample leaves the DPD, ``TRANSITION`` clears, ``SWITCH_DONE`` is set and
+marker sample is first presented on ``o_dac_tdata``, so every sample of the
+previous bank has left, ``TRANSITION`` clears, ``SWITCH_DONE`` is set and
 ``CNT_SWITCH`` increments. A request that sees no marker within
 ``SWITCH_TIMEOUT`` clock cycles is withdrawn and sets ``SWITCH_TIMEOUT``.
+
+Two cases are left open by one or two cycles, and a test must accept either
+outcome. A request whose write completes within two cycles of a marker entering
+the DPD may take that marker or the next one. A timeout is signalled between
+``SWITCH_TIMEOUT`` and ``SWITCH_TIMEOUT + 2`` cycles after the write completes.
 
 A ``CTRL.DPD_MODE`` change is applied by the next marker in the same way,
 whether or not a switch is pending.
