@@ -86,16 +86,16 @@ package tdv_pkg;
   // Guard length in samples: N * numerator / 256
   function automatic logic [SAMPLE_IDX_W-1:0] guard_points(input logic [SIZE_CODE_W-1:0] size,
                                                            input logic [GUARD_CODE_W-1:0] guard);
-    logic [5:0] num;
+    logic [6:0] num;
     case (guard)
-      GUARD_1_128:  num = 6'd2;
-      GUARD_1_32:   num = 6'd8;
-      GUARD_1_16:   num = 6'd16;
-      GUARD_19_256: num = 6'd19;
-      GUARD_1_8:    num = 6'd32;
-      GUARD_19_128: num = 6'd38;
-      GUARD_1_4:    num = 6'd64;
-      default:      num = 6'd0;
+      GUARD_1_128:  num = 7'd2;
+      GUARD_1_32:   num = 7'd8;
+      GUARD_1_16:   num = 7'd16;
+      GUARD_19_256: num = 7'd19;
+      GUARD_1_8:    num = 7'd32;
+      GUARD_19_128: num = 7'd38;
+      GUARD_1_4:    num = 7'd64;
+      default:      num = 7'd0;
     endcase
     return SAMPLE_IDX_W'((32'(num) << (32'(size) + 10)) >> 8);
   endfunction

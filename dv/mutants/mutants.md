@@ -25,7 +25,7 @@ The mutants are listed in the following table.
 | M03 | interp | rtl/interp/tdv_hb_stage.sv:147 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh |
 | M04 | dpd | rtl/dpd/tdv_dpd.sv:218 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/dpd/run.sh |
 | M05 | regs | rtl/regs/tdv_regs.sv:332 | control | stuck bit | `error_r     <= error_nxt;` | `error_r     <= (error_nxt) \| 1'b1;` | dv/unit/regs/run.sh |
-| M06 | common | rtl/common/tdv_pkg.sv:93 | control | stuck bit | `GUARD_1_16:   num = 6'd16;` | `GUARD_1_16:   num = (6'd16) \| 1'b1;` | dv/unit/guard/run.sh |
+| M06 | common | rtl/common/tdv_pkg.sv:93 | control | stuck bit | `GUARD_1_16:   num = 7'd16;` | `GUARD_1_16:   num = (7'd16) \| 1'b1;` | dv/unit/guard/run.sh |
 | M07 | intake | rtl/intake/tdv_intake_buffers.sv:217 | control | stuck bit | `evt_symbol_in_r <= i_leave;` | `evt_symbol_in_r <= (i_leave) \| 1'b1;` | dv/unit/intake/run.sh |
 | M08 | guard | rtl/guard/tdv_guard.sv:310 | control | stuck bit | `assign o_evt_size_change = slot_cycle && size_change_evt_r;` | `assign o_evt_size_change = (slot_cycle && size_change_evt_r) \| 1'b1;` | dv/unit/guard/run.sh |
 | M09 | interp | rtl/interp/tdv_hb_stage.sv:178 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/interp/run.sh |
