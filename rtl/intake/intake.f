@@ -1,0 +1,4 @@
+rtl/intake/tdv_intake_peak.sv
+rtl/intake/tdv_intake_buffers.sv
+rtl/intake/tdv_intake_store.sv
+rtl/intake/tdv_intake.sv

@@ -1,0 +1,262 @@
+// =============================================================================
+// tdv_intake_store.sv : symbol buffers and their role crossbar
+// =============================================================================
+module tdv_intake_store
+  import tdv_pkg::*;
+#(
+    localparam int ROW_ADDR_W = $clog2(MACRO_DEPTH),
+    localparam int HALF_W     = WORD_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Roles
+    input buf_state_e                 i_buf_state [NUM_BUFFERS],
+    input logic       [BUF_IDX_W-1:0] i_reduce_ptr,
+    input logic       [BUF_IDX_W-1:0] i_drain_ptr,
+
+    // Fill write port
+    input logic                  i_wr_en,
+    input logic [ BUF_IDX_W-1:0] i_wr_buf,
+    input logic [ROW_ADDR_W-1:0] i_wr_row,
+    input logic [ ROW_BANKS-1:0] i_wr_banks,
+    input logic [    WORD_W-1:0] i_wr_data,
+
+    // Drain port
+    input  logic                   i_drain_rd_en,
+    input  logic [WORD_ADDR_W-1:0] i_drain_rd_addr,
+    output logic [     WORD_W-1:0] o_drain_rd_data,
+
+    // TR port
+    input  logic                   i_tr_rd_en,
+    input  logic [PAIR_ADDR_W-1:0] i_tr_rd_pair,
+    output logic [   2*WORD_W-1:0] o_tr_rd_data,
+    input  logic                   i_tr_wr_en,
+    input  logic [PAIR_ADDR_W-1:0] i_tr_wr_pair,
+    input  logic [   2*WORD_W-1:0] i_tr_wr_data
+);
+
+  localparam int BANK_SEL_W = $clog2(ROW_BANKS);
+  localparam int NUM_ROW_BANKS = NUM_BUFFERS * ROW_BANKS;
+  localparam int NUM_PAIR_SELS = NUM_BUFFERS * 2;
+
+  // ---------------------------------------------------------------------------
+  // Role decode
+  // ---------------------------------------------------------------------------
+  logic [NUM_BUFFERS-1:0] fill_role;
+  logic [NUM_BUFFERS-1:0] tr_role;
+  logic [NUM_BUFFERS-1:0] drain_role;
+
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role
+    localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
+
+    assign fill_role[b] = i_buf_state[b] == BUF_FILL;
+    assign tr_role[b] = (i_buf_state[b] == BUF_TR) && (i_reduce_ptr == BUF_ID);
+    // The drain side may prefetch from a buffer waiting at the drain pointer,
+    // before it takes the buffer with drain_start.
+    assign drain_role[b] = (i_drain_ptr == BUF_ID) &&
+        ((i_buf_state[b] == BUF_WAIT_OUT) || (i_buf_state[b] == BUF_DRAIN));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row bank requests
+  // ---------------------------------------------------------------------------
+  logic [ROW_ADDR_W-1:0] tr_rd_row;
+  logic [ROW_ADDR_W-1:0] tr_wr_row;
+  logic [ROW_ADDR_W-1:0] drain_row;
+  logic [BANK_SEL_W-1:0] drain_bank;
+
+  assign tr_rd_row  = i_tr_rd_pair[PAIR_ADDR_W-1:1];
+  assign tr_wr_row  = i_tr_wr_pair[PAIR_ADDR_W-1:1];
+  assign drain_row  = i_drain_rd_addr[WORD_ADDR_W-1:BANK_SEL_W];
+  assign drain_bank = i_drain_rd_addr[BANK_SEL_W-1:0];
+
+  logic [NUM_ROW_BANKS-1:0] fill_hit;
+  logic [NUM_ROW_BANKS-1:0] tr_wr_hit;
+  logic [NUM_ROW_BANKS-1:0] tr_rd_hit;
+  logic [NUM_ROW_BANKS-1:0] drain_hit;
+  logic [NUM_ROW_BANKS-1:0] bank_en;
+  logic [NUM_ROW_BANKS-1:0] bank_wr;
+  logic [   ROW_ADDR_W-1:0] bank_addr [NUM_ROW_BANKS];
+  logic [       WORD_W-1:0] bank_wdata[NUM_ROW_BANKS];
+  logic [       WORD_W-1:0] bank_rdata[NUM_ROW_BANKS];
+
+  // Row banks 0 and 1 hold even pairs and banks 2 and 3 odd pairs, and the
+  // even bank of each pair carries the low half of the pair.
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
+    for (genvar r = 0; r < ROW_BANKS; r++) begin : g_bank
+      localparam int K = b * ROW_BANKS + r;
+      localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
+      localparam logic [BANK_SEL_W-1:0] BANK_ID = BANK_SEL_W'(r);
+      localparam bit PAIR_ODD = r >= 2;
+      localparam bit UPPER_HALF = (r % 2) == 1;
+
+      assign fill_hit[K]  = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
+      assign tr_wr_hit[K] = i_tr_wr_en && tr_role[b] && (i_tr_wr_pair[0] == PAIR_ODD);
+      assign tr_rd_hit[K] = i_tr_rd_en && tr_role[b] && (i_tr_rd_pair[0] == PAIR_ODD);
+      assign drain_hit[K] = i_drain_rd_en && drain_role[b] && (drain_bank == BANK_ID);
+      assign bank_en[K]   = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
+      assign bank_wr[K]   = fill_hit[K] || tr_wr_hit[K];
+
+      always_comb begin
+        if (fill_hit[K]) begin
+          bank_addr[K] = i_wr_row;
+        end else if (tr_wr_hit[K]) begin
+          bank_addr[K] = tr_wr_row;
+        end else if (tr_rd_hit[K]) begin
+          bank_addr[K] = tr_rd_row;
+        end else begin
+          bank_addr[K] = drain_row;
+        end
+      end
+
+      if (UPPER_HALF) begin : g_upper
+        assign bank_wdata[K] = fill_hit[K] ? i_wr_data : i_tr_wr_data[HALF_W+:HALF_W];
+      end else begin : g_lower
+        assign bank_wdata[K] = fill_hit[K] ? i_wr_data : i_tr_wr_data[0+:HALF_W];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Macros
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < NUM_ROW_BANKS; k++) begin : g_row_bank
+    for (genvar c = 0; c < MACROS_PER_ROW; c++) begin : g_macro
+      tdv_ram_1p #(
+          .DEPTH(MACRO_DEPTH),
+          .WIDTH(MACRO_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (bank_en[k]),
+          .i_wr   (bank_wr[k]),
+          .i_addr (bank_addr[k]),
+          .i_wdata(bank_wdata[k][c*MACRO_W+:MACRO_W]),
+          .i_wmask({MACRO_W{1'b1}}),
+          .o_rdata(bank_rdata[k][c*MACRO_W+:MACRO_W])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain read return
+  // ---------------------------------------------------------------------------
+  logic                     drain_valid_s1_r;
+  logic                     drain_valid_s2_r;
+  logic [NUM_ROW_BANKS-1:0] drain_sel_s1_r;
+  logic [NUM_ROW_BANKS-1:0] drain_sel_s2_r;
+  logic [       WORD_W-1:0] drain_word;
+  logic [       WORD_W-1:0] drain_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_valid_s1_r <= 1'b0;
+      drain_valid_s2_r <= 1'b0;
+      drain_sel_s1_r   <= '0;
+      drain_sel_s2_r   <= '0;
+    end else begin
+      drain_valid_s1_r <= |drain_hit;
+      drain_valid_s2_r <= drain_valid_s1_r;
+      drain_sel_s1_r   <= drain_hit;
+      drain_sel_s2_r   <= drain_sel_s1_r;
+    end
+  end
+
+  always_comb begin
+    drain_word = '0;
+    for (int k = 0; k < NUM_ROW_BANKS; k++) begin
+      drain_word = drain_word | (bank_rdata[k] & {WORD_W{drain_sel_s2_r[k]}});
+    end
+  end
+
+  // A later TR read of the same macros would change the macro output
+  // register, so the returned word is held here until the next drain read.
+  always_ff @(posedge i_clk) begin
+    if (drain_valid_s2_r) begin
+      drain_hold_r <= drain_word;
+    end
+  end
+
+  assign o_drain_rd_data = drain_valid_s2_r ? drain_word : drain_hold_r;
+
+  // ---------------------------------------------------------------------------
+  // TR read return
+  // ---------------------------------------------------------------------------
+  logic [NUM_PAIR_SELS-1:0] tr_sel;
+  logic [NUM_PAIR_SELS-1:0] tr_sel_s1_r;
+  logic [NUM_PAIR_SELS-1:0] tr_sel_s2_r;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUFFERS; b++) begin
+      tr_sel[2*b]   = i_tr_rd_en && tr_role[b] && !i_tr_rd_pair[0];
+      tr_sel[2*b+1] = i_tr_rd_en && tr_role[b] && i_tr_rd_pair[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tr_sel_s1_r <= '0;
+      tr_sel_s2_r <= '0;
+    end else begin
+      tr_sel_s1_r <= tr_sel;
+      tr_sel_s2_r <= tr_sel_s1_r;
+    end
+  end
+
+  always_comb begin
+    o_tr_rd_data = '0;
+    for (int s = 0; s < NUM_PAIR_SELS; s++) begin
+      o_tr_rd_data = o_tr_rd_data |
+          ({bank_rdata[2*s+1], bank_rdata[2*s]} & {(2 * WORD_W) {tr_sel_s2_r[s]}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role_check
+    a_one_role :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {fill_role[b], tr_role[b], drain_role[b]}
+    ));
+  end
+
+  for (genvar k = 0; k < NUM_ROW_BANKS; k++) begin : g_bank_check
+    a_one_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {fill_hit[k], tr_wr_hit[k], tr_rd_hit[k], drain_hit[k]}
+    ));
+  end
+
+  a_fill_in_role :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en |-> i_buf_state[i_wr_buf] == BUF_FILL);
+  a_fill_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_banks != '0);
+  a_tr_rd_in_role :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr_rd_en |-> i_buf_state[i_reduce_ptr] == BUF_TR);
+  a_tr_wr_in_role :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr_wr_en |-> i_buf_state[i_reduce_ptr] == BUF_TR);
+  a_tr_rd_wr_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_tr_rd_en && i_tr_wr_en) |-> (i_tr_rd_pair[0] != i_tr_wr_pair[0]));
+  a_drain_in_role :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain_rd_en |-> drain_role[i_drain_ptr]);
+  a_drain_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_valid_s2_r |-> $onehot(
+      drain_sel_s2_r
+  ));
+  a_tr_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tr_sel_s2_r));
+  a_no_x_ctrl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_wr_en, i_drain_rd_en, i_tr_rd_en, i_tr_wr_en}
+  ));
+`endif
+
+endmodule
