@@ -7,7 +7,8 @@ cd "$(dirname "$0")/.."
 
 sram_dir=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 sram_models=("$sram_dir/RM_IHPSG13_1P_1024x64_c2_bm_bist.v"
-             "$sram_dir/RM_IHPSG13_1P_2048x64_c2_bm_bist.v")
+             "$sram_dir/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
+             "$sram_dir/RM_IHPSG13_1P_core_behavioral_bm_bist.v")
 log=build/logs
 mkdir -p "$log"
 status=0
@@ -41,7 +42,8 @@ for model in "${sram_models[@]}"; do
     exit 1
   fi
 done
-check verilator_macro verilator --lint-only -Wall --top-module tdv_top -DTDV_SRAM_MACRO \
+# The PDK models carry specify blocks, which Verilator ignores with a warning.
+check verilator_macro verilator --lint-only -Wall -Wno-SPECIFYIGN --top-module tdv_top -DTDV_SRAM_MACRO \
   scripts/lint_waivers.vlt -f rtl/tdv_top.f "${sram_models[@]}"
 check slang_macro slang --top tdv_top -DTDV_SRAM_MACRO -Weverything \
   --suppress-warnings "$sram_dir" -f rtl/tdv_top.f "${sram_models[@]}"

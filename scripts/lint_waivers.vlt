@@ -5,3 +5,6 @@
 
 // PDK SRAM models are third-party files read only for their port lists
 lint_off -file "*/sg13g2_sram/verilog/*"
+
+// Package constants also serve the TR and adaptation units and the testbench
+lint_off -rule UNUSEDPARAM -file "*rtl/common/tdv_pkg.sv"
