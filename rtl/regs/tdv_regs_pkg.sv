@@ -1,0 +1,181 @@
+// =============================================================================
+// tdv_regs_pkg.sv : register map, field layout and reset values
+// =============================================================================
+package tdv_regs_pkg;
+
+  import tdv_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // APB widths
+  // ---------------------------------------------------------------------------
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = 4;
+
+  typedef logic [APB_ADDR_W-1:0] apb_addr_t;
+  typedef logic [APB_DATA_W-1:0] apb_data_t;
+
+  // ---------------------------------------------------------------------------
+  // Register offsets
+  // ---------------------------------------------------------------------------
+  localparam apb_addr_t ADDR_ID = 12'h000;
+  localparam apb_addr_t ADDR_CTRL = 12'h004;
+  localparam apb_addr_t ADDR_FRAME = 12'h008;
+  localparam apb_addr_t ADDR_TR_CFG = 12'h00C;
+  localparam apb_addr_t ADDR_TR_CLIP = 12'h010;
+  localparam apb_addr_t ADDR_LIM_CLIP = 12'h014;
+  localparam apb_addr_t ADDR_DPD_SWITCH = 12'h018;
+  localparam apb_addr_t ADDR_SWITCH_TIMEOUT = 12'h01C;
+  localparam apb_addr_t ADDR_STATUS = 12'h020;
+  localparam apb_addr_t ADDR_IRQ_MASK = 12'h024;
+  localparam apb_addr_t ADDR_IRQ_STATUS = 12'h028;
+  localparam apb_addr_t ADDR_BUF_STATE = 12'h02C;
+  localparam apb_addr_t ADDR_TIMESTAMP = 12'h030;
+  localparam apb_addr_t ADDR_CNT_FIRST = 12'h040;
+  localparam apb_addr_t ADDR_CNT_LAST = 12'h058;
+  localparam apb_addr_t ADDR_TR_STAT0 = 12'h060;
+  localparam apb_addr_t ADDR_TR_STAT1 = 12'h064;
+  localparam apb_addr_t ADDR_KADDR = 12'h080;
+  localparam apb_addr_t ADDR_KDATA = 12'h084;
+  localparam apb_addr_t ADDR_KSTATUS = 12'h088;
+  localparam apb_addr_t ADDR_SLOT_FIRST = 12'h100;
+  localparam apb_addr_t ADDR_SLOT_LAST = 12'h15C;
+
+  // Bank windows sit at 0x400 + 0x200 b, so paddr[11:10] is 01 for both
+  localparam int BANK_WINDOW_MSB = 11;
+  localparam int BANK_WINDOW_LSB = 10;
+  localparam int BANK_SELECT_BIT = 9;
+  localparam int BANK_INDEX_LSB = 2;
+
+  localparam apb_data_t ID_VALUE = 32'h5444_5631;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    CNT_SYM_IN     = 0,
+    CNT_SYM_OUT    = 1,
+    CNT_EARLY_LAST = 2,
+    CNT_LATE_BEATS = 3,
+    CNT_BAD_CODE   = 4,
+    CNT_UNDERFLOW  = 5,
+    CNT_SWITCH     = 6
+  } counter_e;
+
+  localparam int NUM_COUNTERS = 7;
+  localparam int COUNTER_W = 32;
+
+  // ---------------------------------------------------------------------------
+  // Field positions
+  // ---------------------------------------------------------------------------
+  localparam int CTRL_DPD_MODE_LSB = 0;
+  localparam int CTRL_TR_EN_BIT = 2;
+  localparam int CTRL_SB_OVERRIDE_BIT = 3;
+  localparam int CTRL_LIM_BYPASS_BIT = 4;
+
+  localparam int FRAME_SIZE_LSB = 0;
+  localparam int FRAME_GUARD_LSB = 4;
+
+  localparam int TR_CFG_PASSES_LSB = 0;
+  localparam int TR_CFG_RESERVE_LSB = 8;
+  localparam int TR_CFG_STEP_GAIN_LSB = 16;
+  localparam int RESERVE_W = 5;
+  localparam int LEVEL_W = 16;
+
+  localparam int SWITCH_REQ_BIT = 0;
+  localparam int SWITCH_PENDING_BIT = 4;
+  localparam int SWITCH_TRANSITION_BIT = 5;
+  localparam int SWITCH_ACTIVE_BIT = 8;
+  localparam int SWITCH_LOCKED_LSB = 12;
+  localparam int SWITCH_MODE_LSB = 16;
+
+  localparam int BUF_STATE_STRIDE = 4;
+  localparam int BUF_FILL_PTR_LSB = 16;
+  localparam int BUF_REDUCE_PTR_LSB = 20;
+  localparam int BUF_DRAIN_PTR_LSB = 24;
+
+  localparam int SLOT_BASE_LSB = 0;
+  localparam int SLOT_BUSY_BIT = 30;
+  localparam int SLOT_VALID_BIT = 31;
+
+  localparam int KSTATUS_EMPTY_BIT = 0;
+
+  // ---------------------------------------------------------------------------
+  // Field limits
+  // ---------------------------------------------------------------------------
+  localparam logic [PASS_W-1:0] PASSES_MIN = 6'd1;
+  localparam logic [PASS_W-1:0] PASSES_MAX = 6'(MAX_PASSES);
+  localparam logic [RESERVE_W-1:0] RESERVE_MAX = 5'd16;
+  localparam logic [SIZE_CODE_W-1:0] SIZE_MAX = FFT_32K;
+  localparam logic [1:0] DPD_MODE_ILLEGAL = 2'd3;
+  localparam logic [BANK_INDEX_W-1:0] SCALE_INDEX = 7'(BANK_SCALE_IDX);
+
+  // ---------------------------------------------------------------------------
+  // Register contents
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       lim_bypass;
+    logic       sb_override;
+    logic       tr_en;
+    logic [1:0] dpd_mode;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [GUARD_CODE_W-1:0] guard;
+    logic [SIZE_CODE_W-1:0]  size;
+  } frame_t;
+
+  typedef struct packed {
+    logic [15:0]          step_gain;
+    logic [RESERVE_W-1:0] reserve;
+    logic [PASS_W-1:0]    passes;
+  } tr_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+  localparam ctrl_t CTRL_RESET = '{
+      lim_bypass: 1'b0,
+      sb_override: 1'b0,
+      tr_en: 1'b1,
+      dpd_mode: DPD_BYPASS
+  };
+  localparam frame_t FRAME_RESET = '{guard: GUARD_1_8, size: FFT_8K};
+  localparam tr_cfg_t TR_CFG_RESET = '{step_gain: 16'h8000, reserve: 5'd8, passes: 6'd16};
+  localparam logic [LEVEL_W-1:0] TR_CLIP_RESET = 16'h4000;
+  localparam logic [LEVEL_W-1:0] LIM_CLIP_RESET = 16'h7FFF;
+  localparam apb_data_t SWITCH_TIMEOUT_RESET = 32'h0008_0000;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  typedef logic [4:0] reg_sel_t;
+
+  localparam reg_sel_t SEL_NONE = 5'd0;
+  localparam reg_sel_t SEL_ID = 5'd1;
+  localparam reg_sel_t SEL_CTRL = 5'd2;
+  localparam reg_sel_t SEL_FRAME = 5'd3;
+  localparam reg_sel_t SEL_TR_CFG = 5'd4;
+  localparam reg_sel_t SEL_TR_CLIP = 5'd5;
+  localparam reg_sel_t SEL_LIM_CLIP = 5'd6;
+  localparam reg_sel_t SEL_DPD_SWITCH = 5'd7;
+  localparam reg_sel_t SEL_SWITCH_TIMEOUT = 5'd8;
+  localparam reg_sel_t SEL_STATUS = 5'd9;
+  localparam reg_sel_t SEL_IRQ_MASK = 5'd10;
+  localparam reg_sel_t SEL_IRQ_STATUS = 5'd11;
+  localparam reg_sel_t SEL_BUF_STATE = 5'd12;
+  localparam reg_sel_t SEL_TIMESTAMP = 5'd13;
+  localparam reg_sel_t SEL_COUNTER = 5'd14;
+  localparam reg_sel_t SEL_TR_STAT = 5'd15;
+  localparam reg_sel_t SEL_KADDR = 5'd16;
+  localparam reg_sel_t SEL_KDATA = 5'd17;
+  localparam reg_sel_t SEL_KSTATUS = 5'd18;
+  localparam reg_sel_t SEL_SLOT = 5'd19;
+  localparam reg_sel_t SEL_BANK = 5'd20;
+
+  // ---------------------------------------------------------------------------
+  // Defined status bits
+  // ---------------------------------------------------------------------------
+  localparam logic [STATUS_W-1:0] STATUS_DEFINED = 32'h00FF_03FF;
+
+endpackage
