@@ -1,0 +1,161 @@
+=====================================
+Turtledove-DFE Verification Plan
+=====================================
+
+1 Approach
+==========
+
+The block is verified against one NumPy transaction-level model
+(``dv/model/tdv_model.py``) with a fixed-point mode, bit-exact to the datapath
+specification, and a floating-point mode. The model and every test are written
+from the specification without reference to the RTL bodies. Expected values
+come from the model or from the specification's own rules, never from the
+design. Where the model and the RTL disagree, the specification decides which
+is fixed.
+
+A test case is a JSON file in ``dv/tests/cases/``. ``gen_vectors.py`` turns it
+into the beats, register operations and settings that the module-based
+SystemVerilog testbench (``dv/tb/``) plays into ``tdv_top``. The testbench
+records every DAC transfer and the events it sees, and ``check_top.py``
+compares the whole DAC stream sample by sample with the model, checks the
+schedule rules, the marker count and the counters and status read at the end.
+Every simulation runs with assertions on and from random initial state, with a
+cycle watchdog.
+
+2 Tests
+=======
+
+2.1 Unit tests
+--------------
+
+The units with the most state have testbenches of their own. They are listed
+below with the make target that runs them.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Content
+     - Target
+   * - ``unit_intake``
+     - Stored words, descriptors, early and late ``tlast``, invalid codes, no
+       free buffer, TR pair port, reset with traffic
+     - ``make test``
+   * - ``unit_guard``
+     - Prefix and body order, unaligned prefix, back-to-back symbols, underflow
+       and restart, size change, stalls, time-base wrap, reset
+     - ``make test``
+   * - ``unit_interp``
+     - Half-bands and limiter against an independent implementation of the
+       datapath equations, with stalls and marker-timed settings
+     - ``make test``
+   * - ``unit_regs``
+     - Reset values, access types, every PSLVERR case, wait states, locks,
+       events, counters and interrupt
+     - ``make test``
+   * - ``unit_dpd_smoke``
+     - Identity banks in every mode, identity-equivalent banks across a switch
+     - ``make test``
+   * - ``dpd``
+     - Bit-exact against the model with random banks, switches, modes, stalls,
+       timeouts and reset, and NMSE against the floating-point model
+     - ``make dpd-figures``
+   * - ``model``, ``filters``
+     - Model self-tests, half-band ripple and attenuation with SciPy, filters
+       against ``scipy.signal.lfilter``
+     - ``make test``
+
+2.2 Top-level tests
+-------------------
+
+The top-level cases are listed below. Each compares the full DAC stream with
+the model.
+
+.. list-table:: Top-level cases
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``basic_1k_sideband``
+     - 1K symbols with the sideband
+   * - ``size_guard_sideband``
+     - every FFT size from 1K to 32K, sizes and guards from the sideband
+   * - ``size_guard_override``
+     - every FFT size with size and guard from ``FRAME``
+   * - ``guards_1k_sideband``, ``guards_2k_override``
+     - every guard code
+   * - ``dac_backpressure``
+     - random DAC back-pressure in mid-symbol
+   * - ``input_gaps``
+     - random gaps on the input stream
+   * - ``realtime_underflow``
+     - real-time paced input with a late symbol, underflow and schedule restart
+   * - ``size_change_busy``
+     - a size change with all three buffers busy
+   * - ``input_errors``
+     - early ``tlast``, late ``tlast``, invalid size and guard codes
+   * - ``bank_switch``
+     - random coefficients in both banks, switches at symbol boundaries,
+       refused writes to the active and the locked bank
+   * - ``mode_bypass_frozen``
+     - bypass to frozen and back with no sample lost or repeated
+   * - ``limiter_clip_bypass``
+     - limiter clip level and bypass changes at markers
+   * - ``reset_mid_traffic``, ``reset_backpressure``
+     - reset in mid-traffic, and an access on every port in the first cycle
+       after reset ends
+
+3 Correctness Properties
+========================
+
+The three properties that carry the design are covered as follows.
+
+.. list-table:: Correctness properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Coverage
+   * - TR changes only reserved tones
+     - Planned with the TR engine: numpy.fft of the output against the input
+       on every data carrier, within the bound of the datapath specification
+       (section 2.3)
+   * - A bank in use is never written
+     - Assertions in the predistorter and registers, refused writes in
+       ``unit_regs``, ``dpd`` and ``bank_switch``
+   * - No sample lost or repeated
+     - Whole-stream comparison in every top-level case, including mode, size
+       and reset changes
+
+4 Planned Tests
+===============
+
+The tests below belong to units that are not yet built. Each is written when
+its unit lands.
+
+.. list-table:: Planned tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Content
+   * - TR accuracy
+     - 8K, reserved set of 1% of active carriers, 16 passes, data-carrier
+       error at or below -55 dB, PAPR at 1e-3 within 0.1 dB of the model
+   * - TR corners
+     - a single reserved tone, peaks at the circular wrap, 32 passes at every
+       size and guard within half the symbol period, kernel reload in
+       mid-traffic, a real-time source whose first symbol has TR off
+   * - Solver sweep
+     - random Hermitian matrices up to condition 1e4 against SciPy, residual
+       2^-18 or better, near-singular matrices rejected
+   * - Closed loop
+     - eight rounds against the testbench amplifier with observation noise at
+       -55 dB, NMSE at or below -40 dB and within 1.5 dB of the
+       floating-point result, ACLR 20 dB below bypass, with the limiter active
+   * - Adaptation corners
+     - a clipped capture, a constant-envelope capture rejected with the live
+       bank unchanged, rollback at 1K and 32K, a rejected capture right after
+       a switch, a bad last round, alignment at d0 = 0 and 63
