@@ -31,7 +31,7 @@ check() {
 # ---------------------------------------------------------------------------
 check verilator_sim verilator --lint-only -Wall --top-module tdv_top \
   scripts/lint_waivers.vlt -f rtl/tdv_top.f
-check slang_sim slang --top tdv_top -Weverything -f rtl/tdv_top.f
+check slang_sim slang --top tdv_top -Wextra -Wconversion -Werror -f rtl/tdv_top.f
 
 # ---------------------------------------------------------------------------
 # Synthesis build (PDK SRAM macros)
@@ -45,7 +45,7 @@ done
 # The PDK models carry specify blocks, which Verilator ignores with a warning.
 check verilator_macro verilator --lint-only -Wall -Wno-SPECIFYIGN --top-module tdv_top -DTDV_SRAM_MACRO \
   scripts/lint_waivers.vlt -f rtl/tdv_top.f "${sram_models[@]}"
-check slang_macro slang --top tdv_top -DTDV_SRAM_MACRO -Weverything \
+check slang_macro slang --top tdv_top -DTDV_SRAM_MACRO -Wextra -Wconversion -Werror \
   --suppress-warnings "$sram_dir" -f rtl/tdv_top.f "${sram_models[@]}"
 
 exit $status

@@ -80,14 +80,14 @@ package tdv_pkg;
 
   // FFT size in samples, 1024 << code
   function automatic logic [SAMPLE_IDX_W:0] fft_points(input logic [SIZE_CODE_W-1:0] code);
-    return (SAMPLE_IDX_W + 1)'(1024) << code;
+    return (SAMPLE_IDX_W + 1)'(unsigned'(1024)) << code;
   endfunction
 
   // Guard length in samples: N * numerator / 256
   function automatic logic [SAMPLE_IDX_W-1:0] guard_points(input logic [SIZE_CODE_W-1:0] size,
                                                            input logic [GUARD_CODE_W-1:0] guard);
     logic [6:0] num;
-    case (guard)
+    case (guard_e'(guard))
       GUARD_1_128:  num = 7'd2;
       GUARD_1_32:   num = 7'd8;
       GUARD_1_16:   num = 7'd16;
@@ -130,7 +130,7 @@ package tdv_pkg;
 
   function automatic logic [SLOT_IDX_W-1:0] slot_index(input logic [SYM_TYPE_W-1:0] sym_type,
                                                        input logic [SIZE_CODE_W-1:0] size);
-    return SLOT_IDX_W'(sym_type) * SLOT_IDX_W'(6) + SLOT_IDX_W'(size);
+    return SLOT_IDX_W'(sym_type) * SLOT_IDX_W'(unsigned'(6)) + SLOT_IDX_W'(size);
   endfunction
 
   // ---------------------------------------------------------------------------

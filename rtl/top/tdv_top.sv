@@ -359,6 +359,26 @@ module tdv_top
   assign kern_queue_empty = 1'b1;
 
   // ---------------------------------------------------------------------------
+  // Ports of units outside this build
+  // ---------------------------------------------------------------------------
+  // The TR engine, kernel store and capture take these signals once they are
+  // integrated. Until then they are folded into one deliberately unused net.
+  logic unused_pending_units;
+
+  assign unused_pending_units = ^{i_obs_tvalid,
+                                  i_obs_tdata,
+                                  tr_rd_data,
+                                  tr_deadline,
+                                  tr_deadline_valid,
+                                  tap_x,
+                                  tap_u,
+                                  tap_valid,
+                                  tap_marker,
+                                  kern_wr_en,
+                                  kern_wr_addr,
+                                  kern_wr_data};
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
