@@ -206,8 +206,14 @@ The constants below complete Table 10.2 of the interface specification.
      - Value
      - Note
    * - D_F
-     - to be measured
-     - intake
+     - 4
+     - intake, clock cycles
+   * - L_INTERP
+     - 119
+     - from the slot to the direct image at the limiter output
+   * - L_DPD
+     - 34
+     - DPD input to ``o_dac_tdata``
    * - L_TX
-     - to be measured
-     - guard output register, interpolator, limiter and DPD
+     - 153
+     - L_INTERP plus L_DPD, enabled cycles

@@ -147,9 +147,10 @@ A beat transfers on every rising edge at which ``i_in_tvalid`` and
 length are allowed inside a symbol.
 
 ``o_in_tready`` is high when the fill buffer is free or filling, and while the
-beats of a discarded symbol are being dropped. It is low when no buffer is
-free, while the remaining words of a short symbol are zero-filled, and in
-reset.
+beats of a discarded symbol after its first are being dropped. The first beat
+of every symbol, valid or not, waits for a free buffer. ``o_in_tready`` is low
+when no buffer is free, while the remaining words of a short symbol are
+zero-filled (at most 1,024 cycles), and in reset.
 
 3.2 Sideband
 ------------
@@ -248,7 +249,8 @@ increments a counter.
      - ``IN_BAD_CODE``, ``CNT_BAD_CODE`` counts symbols
 
 A symbol of a single beat with ``tlast`` is an early ``tlast`` case (for
-N of 1K and above). A discarded symbol never reaches the DAC.
+N of 1K and above). An early ``tlast`` in the last word of the symbol needs no
+zero-fill cycles. A discarded symbol never reaches the DAC.
 
 4 DAC Stream
 ============
@@ -590,7 +592,8 @@ named.
      - ``TRANSITION``
      - RO
      - 0
-     - Samples of the previous bank are still in the DPD
+     - Samples of the previous bank are still in the DPD (both banks locked
+       and no request pending)
    * - ``DPD_SWITCH``
      - 8
      - ``ACTIVE``
@@ -797,10 +800,13 @@ signed with 14 fraction bits (Q2.14), so unity is 0x4000.
      - The slot holds a loaded kernel
 
 Slot s = 6 TYPE + SIZE serves symbols of that type and size, and its kernel
-occupies samples BASE x 1024 to BASE x 1024 + N - 1 of the store. A write to
-``SLOT[s]`` that changes ``BASE`` while ``VALID`` or ``BUSY`` is set is
-refused. Setting ``VALID`` takes effect once the kernel write queue is empty,
-and ``VALID`` reads as set only from then on.
+occupies samples BASE x 1024 to BASE x 1024 + N - 1 of the store, modulo
+65536. A write to ``SLOT[s]`` that changes ``BASE`` while ``VALID`` or
+``BUSY`` is set, or while a set ``VALID`` is waiting, is refused. Setting
+``VALID`` takes effect on the completing edge when the kernel write queue is
+empty, and otherwise in the first cycle it is empty. ``VALID`` reads as set
+only from then on, but the slot refuses kernel writes into its range from the
+write that sets it.
 
 7.6 Adaptation registers
 ------------------------
@@ -990,7 +996,8 @@ to abandon a partly received symbol.
 ----------------------------------------------
 
 A field marked "symbol" in Table 7.2 is sampled at a symbol's first beat and
-held in its descriptor, so a later write affects only later symbols. A field
+held in its descriptor, so a later write affects only later symbols. Fields
+marked "marker" take their reset values until the first marker after reset. A field
 marked "marker" is sampled when a symbol-start marker reaches the unit named,
 and holds for every sample from that marker up to the next. A write and a
 first beat or marker in the same cycle: the write takes effect first only if
@@ -1031,8 +1038,10 @@ writes the shadow.
 9.4 Kernel writes against slots
 -------------------------------
 
-A ``KDATA`` write whose address lies inside the range of a slot that is valid
-or busy is refused with ``PSLVERR`` and sets ``KERNEL_REFUSED``. Any other
+A ``KDATA`` write whose address lies inside the range of a slot that is valid,
+waiting to become valid, or busy is refused with ``PSLVERR`` and sets
+``KERNEL_REFUSED``. A ``KDATA`` write refused for another reason (address
+alignment or strobes) sets only ``PSLVERR``. Any other
 write enters the kernel write queue and is applied in a free kernel-store cycle.
 To replace a kernel, software clears ``VALID``, waits for ``BUSY`` to clear,
 loads the kernel and sets ``VALID``. A symbol latches its slot, base and valid
@@ -1070,7 +1079,8 @@ of a symbol is found as follows.
 * If it is not ready then, that slot and every later one carries a zero sample
   until the symbol starts under the first rule. This is an underflow.
 
-A symbol is ready when its buffer is in WAIT_OUT. The first zero slot of each
+A symbol is ready for slot S when its buffer is in WAIT_OUT in the enabled
+cycle at t = S - 8. The first zero slot of each
 underflow sets ``UNDERFLOW`` and increments ``CNT_UNDERFLOW`` once, including
 the case where no further symbol has arrived at all. Zero slots before the first
 symbol after reset are not an underflow.
@@ -1098,8 +1108,8 @@ The fixed latencies that place events in time are listed below, in cycles.
    * - D_F
      - From the edge that accepts a closing beat to the cycle the buffer leaves
        FILL, for a symbol not zero-filled (clock cycles)
-     - see architecture specification
+     - 4
    * - L_TX
      - From the slot that emits a sample to the cycle its direct image is on
        ``o_dac_tdata`` (enabled cycles)
-     - see architecture specification
+     - 153
