@@ -1,0 +1,517 @@
+// =============================================================================
+// tdv_tb_top.sv : top-level testbench for tdv_top
+// =============================================================================
+module tdv_tb_top;
+  import tdv_tb_pkg::*;
+
+  localparam realtime CLK_PERIOD = 13.672ns;
+  localparam int DATA_W = 32;
+  localparam int USER_W = 9;
+  localparam int ADDR_W = 12;
+  localparam longint DEFAULT_RESET_CYCLES = 8;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and time
+  // ---------------------------------------------------------------------------
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  longint dac_time;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  // Rising edges before the current one
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Ports of the block
+  // ---------------------------------------------------------------------------
+  logic              in_tvalid;
+  logic              in_tready;
+  logic [DATA_W-1:0] in_tdata;
+  logic              in_tlast;
+  logic [USER_W-1:0] in_tuser;
+  logic              dac_tvalid;
+  logic              dac_tready;
+  logic [DATA_W-1:0] dac_tdata;
+  logic [       0:0] dac_tuser;
+  logic              obs_tvalid;
+  logic              obs_tready;
+  logic [DATA_W-1:0] obs_tdata;
+  logic              apb_psel;
+  logic              apb_penable;
+  logic              apb_pwrite;
+  logic [ADDR_W-1:0] apb_paddr;
+  logic [      31:0] apb_pwdata;
+  logic [       3:0] apb_pstrb;
+  logic [       2:0] apb_pprot;
+  logic [      31:0] apb_prdata;
+  logic              apb_pready;
+  logic              apb_pslverr;
+  logic              irq;
+  logic              symbol_closed;
+  real               amp_out_i;
+  real               amp_out_q;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  tdv_top u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_in_tvalid  (in_tvalid),
+      .o_in_tready  (in_tready),
+      .i_in_tdata   (in_tdata),
+      .i_in_tlast   (in_tlast),
+      .i_in_tuser   (in_tuser),
+      .o_dac_tvalid (dac_tvalid),
+      .i_dac_tready (dac_tready),
+      .o_dac_tdata  (dac_tdata),
+      .o_dac_tuser  (dac_tuser),
+      .i_obs_tvalid (obs_tvalid),
+      .o_obs_tready (obs_tready),
+      .i_obs_tdata  (obs_tdata),
+      .i_apb_psel   (apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite (apb_pwrite),
+      .i_apb_paddr  (apb_paddr),
+      .i_apb_pwdata (apb_pwdata),
+      .i_apb_pstrb  (apb_pstrb),
+      .i_apb_pprot  (apb_pprot),
+      .o_apb_prdata (apb_prdata),
+      .o_apb_pready (apb_pready),
+      .o_apb_pslverr(apb_pslverr),
+      .o_irq        (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------
+  tdv_tb_stream_source #(
+      .DATA_W(DATA_W),
+      .USER_W(USER_W)
+  ) u_source (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .o_tvalid            (in_tvalid),
+      .i_tready            (in_tready),
+      .o_tdata             (in_tdata),
+      .o_tlast             (in_tlast),
+      .o_tuser             (in_tuser),
+      .o_closed_since_reset(symbol_closed)
+  );
+
+  tdv_tb_dac_sink #(
+      .DATA_W(DATA_W)
+  ) u_sink (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tvalid       (dac_tvalid),
+      .o_tready       (dac_tready),
+      .i_tdata        (dac_tdata),
+      .i_tuser        (dac_tuser[0]),
+      .i_symbol_closed(symbol_closed),
+      .o_transfers    (dac_time)
+  );
+
+  tdv_tb_apb_master #(
+      .ADDR_W(ADDR_W)
+  ) u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite (apb_pwrite),
+      .o_paddr  (apb_paddr),
+      .o_pwdata (apb_pwdata),
+      .o_pstrb  (apb_pstrb),
+      .o_pprot  (apb_pprot),
+      .i_prdata (apb_prdata),
+      .i_pready (apb_pready),
+      .i_pslverr(apb_pslverr)
+  );
+
+  tdv_tb_amplifier #(
+      .DATA_W(DATA_W)
+  ) u_amplifier (
+      .i_clk       (clk),
+      .i_dac_tvalid(dac_tvalid),
+      .i_dac_tdata (dac_tdata),
+      .o_out_i     (amp_out_i),
+      .o_out_q     (amp_out_q)
+  );
+
+  tdv_tb_obs_receiver #(
+      .DATA_W(DATA_W)
+  ) u_obs (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_in_i  (amp_out_i),
+      .i_in_q  (amp_out_q),
+      .o_tvalid(obs_tvalid),
+      .i_tready(obs_tready),
+      .o_tdata (obs_tdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Run folder
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          at_beat;
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    bit          check_err;
+    bit          expect_err;
+    logic [3:0]  strb;
+  } apb_op_t;
+
+  string                run_dir = ".";
+  string                settings         [string];
+  int                   beat_gap         [$];
+  logic    [DATA_W-1:0] beat_data        [$];
+  int                   beat_last        [$];
+  logic    [USER_W-1:0] beat_user        [$];
+  apb_op_t              apb_ops          [$];
+  int                   dac_fd = 0;
+  int                   next_op = 0;
+  int                   current_beat = 0;
+  bit                   finished = 1'b0;
+
+  function automatic bit blank_line(input string line);
+    for (int k = 0; k < line.len(); k++) begin
+      if (line[k] == "#") return 1'b1;
+      if (line[k] != " " && line[k] != "\t" && line[k] != "\n" && line[k] != "\r") return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int open_input(input string name);
+    int fd = $fopen({run_dir, "/", name}, "r");
+    if (fd == 0) tb_error($sformatf("cannot open %s/%s", run_dir, name));
+    return fd;
+  endfunction
+
+  task automatic load_config();
+    string line, key, value;
+    int fd = open_input("config.txt");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (blank_line(line)) continue;
+      if ($sscanf(line, "%s %s", key, value) == 2) settings[key] = value;
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic longint setting_int(input string key, input longint fallback);
+    longint value;
+    if (!settings.exists(key)) return fallback;
+    if ($sscanf(settings[key], "%d", value) != 1) begin
+      tb_error($sformatf("config %s: bad integer %s", key, settings[key]));
+      return fallback;
+    end
+    return value;
+  endfunction
+
+  function automatic real setting_real(input string key, input real fallback);
+    real value;
+    if (!settings.exists(key)) return fallback;
+    if ($sscanf(settings[key], "%f", value) != 1) begin
+      tb_error($sformatf("config %s: bad number %s", key, settings[key]));
+      return fallback;
+    end
+    return value;
+  endfunction
+
+  // Three complex taps as "re0,im0,re1,im1,re2,im2"
+  task automatic setting_taps(input string key, inout real tap_i[3], inout real tap_q[3]);
+    real v[6];
+    if (!settings.exists(key)) return;
+    if ($sscanf(settings[key], "%f,%f,%f,%f,%f,%f", v[0], v[1], v[2], v[3], v[4], v[5]) != 6) begin
+      tb_error($sformatf("config %s: expected six comma-separated numbers", key));
+      return;
+    end
+    for (int k = 0; k < 3; k++) begin
+      tap_i[k] = v[2*k];
+      tap_q[k] = v[2*k+1];
+    end
+  endtask
+
+  task automatic load_beats();
+    string line;
+    int gap, last;
+    logic [DATA_W-1:0] data;
+    logic [USER_W-1:0] user;
+    int fd = open_input("beats.txt");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (blank_line(line)) continue;
+      if ($sscanf(line, "%d %h %d %h", gap, data, last, user) != 4) begin
+        tb_error($sformatf("beats.txt: bad line '%s'", line));
+        continue;
+      end
+      beat_gap.push_back(gap);
+      beat_data.push_back(data);
+      beat_last.push_back(last);
+      beat_user.push_back(user);
+    end
+    $fclose(fd);
+  endtask
+
+  // at_beat W|R addr data expect_err [strobe], expect_err 0, 1 or - (unchecked)
+  task automatic load_apb();
+    string line, kind, expect_err;
+    int at_beat, fields;
+    logic [31:0] addr, data, strb;
+    apb_op_t op;
+    int fd = open_input("apb.txt");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (blank_line(line)) continue;
+      fields = $sscanf(line, "%d %s %h %h %s %h", at_beat, kind, addr, data, expect_err, strb);
+      if (fields != 6)
+        fields = $sscanf(line, "%d %s %h %h %s", at_beat, kind, addr, data, expect_err);
+      if (fields < 5 || (kind != "W" && kind != "R")) begin
+        tb_error($sformatf("apb.txt: bad line '%s'", line));
+        continue;
+      end
+      op.at_beat = at_beat;
+      op.write = kind == "W";
+      op.addr = addr[11:0];
+      op.data = data;
+      op.check_err = expect_err == "0" || expect_err == "1";
+      op.expect_err = expect_err == "1";
+      op.strb = fields == 6 ? strb[3:0] : 4'b1111;
+      apb_ops.push_back(op);
+    end
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register traffic
+  // ---------------------------------------------------------------------------
+  logic [31:0] irq_mask = '0;
+  bit          frame_override = 1'b0;
+  logic [ 2:0] frame_size = FRAME_SIZE_RESET;
+  logic [ 2:0] frame_guard = FRAME_GUARD_RESET;
+
+  // An unchecked write is tracked by its observed response
+  task automatic track_write(input apb_op_t op, input bit slverr);
+    if (!op.write || (op.check_err ? op.expect_err : slverr)) return;
+    if (op.addr == REG_IRQ_MASK) irq_mask = op.data;
+    if (op.addr == REG_CTRL) frame_override = op.data[CTRL_SB_OVERRIDE_BIT];
+    if (op.addr == REG_FRAME) begin
+      frame_size  = op.data[2:0];
+      frame_guard = op.data[6:4];
+    end
+    u_source.set_frame(frame_override, frame_size, frame_guard);
+  endtask
+
+  task automatic run_op(input apb_op_t op);
+    logic [31:0] rdata;
+    bit slverr;
+    if (op.check_err)
+      u_apb.checked(op.write, op.addr, op.data, op.strb, op.expect_err, rdata, slverr);
+    else u_apb.access(op.write, op.addr, op.data, op.strb, rdata, slverr);
+    track_write(op, slverr);
+  endtask
+
+  // Every operation due before the given beat, in file order
+  task automatic run_ops_before(input int beat);
+    while (next_op < apb_ops.size() && apb_ops[next_op].at_beat <= beat) begin
+      run_op(apb_ops[next_op]);
+      next_op++;
+    end
+  endtask
+
+  function automatic bit only_reads_at(input int beat);
+    for (int k = next_op; k < apb_ops.size() && apb_ops[k].at_beat <= beat; k++) begin
+      if (apb_ops[k].write) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Beat line: bit 0 of the tlast field drives tlast, fields 1 and 2 close
+  task automatic send_beat(input int beat);
+    u_source.send(beat_data[beat], 1'(beat_last[beat] & 1), beat_user[beat],
+                  beat_last[beat] == 1 || beat_last[beat] == 2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Returns in the first cycle after the reset has ended, so a caller can
+  // start an access on every port in that cycle.
+  task automatic tick();
+    @(posedge clk);
+    #(DRIVE_SKEW);
+  endtask
+
+  task automatic apply_reset(input int cycles, input bit logged);
+    rst_n = 1'b0;
+    @(posedge clk);
+    if (logged) begin
+      log_event($sformatf("reset %0d", cycle));
+      if (dac_fd != 0) $fdisplay(dac_fd, "reset");
+    end
+    #(DRIVE_SKEW);
+    repeat (cycles - 1) tick();
+    rst_n = 1'b1;
+    tick();
+    frame_override = 1'b0;
+    frame_size = FRAME_SIZE_RESET;
+    frame_guard = FRAME_GUARD_RESET;
+    irq_mask = '0;
+    u_source.set_frame(frame_override, frame_size, frame_guard);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  task automatic finish_test(input string reason);
+    if (finished) return;
+    finished = 1'b1;
+    $display("TB_SUMMARY cycles %0d beats %0d/%0d symbols_closed %0d dac %0d markers %0d", cycle,
+             u_source.beats_accepted, beat_data.size(), u_source.symbols_closed, dac_time,
+             u_sink.markers);
+    $display("TB_SUMMARY obs_accepted %0d obs_clipped %0d obs_power %.2f dBFS apb %0d",
+             u_obs.accepted, u_obs.clipped, u_obs.power_db(), u_apb.transfers);
+    if (events_fd != 0) $fclose(events_fd);
+    if (dac_fd != 0) $fclose(dac_fd);
+    events_fd = 0;
+    dac_fd = 0;
+    if (reason != "") tb_error(reason);
+    if (error_count == 0) $display("TB_RESULT PASS");
+    else $display("TB_RESULT FAIL %s (%0d errors)", first_error, error_count);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  int watchdog_cycles = 0;
+  bit started = 1'b0;
+
+  initial begin
+    int seed, reset_at_beat, reset_cycles, run_after_last;
+    real amp_in_i[3], amp_in_q[3], amp_out_i_taps[3], amp_out_q_taps[3];
+
+    void'($value$plusargs("run_dir=%s", run_dir));
+    load_config();
+    load_beats();
+    load_apb();
+
+    seed = int'(setting_int("seed", 1));
+    reset_at_beat = int'(setting_int("reset_at_beat", -1));
+    reset_cycles = int'(setting_int("reset_cycles", DEFAULT_RESET_CYCLES));
+    run_after_last = int'(setting_int("run_after_last", 20000));
+    watchdog_cycles = int'(setting_int("watchdog_cycles", 2_000_000));
+    if (reset_cycles < 1) reset_cycles = 1;
+
+    events_fd = $fopen({run_dir, "/events.txt"}, "w");
+    dac_fd = $fopen({run_dir, "/dac.txt"}, "w");
+    if (events_fd == 0 || dac_fd == 0) tb_error($sformatf("cannot write to %s", run_dir));
+
+    // Models
+    u_source.set_seed(seed);
+    u_apb.set_seed(seed);
+    u_sink.configure(dac_fd, int'(setting_int("dac_ready_pct", 100)), seed, setting_int(
+                     "dac_stall_at", -1), int'(setting_int("dac_stall_cycles", 0)));
+    amp_in_i = u_amplifier.in_tap_i;
+    amp_in_q = u_amplifier.in_tap_q;
+    amp_out_i_taps = u_amplifier.out_tap_i;
+    amp_out_q_taps = u_amplifier.out_tap_q;
+    setting_taps("amp_in_taps", amp_in_i, amp_in_q);
+    setting_taps("amp_out_taps", amp_out_i_taps, amp_out_q_taps);
+    u_amplifier.set_filters(amp_in_i, amp_in_q, amp_out_i_taps, amp_out_q_taps);
+    u_amplifier.configure(setting_real("amp_saturation", 1.0), setting_real("amp_smoothness", 2.0),
+                          setting_real("amp_am_pm_deg", 10.0), setting_real("amp_delay", 9.3),
+                          setting_real("amp_gain", 0.8), setting_real("amp_phase_deg", 25.0),
+                          setting_real("obs_noise_db", -55.0), setting_real("obs_reference_rms", 0.2
+                          ), seed);
+    u_obs.configure(int'(setting_int("obs_gap_pct", 0)), seed);
+    started = 1'b1;
+
+    // Power-on reset from random state
+    rst_n   = 1'b0;
+    u_source.idle(0);
+    apply_reset(reset_cycles, 1'b0);
+
+    // Beats with their register traffic
+    for (int beat = 0; beat < beat_data.size(); beat++) begin
+      current_beat = beat;
+      if (beat == reset_at_beat) begin
+        apply_reset(reset_cycles, 1'b1);
+
+        // Reads go out with the beat in the first cycle after reset, writes
+        // ahead of it because the beat samples their fields.
+        if (only_reads_at(beat)) begin
+          fork
+            run_ops_before(beat);
+            send_beat(beat);
+          join
+          continue;
+        end
+        run_ops_before(beat);
+        send_beat(beat);
+        continue;
+      end
+      fork
+        run_ops_before(beat);
+        u_source.idle(beat_gap[beat]);
+      join
+      send_beat(beat);
+    end
+    current_beat = beat_data.size();
+
+    // Drain, then the closing operations
+    u_source.idle(0);
+    repeat (run_after_last) tick();
+    if (reset_at_beat == beat_data.size()) apply_reset(reset_cycles, 1'b1);
+    run_ops_before(32'h7FFF_FFFF);
+    tick();
+    finish_test("");
+  end
+
+  // Ends a hung test
+  initial begin
+    wait (started);
+    repeat (watchdog_cycles) @(posedge clk);
+    finish_test($sformatf(
+                "watchdog: %0d cycles at beat %0d of %0d, APB operation %0d of %0d",
+                watchdog_cycles,
+                current_beat,
+                beat_data.size(),
+                next_op,
+                apb_ops.size()
+                ));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The interrupt is registered, so it may still be high in the cycle after
+  // the mask is cleared.
+  logic rst_sampled_r;
+  int   mask_clear_cycles = 0;
+
+  always @(posedge clk) begin
+    rst_sampled_r <= rst_n;
+    mask_clear_cycles <= irq_mask == '0 ? mask_clear_cycles + 1 : 0;
+  end
+
+  irq_known :
+  assert property (@(posedge clk) cycle > 0 && rst_sampled_r |-> !$isunknown(irq))
+  else tb_error("o_irq unknown outside reset");
+
+  irq_masked :
+  assert property (@(posedge clk) cycle > 0 && rst_sampled_r && mask_clear_cycles > 1 |-> !irq)
+  else tb_error("o_irq high with IRQ_MASK clear");
+
+endmodule
