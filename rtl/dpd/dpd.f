@@ -1,0 +1,5 @@
+rtl/dpd/tdv_dpd_bank.sv
+rtl/dpd/tdv_dpd_switch.sv
+rtl/dpd/tdv_dpd_fir.sv
+rtl/dpd/tdv_dpd_gain.sv
+rtl/dpd/tdv_dpd.sv

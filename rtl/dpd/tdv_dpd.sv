@@ -1,0 +1,325 @@
+// =============================================================================
+// tdv_dpd.sv : Wiener-Hammerstein predistorter datapath
+// =============================================================================
+module tdv_dpd
+  import tdv_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_enable,
+    input  csample_t                     i_sample,
+    input  logic                         i_marker,
+    input  dpd_mode_e                    i_mode,
+    input  logic                         i_coef_wr_en,
+    input  logic                         i_coef_wr_bank,
+    input  logic      [BANK_INDEX_W-1:0] i_coef_wr_index,
+    input  logic      [            31:0] i_coef_wr_data,
+    input  logic                         i_coef_rd_en,
+    input  logic                         i_coef_rd_bank,
+    input  logic      [BANK_INDEX_W-1:0] i_coef_rd_index,
+    output logic      [            31:0] o_coef_rd_data,
+    input  logic                         i_switch_req,
+    input  logic      [            31:0] i_switch_timeout,
+    output logic                         o_switch_pending,
+    output logic                         o_switch_done,
+    output logic                         o_switch_timeout,
+    output logic                         o_active_bank,
+    output logic      [             1:0] o_bank_locked,
+    output dpd_mode_e                    o_active_mode,
+    output csample_t                     o_tap_x,
+    output csample_t                     o_tap_u,
+    output logic                         o_tap_valid,
+    output logic                         o_tap_marker,
+    output csample_t                     o_sample,
+    output logic                         o_marker
+);
+
+  // ---------------------------------------------------------------------------
+  // Pipeline geometry
+  // ---------------------------------------------------------------------------
+  localparam int NUM_BANKS = 2;
+  localparam int FIR_LATENCY = 3;
+  localparam int GAIN_LATENCY = 27;
+  localparam int STAGE_GAIN_IN = FIR_LATENCY;
+  localparam int STAGE_FIR_OUT_IN = STAGE_GAIN_IN + GAIN_LATENCY;
+  localparam int STAGE_OUT = STAGE_FIR_OUT_IN + FIR_LATENCY;
+  localparam int LATENCY = STAGE_OUT + 1;
+
+  typedef struct packed {
+    csample_t x;
+    logic     marker;
+    logic     bank;
+    logic     bypass;
+    logic     bank_switch;
+  } side_t;
+
+  // ---------------------------------------------------------------------------
+  // Bank store
+  // ---------------------------------------------------------------------------
+  dpd_bank_t [NUM_BANKS-1:0]                   banks;
+  ccoef_t    [NUM_BANKS-1:0][    FIR_TAPS-1:0] hin_taps;
+  ccoef_t    [NUM_BANKS-1:0][    FIR_TAPS-1:0] hout_taps;
+  ccoef_t    [NUM_BANKS-1:0][   NUM_KNOTS-1:0] knots;
+  logic      [NUM_BANKS-1:0][KNOT_SCALE_W-1:0] scales;
+
+  tdv_dpd_bank #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_bank (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_en   (i_coef_wr_en),
+      .i_wr_bank (i_coef_wr_bank),
+      .i_wr_index(i_coef_wr_index),
+      .i_wr_data (i_coef_wr_data),
+      .i_rd_en   (i_coef_rd_en),
+      .i_rd_bank (i_coef_rd_bank),
+      .i_rd_index(i_coef_rd_index),
+      .o_rd_data (o_coef_rd_data),
+      .o_banks   (banks)
+  );
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hin_taps[b]  = banks[b].h_in;
+      hout_taps[b] = banks[b].h_out;
+      knots[b]     = banks[b].knot;
+      scales[b]    = banks[b].knot_scale;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Switch and mode control
+  // ---------------------------------------------------------------------------
+  side_t     side_r            [LATENCY];
+  logic      sample_bank;
+  dpd_mode_e sample_mode;
+  logic      sample_switch;
+  logic      switch_transition;
+
+  tdv_dpd_switch #(
+      .TIMEOUT_W(32)
+  ) u_switch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_enable),
+      .i_marker           (i_marker),
+      .i_mode             (i_mode),
+      .i_switch_req       (i_switch_req),
+      .i_switch_timeout   (i_switch_timeout),
+      .i_switch_leaving   (side_r[STAGE_OUT].bank_switch),
+      .o_sample_bank      (sample_bank),
+      .o_sample_mode      (sample_mode),
+      .o_sample_switch    (sample_switch),
+      .o_switch_pending   (o_switch_pending),
+      .o_switch_transition(switch_transition),
+      .o_switch_done      (o_switch_done),
+      .o_switch_timeout   (o_switch_timeout),
+      .o_active_bank      (o_active_bank),
+      .o_bank_locked      (o_bank_locked),
+      .o_active_mode      (o_active_mode)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sample sideband
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < LATENCY; k++) begin
+        side_r[k] <= '0;
+      end
+    end else if (i_enable) begin
+      side_r[0].x           <= i_sample;
+      side_r[0].marker      <= i_marker;
+      side_r[0].bank        <= sample_bank;
+      side_r[0].bypass      <= sample_mode == DPD_BYPASS;
+      side_r[0].bank_switch <= sample_switch;
+      for (int k = 1; k < LATENCY; k++) begin
+        side_r[k] <= side_r[k-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input filter
+  // ---------------------------------------------------------------------------
+  logic signed [DPD_INT_W-1:0] v_i;
+  logic signed [DPD_INT_W-1:0] v_q;
+
+  tdv_dpd_fir #(
+      .NUM_BANKS(NUM_BANKS),
+      .IN_W     (SAMPLE_W),
+      .OUT_W    (DPD_INT_W),
+      .LATENCY  (FIR_LATENCY)
+  ) u_fir_in (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (i_enable),
+      .i_sample_i(i_sample.i),
+      .i_sample_q(i_sample.q),
+      .i_bank    (sample_bank),
+      .i_taps    (hin_taps),
+      .o_sample_i(v_i),
+      .o_sample_q(v_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Magnitude and gain
+  // ---------------------------------------------------------------------------
+  logic signed [DPD_INT_W-1:0] w_i;
+  logic signed [DPD_INT_W-1:0] w_q;
+
+  tdv_dpd_gain #(
+      .NUM_BANKS(NUM_BANKS),
+      .LATENCY  (GAIN_LATENCY)
+  ) u_gain (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(i_enable),
+      .i_v_i   (v_i),
+      .i_v_q   (v_q),
+      .i_bank  (side_r[STAGE_GAIN_IN-1].bank),
+      .i_knots (knots),
+      .i_scale (scales),
+      .o_w_i   (w_i),
+      .o_w_q   (w_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output filter
+  // ---------------------------------------------------------------------------
+  logic signed [SAMPLE_W-1:0] u_i;
+  logic signed [SAMPLE_W-1:0] u_q;
+
+  tdv_dpd_fir #(
+      .NUM_BANKS(NUM_BANKS),
+      .IN_W     (DPD_INT_W),
+      .OUT_W    (SAMPLE_W),
+      .LATENCY  (FIR_LATENCY)
+  ) u_fir_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (i_enable),
+      .i_sample_i(w_i),
+      .i_sample_q(w_q),
+      .i_bank    (side_r[STAGE_FIR_OUT_IN-1].bank),
+      .i_taps    (hout_taps),
+      .o_sample_i(u_i),
+      .o_sample_q(u_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output register and capture taps
+  // ---------------------------------------------------------------------------
+  csample_t sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_r <= '0;
+    end else if (i_enable) begin
+      if (side_r[STAGE_OUT-1].bypass) begin
+        sample_r <= side_r[STAGE_OUT-1].x;
+      end else begin
+        sample_r.i <= u_i;
+        sample_r.q <= u_q;
+      end
+    end
+  end
+
+  assign o_sample     = sample_r;
+  assign o_marker     = side_r[STAGE_OUT].marker;
+  assign o_tap_x      = side_r[STAGE_OUT].x;
+  assign o_tap_u      = sample_r;
+  assign o_tap_valid  = i_enable;
+  assign o_tap_marker = side_r[STAGE_OUT].marker;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [NUM_BANKS-1:0] bank_in_use;
+  logic                 switch_in_flight;
+
+  always_comb begin
+    bank_in_use      = '0;
+    switch_in_flight = 1'b0;
+    for (int k = 0; k < LATENCY; k++) begin
+      bank_in_use[side_r[k].bank] = 1'b1;
+      switch_in_flight            = switch_in_flight | side_r[k].bank_switch;
+    end
+    bank_in_use[sample_bank] = 1'b1;
+  end
+
+  // Marker entry times, in enabled cycles since reset
+  int   enabled_count;
+  int   marker_entry   [$];
+  logic marker_waiting;
+  int   marker_age;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enabled_count <= 0;
+      marker_entry.delete();
+    end else if (i_enable) begin
+      enabled_count <= enabled_count + 1;
+      if (i_marker) begin
+        marker_entry.push_back(enabled_count);
+      end
+      if (o_marker && marker_entry.size() > 0) begin
+        void'(marker_entry.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    marker_waiting = marker_entry.size() > 0;
+    marker_age     = marker_waiting ? enabled_count - marker_entry[0] : 0;
+  end
+
+  a_write_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coef_wr_en |-> !o_bank_locked[i_coef_wr_bank]);
+
+  // Stronger than the lock: no sample in the pipeline carries a written bank
+  a_write_not_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coef_wr_en |-> !bank_in_use[i_coef_wr_bank]);
+
+  a_switch_with_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample_switch |-> i_marker && i_enable && sample_bank != o_active_bank);
+
+  a_transition_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_transition == switch_in_flight);
+
+  a_done_when_leaving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_switch_done == (i_enable && side_r[STAGE_OUT].bank_switch));
+
+  a_done_on_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_switch_done |-> o_tap_valid && o_tap_marker);
+
+  a_bypass_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      side_r[STAGE_OUT].bypass |-> o_sample == o_tap_x);
+
+  a_output_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> $stable(
+      {o_sample, o_marker, o_tap_x}
+  ));
+
+  a_marker_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_marker |-> marker_waiting && marker_age == LATENCY);
+
+  a_marker_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      marker_waiting && marker_age == LATENCY |-> o_marker);
+
+  a_events_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {sample_switch, o_switch_done, o_switch_timeout}
+  ));
+`endif
+
+endmodule
