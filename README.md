@@ -68,8 +68,12 @@ The figures below were measured by the make target named with each.
 
 | Figure | Target | Result | Target |
 | --- | --- | --- | --- |
-| DPD bit-exact to the fixed-point model | `make dpd-figures` | pending | bit-exact |
-| DPD NMSE against the floating-point model | `make dpd-figures` | pending | -65 dB or better |
+| DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
+| DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
+| Transmit path bit-exact to the model, whole DAC stream, 15 top-level cases | `make test` | 15 of 15 | bit-exact |
+| Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
+| Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
+| Transmit latency L_TX | `make test` | 153 enabled cycles | fixed |
 
 ## Known issues
 
