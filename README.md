@@ -73,7 +73,6 @@ The figures below were measured by the make target named with each.
 | Transmit path bit-exact to the model, whole DAC stream, 15 top-level cases | `make test` | 15 of 15 | bit-exact |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
-| Transmit latency L_TX | `make test` | 153 enabled cycles | fixed |
 
 ## Known issues
 
