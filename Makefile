@@ -10,7 +10,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test synth pnr dpd-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth dpd-figures mutants clean
 
 all: ci
 
@@ -30,6 +30,10 @@ test:
 # DPD datapath figures: bit-exact and NMSE against the floating-point model
 dpd-figures:
 	@dv/unit/dpd/run.sh
+
+# Line and branch coverage of rtl/ with the test plan's cover points
+coverage:
+	@dv/coverage/run_coverage.sh
 
 mutants:
 	@dv/mutants/run_mutants.sh $(UNITS)

@@ -1,0 +1,389 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_coverage.sh : line, branch and cover point coverage of the RTL
+# =============================================================================
+set -u
+cd "$(dirname "$0")/../.."
+export TMPDIR=/tmp
+
+out=build/coverage
+jobs=${JOBS:-4}
+threshold=${COVERAGE_MIN:-90}
+exclusions=dv/coverage/exclusions.txt
+sim_timeout=${SIM_TIMEOUT:-1800}
+start_time=$SECONDS
+
+rm -rf "$out"
+mkdir -p "$out"
+
+# Limit background jobs to the slot count
+wait_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+}
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+# Sources and options follow each suite's own run script, with coverage added.
+# Writes "PASS" or "FAIL reason" to the build folder's result file.
+build() {
+  local name=$1 top=$2
+  shift 2
+  local dir=$out/$name
+  mkdir -p "$dir"
+  if verilator --binary --timing --assert -Wno-fatal -j 1 \
+    --coverage-line --coverage-user \
+    --top-module "$top" -Mdir "$dir/obj" -o sim "$@" >"$dir/build.log" 2>&1; then
+    echo "PASS" >"$dir/build_result"
+  else
+    echo "FAIL build: verilator failed (log $dir/build.log)" >"$dir/build_result"
+  fi
+}
+
+x_random=(--x-assign unique --x-initial unique)
+
+wait_slot
+build tb_top tdv_tb_top --timescale 1ns/1ps "${x_random[@]}" \
+  -f rtl/tdv_top.f -f dv/tb/tb.f dv/coverage/cover_points.sv &
+wait_slot
+build unit_intake tb_intake --timescale 1ns/1ps "${x_random[@]}" dv/unit/intake/waivers.vlt \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_ram_1p.sv -f rtl/intake/intake.f \
+  dv/unit/intake/tb_intake.sv &
+wait_slot
+build unit_guard tb_guard dv/unit/guard/waivers.vlt \
+  rtl/common/tdv_pkg.sv -f rtl/guard/guard.f dv/unit/guard/tb_guard.sv &
+wait_slot
+build unit_interp tb_tdv_interp "${x_random[@]}" -O2 \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_div.sv \
+  -f rtl/interp/interp.f dv/unit/interp/tb_tdv_interp.sv &
+wait_slot
+build unit_regs tdv_regs_tb --timescale 1ns/1ps "${x_random[@]}" \
+  rtl/common/tdv_pkg.sv -f rtl/regs/regs.f \
+  dv/unit/regs/tdv_apb_master.sv dv/unit/regs/tdv_regs_tb.sv &
+wait_slot
+build unit_dpd_smoke tdv_dpd_smoke_tb \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv -f rtl/dpd/dpd.f \
+  dv/unit/dpd_smoke/tdv_dpd_smoke_tb.sv &
+wait_slot
+build unit_dpd tb_tdv_dpd --timescale 1ns/1ps "${x_random[@]}" \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv -f rtl/dpd/dpd.f \
+  dv/unit/dpd/tb_tdv_dpd.sv &
+wait
+
+build_failures=()
+for result in "$out"/*/build_result; do
+  name=$(basename "$(dirname "$result")")
+  if [ "$(cat "$result")" != "PASS" ]; then
+    build_failures+=("$name")
+    echo "FAIL $name: $(sed 's/^FAIL //' "$result")"
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# Each run writes its coverage database and a "PASS" or "FAIL reason" result,
+# with the pass rule of the suite that owns the test.
+finish_run() {
+  local dir=$1 rc=$2 passed=$3 reason=$4
+  if [ ! -s "$dir/coverage.dat" ]; then
+    echo "FAIL no coverage database (exit $rc)" >"$dir/result"
+  elif [ "$passed" = 1 ]; then
+    echo "PASS" >"$dir/result"
+  else
+    echo "FAIL $reason (exit $rc, log $dir/sim.log)" >"$dir/result"
+  fi
+}
+
+coverage_file() {
+  echo "+verilator+coverage+file+$1/coverage.dat"
+}
+
+run_top_case() {
+  local case_file=$1
+  local name
+  name=$(basename "$case_file" .json)
+  local dir=$out/tb_top/runs/$name
+  mkdir -p "$dir"
+  if ! python3 dv/model/gen_vectors.py "$case_file" "$dir" >"$dir/gen.log" 2>&1; then
+    echo "FAIL vector generation (log $dir/gen.log)" >"$dir/result"
+    return
+  fi
+  local seed
+  seed=$(awk '$1 == "seed" { print $2 }' "$dir/config.txt")
+  timeout "$sim_timeout" "$out/tb_top/obj/sim" +run_dir="$dir" \
+    +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" \
+    +verilator+error+limit+1000000 "$(coverage_file "$dir")" >"$dir/sim.log" 2>&1
+  local rc=$?
+  python3 dv/model/check_top.py "$dir" >"$dir/check.log" 2>&1
+  local check_rc=$?
+  local passed=0
+  if grep -qx 'TB_RESULT PASS' "$dir/sim.log" && ! grep -q 'Assertion failed' "$dir/sim.log" &&
+    [ $check_rc -eq 0 ]; then
+    passed=1
+  fi
+  finish_run "$dir" $rc $passed "testbench, assertion or checker failure"
+}
+
+run_unit() {
+  local name=$1 run=$2
+  shift 2
+  local dir=$out/$name/runs/$run
+  mkdir -p "$dir"
+  timeout "$sim_timeout" "$out/$name/obj/sim" "$@" "$(coverage_file "$dir")" >"$dir/sim.log" 2>&1
+  local rc=$?
+  local passed=0
+  case $name in
+    unit_intake | unit_guard)
+      [ $rc -eq 0 ] && grep -qx 'PASS' "$dir/sim.log" && passed=1
+      ;;
+    unit_interp)
+      [ $rc -eq 0 ] && grep -q "^PASS interp_sim_seed$run" "$dir/sim.log" && passed=1
+      ;;
+    unit_regs)
+      [ $rc -eq 0 ] && ! grep -q '^FAIL' "$dir/sim.log" && grep -q '^PASS' "$dir/sim.log" && passed=1
+      ;;
+    unit_dpd_smoke)
+      grep -q '^PASS dpd_smoke' "$dir/sim.log" &&
+        ! grep -qiE '^(FAIL|%Error|\[.*\] %Error)|Assertion failed' "$dir/sim.log" && passed=1
+      ;;
+    unit_dpd)
+      [ $rc -eq 0 ] && python3 dv/unit/dpd/dpd_vectors.py check "$run" --dir "$out/unit_dpd" \
+        >"$dir/check.log" 2>&1 && passed=1
+      ;;
+  esac
+  finish_run "$dir" $rc $passed "unit test failure"
+}
+
+built() {
+  [ "$(cat "$out/$1/build_result")" = "PASS" ]
+}
+
+# Stimulus of the units that generate it ahead of simulation
+interp_seeds="11 12"
+dpd_tests="bitexact corners timeout nmse"
+stimulus_ok=1
+for seed in $interp_seeds; do
+  python3 dv/unit/interp/interp_model.py --seed "$seed" --out "$out/unit_interp/vectors_$seed" \
+    >"$out/unit_interp/model_$seed.log" 2>&1 || stimulus_ok=0
+done
+# shellcheck disable=SC2086
+python3 dv/unit/dpd/dpd_vectors.py gen $dpd_tests --dir "$out/unit_dpd" \
+  >"$out/unit_dpd/vectors.log" 2>&1 || stimulus_ok=0
+if [ $stimulus_ok -eq 0 ]; then
+  echo "FAIL stimulus: unit vector generation failed (logs in $out/unit_interp and $out/unit_dpd)"
+fi
+
+if built tb_top; then
+  for case_file in dv/tests/cases/*.json; do
+    wait_slot
+    run_top_case "$case_file" &
+  done
+fi
+if built unit_intake; then
+  wait_slot
+  run_unit unit_intake seed7 +verilator+rand+reset+2 +verilator+seed+7 &
+fi
+if built unit_guard; then
+  wait_slot
+  run_unit unit_guard default &
+fi
+if built unit_interp; then
+  for seed in $interp_seeds; do
+    wait_slot
+    run_unit unit_interp "$seed" +vectors="$out/unit_interp/vectors_$seed" +seed="$seed" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 &
+  done
+fi
+if built unit_regs; then
+  wait_slot
+  run_unit unit_regs seed7 +verilator+rand+reset+2 +verilator+seed+7 &
+fi
+if built unit_dpd_smoke; then
+  wait_slot
+  run_unit unit_dpd_smoke default &
+fi
+if built unit_dpd; then
+  for test in $dpd_tests; do
+    wait_slot
+    run_unit unit_dpd "$test" +plan="$out/unit_dpd/$test.plan" +log="$out/unit_dpd/$test.log" \
+      +verilator+rand+reset+2 +verilator+seed+1 &
+  done
+fi
+wait
+
+run_failures=()
+databases=()
+for result in "$out"/*/runs/*/result; do
+  dir=$(dirname "$result")
+  run=${dir#"$out"/}
+  run=${run/\/runs\//\/}
+  if [ "$(cat "$result")" = "PASS" ]; then
+    databases+=("$dir/coverage.dat")
+  else
+    run_failures+=("$run")
+    echo "FAIL $run: $(sed 's/^FAIL //' "$result")"
+  fi
+done
+echo "${#databases[@]} runs passed, ${#run_failures[@]} failed"
+
+# -----------------------------------------------------------------------------
+# Merge and annotate
+# -----------------------------------------------------------------------------
+# Only passing runs count towards coverage.
+if [ ${#databases[@]} -eq 0 ]; then
+  echo "FAIL coverage: no passing run"
+  exit 1
+fi
+if ! verilator_coverage --write "$out/merged.dat" "${databases[@]}" >"$out/merge.log" 2>&1 ||
+  ! verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" >>"$out/merge.log" 2>&1; then
+  echo "FAIL coverage: verilator_coverage failed (log $out/merge.log)"
+  exit 1
+fi
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
+  >"$out/annotate.log" 2>&1 || echo "annotated report failed (log $out/annotate.log)"
+
+# -----------------------------------------------------------------------------
+# Line and branch totals for rtl/
+# -----------------------------------------------------------------------------
+# Lines are the DA records of the lcov report. Branches are the if, else and
+# conditional points of the database plus its case items, each named by file,
+# line, column and kind. A point counts as hit when any instance in any build
+# hit it, and excluded lines drop out of both the hit and the total counts.
+tr '\001\002' '|=' <"$out/merged.dat" |
+  sed -nE "s/^C '\|f=(rtl\/[^|]*)\|l=([0-9]+)\|n=([0-9]+)\|t=(branch\|[^|]*\|o=[a-z_]+|line\|[^|]*\|o=case)\|.*' ([0-9]+)$/\1 \2 \3 \4 \5/p" |
+  sed -E 's/ (branch|line)\|page=[^|]*\|o=/ /' >"$out/branches.txt"
+
+awk -v threshold="$threshold" -v report="$out/summary.txt" -v gaps="$out/gaps.txt" \
+  -v exclusions="$exclusions" -v branch_list="$out/branches.txt" '
+  function percent(hit, total) {
+    return total == 0 ? 100 : 100 * hit / total
+  }
+
+  FILENAME == exclusions {
+    if ($0 ~ /^[[:space:]]*(#|$)/) next
+    split($1, spec, ":")
+    split(spec[2], range, "-")
+    if (range[2] == "") range[2] = range[1]
+    count++
+    if (NF < 2) bad_reason++
+    if (system("test -f " spec[1]) != 0) bad_file++
+    for (line = range[1]; line <= range[2]; line++) excluded[spec[1], line] = 1
+    next
+  }
+
+  FILENAME == branch_list {
+    key = $1 SUBSEP $2 SUBSEP $3 SUBSEP $4
+    if (($1, $2) in excluded) { skipped_branches[key] = 1; next }
+    files[$1] = 1
+    branches[key] = 1
+    if ($5 > 0) branch_hit[key] = 1
+    next
+  }
+
+  /^SF:/ { file = substr($0, 4); next }
+  file !~ /^rtl\// { next }
+  /^DA:/ {
+    split(substr($0, 4), field, ",")
+    key = file SUBSEP field[1]
+    if ((file, field[1]) in excluded) { skipped_lines[key] = 1; next }
+    files[file] = 1
+    lines[key] = 1
+    if (field[2] > 0) line_hit[key] = 1
+  }
+
+  END {
+    for (key in lines) {
+      split(key, part, SUBSEP)
+      line_total[part[1]]++
+      all_lines++
+      if (key in line_hit) { line_count[part[1]]++; all_line_hit++ }
+    }
+    for (key in branches) {
+      split(key, part, SUBSEP)
+      branch_total[part[1]]++
+      all_branches++
+      if (key in branch_hit) { branch_count[part[1]]++; all_branch_hit++ }
+    }
+
+    printf "%-34s %15s %15s\n", "File", "Lines", "Branches" > report
+    close(report)
+    for (name in files) {
+      printf "%-34s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%\n", name,
+        line_count[name], line_total[name], percent(line_count[name], line_total[name]),
+        branch_count[name], branch_total[name],
+        percent(branch_count[name], branch_total[name]) | "sort >> " report
+    }
+    close("sort >> " report)
+    line_pct = percent(all_line_hit, all_lines)
+    branch_pct = percent(all_branch_hit, all_branches)
+    printf "%-34s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%\n", "Total",
+      all_line_hit, all_lines, line_pct, all_branch_hit, all_branches, branch_pct >> report
+    printf "Excluded: %d lines and %d branches under %d entries\n",
+      length(skipped_lines), length(skipped_branches), count >> report
+    close(report)
+
+    sorter = "sort -t: -k1,1 -k2n > " gaps
+    for (key in lines) {
+      if (key in line_hit) continue
+      split(key, part, SUBSEP)
+      printf "%s:%d line\n", part[1], part[2] | sorter
+    }
+    for (key in branches) {
+      if (key in branch_hit) continue
+      split(key, part, SUBSEP)
+      printf "%s:%d branch %s (column %d)\n", part[1], part[2], part[4], part[3] | sorter
+    }
+    close(sorter)
+
+    status = ""
+    if (line_pct < threshold) status = status sprintf("; lines %.1f%% below %d%%", line_pct, threshold)
+    if (branch_pct < threshold) status = status sprintf("; branches %.1f%% below %d%%", branch_pct, threshold)
+    if (bad_reason) status = status sprintf("; %d exclusions without a reason", bad_reason)
+    if (bad_file) status = status sprintf("; %d exclusions name a missing file", bad_file)
+    if (status != "") print substr(status, 3)
+  }
+' "$exclusions" "$out/branches.txt" "$out/merged.info" >"$out/line_status.txt"
+cat "$out/summary.txt"
+
+# -----------------------------------------------------------------------------
+# Cover points
+# -----------------------------------------------------------------------------
+tr '\001\002' '|=' <"$out/merged.dat" |
+  sed -nE "s/^C '.*\|page=v_user\/tdv_cover_points\|o=([A-Za-z0-9_]+)\|.*' ([0-9]+)$/\1 \2/p" |
+  sort -k1,1 | awk '{ hits[$1] += $2 } END { for (name in hits) print name, hits[name] }' |
+  sort >"$out/cover_points.txt"
+echo
+echo "Cover points:"
+missed=()
+while read -r name hits; do
+  if [ "$hits" -gt 0 ]; then
+    printf '  %-26s %8d\n' "$name" "$hits"
+  else
+    printf '  %-26s %8s\n' "$name" "missed"
+    missed+=("$name")
+  fi
+done <"$out/cover_points.txt"
+
+# -----------------------------------------------------------------------------
+# Result
+# -----------------------------------------------------------------------------
+reasons=()
+[ -s "$out/line_status.txt" ] && reasons+=("$(cat "$out/line_status.txt")")
+[ ! -s "$out/cover_points.txt" ] && reasons+=("no cover points in the database")
+[ ${#missed[@]} -gt 0 ] && reasons+=("cover points missed: ${missed[*]}")
+[ ${#build_failures[@]} -gt 0 ] && reasons+=("builds failed: ${build_failures[*]}")
+[ ${#run_failures[@]} -gt 0 ] && reasons+=("runs failed: ${run_failures[*]}")
+[ $stimulus_ok -eq 0 ] && reasons+=("unit vector generation failed")
+
+echo
+echo "Wall time $((SECONDS - start_time)) s, uncovered points in $out/gaps.txt, annotated sources in $out/annotated"
+if [ ${#reasons[@]} -eq 0 ]; then
+  echo "PASS coverage"
+  exit 0
+fi
+joined=$(printf '%s; ' "${reasons[@]}")
+echo "FAIL coverage: ${joined%; }"
+exit 1
