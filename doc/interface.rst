@@ -997,7 +997,13 @@ to abandon a partly received symbol.
 
 A field marked "symbol" in Table 7.2 is sampled at a symbol's first beat and
 held in its descriptor, so a later write affects only later symbols. Fields
-marked "marker" take their reset values until the first marker after reset. A field
+marked "marker" take their reset values until the first marker after reset.
+
+The checks that decide ``PSLVERR`` on a write (bank locks, a pending switch,
+slot ``VALID`` and ``BUSY``) use the state in the setup cycle of the transfer.
+A change of that state during the access phase does not change the outcome.
+No symbol can be harmed by this, because a symbol latches its slot's base and
+valid bit at its first beat and skips TR when the slot was not valid. A field
 marked "marker" is sampled when a symbol-start marker reaches the unit named,
 and holds for every sample from that marker up to the next. A write and a
 first beat or marker in the same cycle: the write takes effect first only if
