@@ -35,6 +35,10 @@ dpd-figures:
 coverage:
 	@dv/coverage/run_coverage.sh
 
+# SymbiYosys proofs and the same properties as SVA in Verilator
+formal:
+	@dv/formal/run.sh && dv/formal/run_sva.sh
+
 mutants:
 	@dv/mutants/run_mutants.sh $(UNITS)
 

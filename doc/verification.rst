@@ -129,7 +129,71 @@ The three properties that carry the design are covered as follows.
      - Whole-stream comparison in every top-level case, including mode, size
        and reset changes
 
-4 Planned Tests
+4 Formal Proofs
+===============
+
+SymbiYosys proves the properties below on the buffer rotation of intake and on
+the bank switch and lock logic of the predistorter, at small sizes (a 4-bit
+switch timer held constant after reset, and a 4-stage model of the sample
+sideband in place of the 34-stage datapath). The same properties run as
+concurrent SVA in Verilator for 200,000 random cycles per block. ``make
+formal`` runs both.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 52 18 10 20
+
+   * - Property
+     - Kind
+     - Depth
+     - Result
+   * - Buffer states, exclusivity, legal edges, path to DRAIN
+     - k-induction
+     - 3
+     - proved
+   * - Symbol order through the rotation
+     - k-induction
+     - 3
+     - proved
+   * - No symbol lost or duplicated
+     - k-induction
+     - 3
+     - proved
+   * - Slot busy counts exact
+     - k-induction
+     - 3
+     - proved
+   * - Bank locks (active bank, pending or in transition, shadow)
+     - k-induction
+     - 4
+     - proved
+   * - Switch and mode change only on a marker
+     - k-induction
+     - 4
+     - proved
+   * - Switch-done at the switch marker's exit
+     - k-induction
+     - 4
+     - proved
+   * - A pending request ends within the timeout bound
+     - k-induction
+     - 4
+     - proved
+   * - A bank in use is never written
+     - k-induction
+     - 4
+     - proved
+   * - Reachability of drain, switch and switch-done
+     - cover
+     - 24 and 30
+     - all reached
+
+The intake proof assumes the start rule of the front end (a first beat only at
+the fill pointer or the one after it), which is checked in simulation but not
+proved. The predistorter proof does not cover the wiring of the full 34-stage
+datapath.
+
+5 Planned Tests
 ===============
 
 The tests below belong to units that are not yet built. Each is written when
