@@ -3,21 +3,14 @@
 # run_mutants.sh : run mutation rows against copies of the RTL
 # =============================================================================
 set -u
-cd "$(dirname "$0")/../.."
+self=$(realpath "$0")
+cd "$(dirname "$self")/../.."
 export TMPDIR=/tmp
 
 table=dv/mutants/mutants.md
 work=build/mutants
-
-if [ $# -eq 0 ]; then
-  echo "usage: run_mutants.sh UNIT... (units whose own tests pass: intake guard interp dpd regs common)"
-  exit 2
-fi
-if [ ! -f "$table" ]; then
-  echo "FAIL mutants: $table not found"
-  exit 1
-fi
-mkdir -p "$work"
+jobs=${MUTANT_JOBS:-6}
+limit=${MUTANT_TIMEOUT:-1200}
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -35,6 +28,20 @@ for line in open(table):
     path, number = location.rsplit(":", 1)
     if unit in units:
         print(ident, unit, path, number, test)
+EOF
+}
+
+# Waiver reason of one row, empty unless its result cell starts with waived
+waiver() {
+  python3 - "$table" "$1" <<'EOF'
+import re, sys
+table, ident = sys.argv[1:]
+for line in open(table):
+    cells = [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
+    if cells and cells[0] == ident and len(cells) > 8:
+        match = re.match(r"^waived:\s*(.+)$", cells[8])
+        if match:
+            print(match.group(1).strip())
 EOF
 }
 
@@ -93,100 +100,172 @@ build_check() {
     -f "rtl/$unit/$unit.f") >/dev/null 2>&1
 }
 
+# Name of a test for file names
+slug() {
+  echo "$1" | tr '/.' '__'
+}
+
 # -----------------------------------------------------------------------------
-# Baselines
+# Jobs
 # -----------------------------------------------------------------------------
+# One baseline run of a test on unchanged sources
+baseline_job() {
+  local test=$1
+  local copy="$work/baseline_$(slug "$test")"
+  local result="$work/results/baseline_$(slug "$test")"
+  make_copy "$copy"
+  if (cd "$copy" && timeout "$limit" bash "$test") >"$copy/test.log" 2>&1 &&
+    ! grep -q '^FAIL' "$copy/test.log"; then
+    echo "ok" >"$result"
+  else
+    echo "fail $copy/test.log" >"$result"
+  fi
+}
+
+# One mutant, with a status word and a detail in its result file
+mutant_job() {
+  local ident=$1 path=$3 test=$5
+  local copy="$work/$ident"
+  local result="$work/results/$ident"
+  make_copy "$copy"
+
+  if [ "$(apply_row "$ident" "$copy")" != applied ]; then
+    echo "gone line gone from $path" >"$result"
+    return
+  fi
+  local changed
+  changed=$(diff "$path" "$copy/$path" | grep -c '^>')
+  if [ "$changed" != 1 ]; then
+    echo "bad-apply $changed lines changed in $path instead of one" >"$result"
+    return
+  fi
+
+  if [ -f "$work/results/lint_$(slug "$test")" ] && ! build_check "$copy" "$test"; then
+    echo "no-build verilator front end rejects the mutant" >"$result"
+    return
+  fi
+
+  local log="$copy/test.log"
+  (cd "$copy" && timeout "$limit" bash "$test") >"$log" 2>&1
+  local rc=$?
+  local detail
+  detail=$(grep -m1 -E '^FAIL|^ERROR|Assertion failed|%Error' "$log" | cut -c1-120)
+
+  # A wall-clock time-out is not a kill, the testbench watchdog is
+  if [ $rc -eq 124 ]; then
+    echo "timeout no result within $limit s (log $log)" >"$result"
+  elif grep -qE '^FAIL( [a-z_]*build:|[a-z_ ]*: build failed)|^%Error[-A-Z]*: [^ ]+:[0-9]+:[0-9]+:' "$log"; then
+    echo "no-build $test does not build (log $log)" >"$result"
+  elif [ $rc -ne 0 ] || grep -q '^FAIL' "$log"; then
+    echo "killed ${detail:-exit $rc}" >"$result"
+    rm -rf "$copy"
+  elif grep -q '^PASS' "$log"; then
+    echo "survived $test passes (log $log)" >"$result"
+  else
+    echo "no-result $test printed no result (log $log)" >"$result"
+  fi
+}
+
+if [ "${1:-}" = --job ]; then
+  shift
+  case $1 in
+    baseline) baseline_job "$2" ;;
+    *) mutant_job "$@" ;;
+  esac
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Rows and front-end baselines
+# -----------------------------------------------------------------------------
+if [ $# -eq 0 ]; then
+  echo "usage: run_mutants.sh UNIT... (units whose own tests pass: intake guard interp dpd regs common)"
+  exit 2
+fi
+if [ ! -f "$table" ]; then
+  echo "FAIL mutants: $table not found"
+  exit 1
+fi
 rows=$(list_rows "$@")
 if [ -z "$rows" ]; then
   echo "FAIL mutants: no rows for units $*"
   exit 1
 fi
 
-declare -A baseline_ok
-declare -A lint_ok
-make_copy "$work/baseline"
-for test in $(echo "$rows" | awk '{print $5}' | sort -u); do
-  log="$work/baseline/$(echo "$test" | tr '/' '_').log"
-  if (cd "$work/baseline" && timeout 1800 bash "$test") >"$log" 2>&1 && ! grep -q '^FAIL' "$log"; then
-    baseline_ok[$test]=1
-  else
-    baseline_ok[$test]=0
-    echo "FAIL mutants_baseline: $test fails on unchanged sources (log $log)"
+start=$(date +%s)
+rm -rf "$work/results"
+mkdir -p "$work/results"
+tests=$(echo "$rows" | awk '{print $5}' | sort -u)
+
+# The lint check only decides a build when the unchanged unit passes it
+make_copy "$work/lint"
+for test in $tests; do
+  if build_check "$work/lint" "$test"; then
+    : >"$work/results/lint_$(slug "$test")"
   fi
-  if build_check "$work/baseline" "$test"; then
-    lint_ok[$test]=1
-  else
-    lint_ok[$test]=0
+done
+rm -rf "$work/lint"
+
+# -----------------------------------------------------------------------------
+# Parallel runs
+# -----------------------------------------------------------------------------
+# Baselines go first in the queue, so they finish before most mutants
+{
+  for test in $tests; do
+    echo "baseline $test"
+  done
+  echo "$rows"
+} | xargs -P "$jobs" -L 1 bash "$self" --job
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+killed=0
+waived=0
+failed=0
+for test in $tests; do
+  read -r state detail <"$work/results/baseline_$(slug "$test")"
+  if [ "$state" != ok ]; then
+    echo "FAIL baseline_$(slug "$test"): $test fails on unchanged sources (log $detail)"
+    failed=$((failed + 1))
   fi
 done
 
-# -----------------------------------------------------------------------------
-# Mutants
-# -----------------------------------------------------------------------------
-killed=0
-survived=0
-broken=0
-skipped=0
-results="$work/results.txt"
-: >"$results"
-
 while read -r ident unit path number test; do
-  if [ "${baseline_ok[$test]}" != 1 ]; then
-    echo "FAIL mutant_$ident: not run, $test fails without the mutant"
-    echo "$ident $unit not-run" >>"$results"
-    skipped=$((skipped + 1))
+  result="$work/results/$ident"
+  read -r state detail <"$result" 2>/dev/null || state=missing
+  read -r base _ <"$work/results/baseline_$(slug "$test")"
+  if [ "$base" != ok ]; then
+    echo "FAIL $ident: not run, $test fails without the mutant"
+    failed=$((failed + 1))
     continue
   fi
-
-  copy="$work/$ident"
-  make_copy "$copy"
-  state=$(apply_row "$ident" "$copy")
-  if [ "$state" != applied ]; then
-    echo "FAIL mutant_$ident: line gone from $path, the row leaves the table"
-    echo "$ident $unit gone" >>"$results"
-    broken=$((broken + 1))
-    continue
-  fi
-  changed=$(diff "$path" "$copy/$path" | grep -c '^>')
-  if [ "$changed" != 1 ]; then
-    echo "FAIL mutant_$ident: $changed lines changed in $path instead of one"
-    echo "$ident $unit bad-apply" >>"$results"
-    broken=$((broken + 1))
-    continue
-  fi
-
-  if [ "${lint_ok[$test]}" = 1 ] && ! build_check "$copy" "$test"; then
-    echo "FAIL mutant_$ident: does not build, the row leaves the table"
-    echo "$ident $unit no-build" >>"$results"
-    broken=$((broken + 1))
-    continue
-  fi
-
-  log="$copy/test.log"
-  (cd "$copy" && timeout 1800 bash "$test") >"$log" 2>&1
-  rc=$?
-  # Compile errors carry a column number, run-time assertion messages do not
-  if grep -qE '^FAIL [a-z_]*build|^%Error[-A-Z]*: [^ ]+:[0-9]+:[0-9]+:' "$log"; then
-    echo "FAIL mutant_$ident: does not build in $test (log $log)"
-    echo "$ident $unit no-build" >>"$results"
-    broken=$((broken + 1))
-  elif [ $rc -ne 0 ] || grep -q '^FAIL' "$log"; then
-    detail=$(grep -m1 '^FAIL' "$log" | cut -c1-100)
-    [ $rc -eq 124 ] && detail="timed out"
-    echo "PASS mutant_$ident: killed by $test (${detail:-exit $rc})"
-    echo "$ident $unit killed" >>"$results"
-    killed=$((killed + 1))
-    rm -rf "$copy"
-  elif grep -q '^PASS' "$log"; then
-    echo "FAIL mutant_$ident: survived $test ($unit, $path:$number)"
-    echo "$ident $unit survived" >>"$results"
-    survived=$((survived + 1))
-  else
-    echo "FAIL mutant_$ident: $test gave no result lines (log $log)"
-    echo "$ident $unit no-result" >>"$results"
-    broken=$((broken + 1))
-  fi
+  case $state in
+    killed)
+      echo "PASS $ident"
+      echo "  killed by $test ($detail)"
+      killed=$((killed + 1))
+      ;;
+    survived)
+      reason=$(waiver "$ident")
+      if [ -n "$reason" ]; then
+        echo "PASS $ident (waived: $reason)"
+        waived=$((waived + 1))
+      else
+        echo "FAIL $ident: survived $test ($unit, $path:$number)"
+        failed=$((failed + 1))
+      fi
+      ;;
+    missing)
+      echo "FAIL $ident: no result recorded"
+      failed=$((failed + 1))
+      ;;
+    *)
+      echo "FAIL $ident: $state, $detail"
+      failed=$((failed + 1))
+      ;;
+  esac
 done <<<"$rows"
 
-echo "mutants: $killed killed, $survived survived, $broken not usable, $skipped not run"
-[ $survived -eq 0 ] && [ $broken -eq 0 ] && [ $skipped -eq 0 ]
+echo "mutants: $killed killed, $waived waived, $failed failing, $(($(date +%s) - start)) s on $jobs jobs"
+[ $failed -eq 0 ]
