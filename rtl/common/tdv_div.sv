@@ -1,9 +1,6 @@
 // =============================================================================
 // tdv_div.sv : pipelined restoring divider, one bit per stage
 // =============================================================================
-// o_quotient = floor(i_dividend / i_divisor), LATENCY = QUOTIENT_W cycles of
-// i_enable. A pair marked valid must have a non-zero divisor and a quotient
-// below 2^QUOTIENT_W. Other pairs give an unspecified quotient.
 module tdv_div #(
     parameter int DIVIDEND_W = 31,
     parameter int DIVISOR_W  = 16,
@@ -13,6 +10,7 @@ module tdv_div #(
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_enable,
+    // A valid pair needs a non-zero divisor and a quotient below 2^QUOTIENT_W
     input  logic                  i_valid,
     input  logic [DIVIDEND_W-1:0] i_dividend,
     input  logic [ DIVISOR_W-1:0] i_divisor,

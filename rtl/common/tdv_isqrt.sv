@@ -1,7 +1,6 @@
 // =============================================================================
 // tdv_isqrt.sv : pipelined integer square root, one bit per stage
 // =============================================================================
-// o_root = floor(sqrt(i_value)), LATENCY = ROOT_W cycles of i_enable.
 module tdv_isqrt #(
     parameter int VALUE_W = 36,
     parameter int ROOT_W  = VALUE_W / 2,

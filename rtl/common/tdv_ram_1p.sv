@@ -1,8 +1,6 @@
 // =============================================================================
 // tdv_ram_1p.sv : one-port SRAM wrapper with registered read data
 // =============================================================================
-// Read data appears STORE_RD_LATENCY (2) cycles after the request: one cycle in
-// the macro and one in the output register placed straight after it.
 module tdv_ram_1p #(
     parameter int DEPTH  = 1024,
     parameter int WIDTH  = 64,

@@ -11,6 +11,7 @@ package tdv_regs_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
   localparam int APB_STRB_W = 4;
+  localparam int APB_PROT_W = 3;
 
   typedef logic [APB_ADDR_W-1:0] apb_addr_t;
   typedef logic [APB_DATA_W-1:0] apb_data_t;

@@ -26,16 +26,16 @@ module tdv_top
     input  logic [CSAMPLE_W-1:0] i_obs_tdata,
 
     // APB4 completer
-    input  logic        i_apb_psel,
-    input  logic        i_apb_penable,
-    input  logic        i_apb_pwrite,
-    input  logic [11:0] i_apb_paddr,
-    input  logic [31:0] i_apb_pwdata,
-    input  logic [ 3:0] i_apb_pstrb,
-    input  logic [ 2:0] i_apb_pprot,
-    output logic [31:0] o_apb_prdata,
-    output logic        o_apb_pready,
-    output logic        o_apb_pslverr,
+    input  logic                                i_apb_psel,
+    input  logic                                i_apb_penable,
+    input  logic                                i_apb_pwrite,
+    input  logic [tdv_regs_pkg::APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [tdv_regs_pkg::APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [tdv_regs_pkg::APB_STRB_W-1:0] i_apb_pstrb,
+    input  logic [tdv_regs_pkg::APB_PROT_W-1:0] i_apb_pprot,
+    output logic [tdv_regs_pkg::APB_DATA_W-1:0] o_apb_prdata,
+    output logic                                o_apb_pready,
+    output logic                                o_apb_pslverr,
 
     output logic o_irq
 );
@@ -392,6 +392,10 @@ module tdv_top
   ) && $stable(
       o_dac_tuser
   ));
+  a_dac_valid_out_of_reset :
+  assert property (@(posedge i_clk) $past(i_rst_n) && i_rst_n |-> o_dac_tvalid);
+  a_obs_ready_out_of_reset :
+  assert property (@(posedge i_clk) $past(i_rst_n) && i_rst_n |-> o_obs_tready);
 `endif
 
 endmodule
