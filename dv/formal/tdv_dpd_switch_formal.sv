@@ -38,7 +38,7 @@ module tdv_dpd_switch_formal
   logic                      active_bank;
   logic      [          1:0] bank_locked;
   dpd_mode_e                 active_mode;
-  logic                      leaving;
+  logic                      on_output;
   logic      [         31:0] rd_data;
   dpd_bank_t [NUM_BANKS-1:0] banks;
 
@@ -52,7 +52,7 @@ module tdv_dpd_switch_formal
       .i_mode             (i_mode),
       .i_switch_req       (i_switch_req),
       .i_switch_timeout   (i_switch_timeout),
-      .i_switch_leaving   (leaving),
+      .i_switch_on_output (on_output),
       .o_sample_bank      (sample_bank),
       .o_sample_mode      (sample_mode),
       .o_sample_switch    (sample_switch),
@@ -86,10 +86,11 @@ module tdv_dpd_switch_formal
   // ---------------------------------------------------------------------------
   // The multipliers are left out. Each sample's marker, bank and switch flag
   // move down a shorter pipeline wired as in the datapath, and the switch
-  // flag of the output stage drives the leaving input.
+  // flag of the output stage drives the on-output input.
   logic [PIPE_DEPTH-1:0] side_marker_r;
   logic [PIPE_DEPTH-1:0] side_bank_r;
   logic [PIPE_DEPTH-1:0] side_switch_r;
+  logic                  presented_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,7 +104,16 @@ module tdv_dpd_switch_formal
     end
   end
 
-  assign leaving = side_switch_r[LAST];
+  // First cycle of a switch sample on the output, enabled or not
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      presented_r <= 1'b0;
+    end else begin
+      presented_r <= i_enable && side_switch_r[LAST-1];
+    end
+  end
+
+  assign on_output = side_switch_r[LAST];
 
   // ---------------------------------------------------------------------------
   // Monitors
@@ -111,6 +121,7 @@ module tdv_dpd_switch_formal
   logic                                           prev_valid_r;
   logic                                           prev_active_r;
   logic                                           prev_take_r;
+  logic                                           prev_done_r;
   logic                                           prev_marker_r;
   dpd_mode_e                                      prev_mode_r;
   logic      [   TIMEOUT_W-1:0]                   prev_timeout_r;
@@ -125,9 +136,15 @@ module tdv_dpd_switch_formal
   logic                                           marker_in;
   logic                                           take_expected;
   logic                                           pipe_ok;
+  logic                                           in_flight;
+  logic                                           first_presented;
 
-  assign marker_in     = i_enable && i_marker;
-  assign take_expected = pending && marker_in && !switch_timeout;
+  assign marker_in       = i_enable && i_marker;
+  assign take_expected   = pending && marker_in && !switch_timeout;
+  assign first_presented = presented_r && side_switch_r[LAST];
+
+  // A switch sample held on the output after its first cycle no longer counts
+  assign in_flight       = (|side_switch_r[LAST-1:0]) || first_presented;
 
   always_comb begin
     logic seen;
@@ -138,8 +155,9 @@ module tdv_dpd_switch_formal
     end
 
     // The switch marker and samples after it carry the active bank
-    pipe_ok = ($countones(side_switch_r) <= 1) && (switching == |side_switch_r);
-    seen    = 1'b0;
+    pipe_ok = ($countones(side_switch_r) <= 1) && (switching == in_flight);
+    if (presented_r && !side_switch_r[LAST]) pipe_ok = 1'b0;
+    seen = 1'b0;
     for (int k = LAST; k >= 0; k--) begin
       seen = seen | side_switch_r[k];
       if (side_switch_r[k] && !side_marker_r[k]) pipe_ok = 1'b0;
@@ -152,6 +170,7 @@ module tdv_dpd_switch_formal
       prev_valid_r   <= 1'b0;
       prev_active_r  <= 1'b0;
       prev_take_r    <= 1'b0;
+      prev_done_r    <= 1'b0;
       prev_marker_r  <= 1'b0;
       prev_mode_r    <= DPD_BYPASS;
       prev_timeout_r <= '0;
@@ -163,6 +182,7 @@ module tdv_dpd_switch_formal
       prev_valid_r   <= 1'b1;
       prev_active_r  <= active_bank;
       prev_take_r    <= take_expected;
+      prev_done_r    <= switch_done;
       prev_marker_r  <= marker_in;
       prev_mode_r    <= active_mode;
       prev_timeout_r <= i_switch_timeout;
@@ -229,7 +249,8 @@ module tdv_dpd_switch_formal
       p_switch_on_marker : assert (!prev_valid_r || (active_bank == prev_active_r) || prev_take_r);
       p_switch_taken : assert (sample_switch == take_expected);
       p_mode_on_marker : assert (!prev_valid_r || (active_mode == prev_mode_r) || prev_marker_r);
-      p_done_on_exit : assert (switch_done == (i_enable && side_switch_r[LAST]));
+      p_done_presented : assert (switch_done == first_presented);
+      p_shadow_after_done : assert (!prev_done_r || !bank_locked[!active_bank]);
       p_done_is_marker : assert (!switch_done || side_marker_r[LAST]);
       p_done_follows_take : assert (taken_r == switching);
       p_events : assert (32'(sample_switch) + 32'(switch_done) + 32'(switch_timeout) <= 1);
@@ -252,6 +273,9 @@ module tdv_dpd_switch_formal
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       c_switch_done : cover (switch_done && active_bank);
+      c_done_stalled : cover (switch_done && !i_enable);
+      c_shadow_written_in_stall :
+      cover (i_wr_en && (i_wr_bank != active_bank) && side_switch_r[LAST] && !presented_r);
       c_timeout : cover (switch_timeout && (i_switch_timeout > 2));
       c_shadow_written : cover (i_wr_en && (i_wr_bank != active_bank) && active_bank);
     end
@@ -291,9 +315,11 @@ module tdv_dpd_switch_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !marker_in |=> active_mode == $past(
       active_mode
   ));
-  s_done_on_exit :
+  s_done_presented :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_done == first_presented);
+  s_shadow_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      switch_done == (i_enable && side_switch_r[LAST]));
+      switch_done |=> !bank_locked[!active_bank]);
   s_done_is_marker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_done |-> side_marker_r[LAST]);
   s_done_follows_take :

@@ -106,7 +106,7 @@ module tdv_dpd
       .i_mode             (i_mode),
       .i_switch_req       (i_switch_req),
       .i_switch_timeout   (i_switch_timeout),
-      .i_switch_leaving   (side_r[STAGE_OUT].bank_switch),
+      .i_switch_on_output (side_r[STAGE_OUT].bank_switch),
       .o_sample_bank      (sample_bank),
       .o_sample_mode      (sample_mode),
       .o_sample_switch    (sample_switch),
@@ -238,13 +238,26 @@ module tdv_dpd
 `ifndef SYNTHESIS
   logic [NUM_BANKS-1:0] bank_in_use;
   logic                 switch_in_flight;
+  logic                 switch_presented_r;
 
+  // The switch sample is first on the output after the enabled edge that loads it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_presented_r <= 1'b0;
+    end else begin
+      switch_presented_r <= i_enable && side_r[STAGE_OUT-1].bank_switch;
+    end
+  end
+
+  // A switch sample held on the output after its first cycle is no longer in flight
   always_comb begin
     bank_in_use      = '0;
-    switch_in_flight = 1'b0;
+    switch_in_flight = side_r[STAGE_OUT].bank_switch && switch_presented_r;
+    for (int k = 0; k < STAGE_OUT; k++) begin
+      switch_in_flight = switch_in_flight | side_r[k].bank_switch;
+    end
     for (int k = 0; k < LATENCY; k++) begin
       bank_in_use[side_r[k].bank] = 1'b1;
-      switch_in_flight            = switch_in_flight | side_r[k].bank_switch;
     end
     bank_in_use[sample_bank] = 1'b1;
   end
@@ -291,13 +304,16 @@ module tdv_dpd
   a_transition_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_transition == switch_in_flight);
 
-  a_done_when_leaving :
+  a_done_when_presented :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_switch_done == (i_enable && side_r[STAGE_OUT].bank_switch));
+      o_switch_done == (switch_presented_r && side_r[STAGE_OUT].bank_switch));
 
   a_done_on_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_done |-> o_marker);
+
+  a_shadow_free_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_switch_done |-> o_tap_valid && o_tap_marker);
+      o_switch_done |=> !o_bank_locked[!o_active_bank]);
 
   a_bypass_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,7 @@ module tdv_dpd_switch
     input  dpd_mode_e                 i_mode,
     input  logic                      i_switch_req,
     input  logic      [TIMEOUT_W-1:0] i_switch_timeout,
-    input  logic                      i_switch_leaving,
+    input  logic                      i_switch_on_output,
     output logic                      o_sample_bank,
     output dpd_mode_e                 o_sample_mode,
     output logic                      o_sample_switch,
@@ -42,10 +42,13 @@ module tdv_dpd_switch
   logic                      accept;
   logic                      mode_legal;
 
+  // Done needs no enable. It fires in the first cycle the switch sample is on
+  // the output, and the cleared transition_r ends the pulse while a stalled
+  // DAC holds that sample.
   assign marker_in  = i_enable && i_marker;
   assign expired    = pending_r && (elapsed_r >= i_switch_timeout);
   assign take       = pending_r && !expired && marker_in;
-  assign leave      = transition_r && i_switch_leaving && i_enable;
+  assign leave      = transition_r && i_switch_on_output;
   assign accept     = i_switch_req && !pending_r && !transition_r;
   assign mode_legal = i_mode inside {DPD_BYPASS, DPD_FROZEN, DPD_ADAPTIVE};
 
@@ -142,6 +145,9 @@ module tdv_dpd_switch
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leave |=> !transition_r);
+
+  a_shadow_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leave |=> !o_bank_locked[!active_r]);
 `endif
 
 endmodule

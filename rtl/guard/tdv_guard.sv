@@ -43,25 +43,6 @@ module tdv_guard
   localparam logic [BUF_IDX_W-1:0] BUF_LAST = BUF_IDX_W'(NUM_BUFFERS - 1);
   localparam logic [BUF_IDX_W-1:0] AHEAD_TWO = BUF_IDX_W'(2);
 
-  // Guard length G = N * numerator / 256. The numerator of 1/4 is 64, which
-  // needs seven bits, so the table is kept here at that width.
-  function automatic logic [SAMPLE_IDX_W-1:0] guard_length(input logic [SIZE_CODE_W-1:0] size,
-                                                           input guard_e guard);
-    logic [6:0] numerator;
-    case (guard)
-      GUARD_1_128:   numerator = 7'd2;
-      GUARD_1_32:    numerator = 7'd8;
-      GUARD_1_16:    numerator = 7'd16;
-      GUARD_19_256:  numerator = 7'd19;
-      GUARD_1_8:     numerator = 7'd32;
-      GUARD_19_128:  numerator = 7'd38;
-      GUARD_1_4:     numerator = 7'd64;
-      GUARD_INVALID: numerator = 7'd0;
-      default:       numerator = 7'd0;
-    endcase
-    return SAMPLE_IDX_W'(numerator) << (size + 2'd2);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Time base and slot phase
   // ---------------------------------------------------------------------------
@@ -88,39 +69,40 @@ module tdv_guard
   // ---------------------------------------------------------------------------
   // Per-buffer schedule terms
   // ---------------------------------------------------------------------------
-  // Size, guard and reserve are fixed from the first beat, so the reserve
-  // product is already settled when fill_done is written on leaving FILL, and
-  // start_time_r is valid from the first WAIT_TR cycle on.
+  // N + G, the reserve product and the start time take one stage each. Size,
+  // guard and reserve are written at the first beat and a buffer stays in FILL
+  // for at least D_F cycles, so span_r and reserve_cycles_r have settled when
+  // fill_done is written, and start_time_r is valid with timing_ok_r.
   logic [      SAMPLE_IDX_W:0] fft_len         [NUM_BUFFERS];
   logic [    SAMPLE_IDX_W-1:0] guard_len       [NUM_BUFFERS];
+  logic [          SPAN_W-1:0] span            [NUM_BUFFERS];
+  logic [          SPAN_W-1:0] span_r          [NUM_BUFFERS];
   logic [RESERVE_CYCLES_W-1:0] reserve_cycles_r[NUM_BUFFERS];
-  logic [          TIME_W-1:0] period_r        [NUM_BUFFERS];
+  logic [          TIME_W-1:0] period          [NUM_BUFFERS];
   logic [          TIME_W-1:0] start_time_r    [NUM_BUFFERS];
   logic [     NUM_BUFFERS-1:0] timing_ok_r;
 
   for (genvar buf_idx = 0; buf_idx < NUM_BUFFERS; buf_idx++) begin : g_buffer
-    logic [SPAN_W-1:0] span;
     logic [RESERVE_CYCLES_W:0] reserve_product;
-    logic filled;
+    logic                      filled;
 
     assign fft_len[buf_idx] = fft_points(i_buf_desc[buf_idx].size);
-    assign guard_len[buf_idx] = guard_length(
-        i_buf_desc[buf_idx].size, guard_e'(i_buf_desc[buf_idx].guard)
-    );
-    assign span = fft_len[buf_idx] + SPAN_W'(guard_len[buf_idx]);
+    assign guard_len[buf_idx] = guard_points(i_buf_desc[buf_idx].size, i_buf_desc[buf_idx].guard);
+    assign span[buf_idx] = fft_len[buf_idx] + SPAN_W'(guard_len[buf_idx]);
+    assign period[buf_idx] = TIME_W'(span_r[buf_idx]) << PHASE_W;
     assign reserve_product = (RESERVE_CYCLES_W + 1)'(i_buf_desc[buf_idx].reserve) *
-        (RESERVE_CYCLES_W + 1)'(span);
+        (RESERVE_CYCLES_W + 1)'(span_r[buf_idx]);
     assign filled = (i_buf_state[buf_idx] != BUF_FREE) && (i_buf_state[buf_idx] != BUF_FILL);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        span_r[buf_idx]           <= '0;
         reserve_cycles_r[buf_idx] <= '0;
-        period_r[buf_idx]         <= '0;
         start_time_r[buf_idx]     <= '0;
         timing_ok_r[buf_idx]      <= 1'b0;
       end else begin
+        span_r[buf_idx] <= span[buf_idx];
         reserve_cycles_r[buf_idx] <= RESERVE_CYCLES_W'(reserve_product >> 1);
-        period_r[buf_idx] <= TIME_W'(span) << PHASE_W;
         start_time_r[buf_idx]     <= (i_buf_desc[buf_idx].fill_done +
                                       TIME_W'(reserve_cycles_r[buf_idx]) + SLOT_ROUND) & SLOT_MASK;
         timing_ok_r[buf_idx] <= filled;
@@ -214,7 +196,7 @@ module tdv_guard
         first_nxt       = 1'b1;
         sample_idx_nxt  = SAMPLE_IDX_W'(drain_fft_len - (SAMPLE_IDX_W + 1)'(drain_guard_len));
         last_idx_nxt    = SAMPLE_IDX_W'(drain_fft_len - 1'b1);
-        end_time_nxt    = next_slot_time + period_r[i_drain_ptr];
+        end_time_nxt    = next_slot_time + period[i_drain_ptr];
         size_change_nxt = seen_r && (drain_size != last_size_r);
         seen_nxt        = 1'b1;
         last_size_nxt   = drain_size;
@@ -349,10 +331,9 @@ module tdv_guard
   assign overdue_slack = start_time_r[i_drain_ptr] - earliest_start;
   assign overdue = (drain_state == BUF_WAIT_OUT) && overdue_slack[TIME_W-1];
   assign deadline_base = sym_on_r ? end_time_r : (overdue ? earliest_start : start_time_r[i_drain_ptr]);
-  assign first_period = ((ahead != '0) && (drain_state == BUF_WAIT_OUT)) ?
-      period_r[i_drain_ptr] : '0;
+  assign first_period = ((ahead != '0) && (drain_state == BUF_WAIT_OUT)) ? period[i_drain_ptr] : '0;
   assign second_period = ((ahead == AHEAD_TWO) && (i_buf_state[second_ptr] == BUF_WAIT_OUT)) ?
-      period_r[second_ptr] : '0;
+      period[second_ptr] : '0;
   assign deadline_valid_nxt = ((reduce_state == BUF_WAIT_TR) || (reduce_state == BUF_TR)) &&
       timing_ok_r[i_reduce_ptr] && (sym_on_r || timing_ok_r[i_drain_ptr]);
 
@@ -443,6 +424,20 @@ module tdv_guard
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_cycle && sym_on_r |-> head_valid);
   a_prefix_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_r |-> prefix_r && sym_on_r);
+
+  // The start time taken in the first cycle after FILL uses settled terms
+  for (genvar buf_idx = 0; buf_idx < NUM_BUFFERS; buf_idx++) begin : g_schedule_check
+    logic [RESERVE_CYCLES_W:0] product_expected;
+
+    assign product_expected = (RESERVE_CYCLES_W + 1)'(i_buf_desc[buf_idx].reserve) *
+        (RESERVE_CYCLES_W + 1)'(span[buf_idx]);
+
+    a_reserve_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_buffer[buf_idx].filled && !timing_ok_r[buf_idx] |->
+        span_r[buf_idx] == span[buf_idx] &&
+        reserve_cycles_r[buf_idx] == RESERVE_CYCLES_W'(product_expected >> 1));
+  end
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module tdv_dpd_smoke_tb;
   localparam int LATENCY = 34;
   localparam int SYMBOL_LEN = 150;
   localparam int SEED = 7;
+  localparam int STALL_CYCLES = 8;
   localparam logic [31:0] ONE = 32'h0001_0000;
   localparam logic [31:0] MINUS_ONE = 32'hABCF_0000;  // -1.0 with junk above bit 17
 
@@ -103,6 +104,10 @@ module tdv_dpd_smoke_tb;
   int         enable_percent = 100;
   bit         request_next = 1'b0;
   bit         request_with_marker = 1'b0;
+  bit         stall_on_switch = 1'b0;
+  int         stall_done_checks = 0;
+  int         stall_unlocked_cycles = 0;
+  int         stall_writes = 0;
   bank_kind_e bank_kind                  [2];
 
   task automatic fail(input string what);
@@ -129,18 +134,28 @@ module tdv_dpd_smoke_tb;
   // ---------------------------------------------------------------------------
   // Stimulus stream
   // ---------------------------------------------------------------------------
-  // A sample and its marker are held until an enabled cycle takes them.
-  int taken = 0;
+  // A sample and its marker are held until an enabled cycle takes them. With
+  // stall_on_switch set, enable is held low for STALL_CYCLES from the edge that
+  // loads the next switch marker into the output register.
+  int   taken = 0;
+  int   switch_countdown = 0;
+  int   stall_left = 0;
+  logic stall_active;
+  logic stall_first;
 
   always @(posedge clk) begin
     logic next_enable;
     logic next_marker;
     if (!rst_n) begin
       taken = 0;
-      enable     <= 1'b0;
-      sample_in  <= '0;
-      marker_in  <= 1'b0;
-      switch_req <= 1'b0;
+      switch_countdown = 0;
+      stall_left = 0;
+      enable       <= 1'b0;
+      sample_in    <= '0;
+      marker_in    <= 1'b0;
+      switch_req   <= 1'b0;
+      stall_active <= 1'b0;
+      stall_first  <= 1'b0;
     end else begin
       next_marker = marker_in;
       if (enable) begin
@@ -149,7 +164,26 @@ module tdv_dpd_smoke_tb;
         sample_in.q <= sample_t'($urandom);
         next_marker = (taken % SYMBOL_LEN) == 5;
       end
-      next_enable = $urandom_range(99) < enable_percent;
+
+      // Directed stall on the switch marker
+      stall_first <= 1'b0;
+      if (stall_left > 0) begin
+        stall_left--;
+      end
+      if (enable && switch_countdown > 0) begin
+        switch_countdown--;
+        if (switch_countdown == 0) begin
+          stall_left = STALL_CYCLES;
+          stall_first <= 1'b1;
+        end
+      end
+      if (stall_on_switch && enable && marker_in && switch_pending && !switch_timeout_evt) begin
+        switch_countdown = LATENCY - 1;
+        stall_on_switch  = 1'b0;
+      end
+      stall_active <= stall_left > 0;
+
+      next_enable = (stall_left == 0) && ($urandom_range(99) < enable_percent);
       marker_in <= next_marker;
       enable    <= next_enable;
       if (request_next) begin
@@ -173,6 +207,7 @@ module tdv_dpd_smoke_tb;
   logic      model_pending;
   logic      model_transition;
   int        model_elapsed;
+  logic      front_new;
 
   task automatic model_reset();
     expect_t idle;
@@ -194,13 +229,17 @@ module tdv_dpd_smoke_tb;
     logic          timeout_due;
     logic          done_due;
     logic    [1:0] locks;
+    logic          transition_now;
     if (!rst_n) begin
       model_reset();
+      front_new = 1'b0;
     end else begin
-      // Control outputs against the model state of this cycle
+      // Control outputs against the model state of this cycle. Done is due in
+      // the first cycle the switch sample is on the output, enabled or not.
       locks = (model_pending || model_transition) ? 2'b11 : (model_bank ? 2'b10 : 2'b01);
       timeout_due = model_pending && (model_elapsed >= int'(switch_timeout));
-      done_due = enable && pipe[0].bank_switch;
+      done_due = front_new && pipe[0].bank_switch;
+      transition_now = model_transition;
       if (switch_pending !== model_pending) fail("switch pending");
       if (active_mode !== model_mode) fail("active mode");
       if (active_bank !== model_bank) fail("active bank");
@@ -211,6 +250,19 @@ module tdv_dpd_smoke_tb;
       if (wr_en && bank_locked[wr_bank]) fail("testbench wrote a locked bank");
       if (switch_done) switches_done++;
       if (switch_timeout_evt) timeouts_seen++;
+      if (done_due) model_transition = 1'b0;
+
+      // Directed stall: done in the first stalled cycle, then the old bank is free
+      if (stall_active && enable) fail("enable high during a directed stall");
+      if (stall_first) begin
+        stall_done_checks++;
+        if (!switch_done || !marker_out) fail("switch done not in the first stalled cycle");
+      end else if (stall_active) begin
+        if (!marker_out) fail("switch marker left the output during the stall");
+        if (bank_locked[!active_bank]) fail("old bank still locked during the stall");
+        stall_unlocked_cycles++;
+      end
+      if (stall_active && wr_en) stall_writes++;
 
       // Sample leaving
       if (enable) begin
@@ -229,8 +281,8 @@ module tdv_dpd_smoke_tb;
                leaving.marker
                ));
         end
-        if (leaving.bank_switch) model_transition = 1'b0;
       end
+      front_new = enable;
 
       // Switch request and timeout
       entering.bank_switch = 1'b0;
@@ -246,7 +298,7 @@ module tdv_dpd_smoke_tb;
           model_elapsed++;
         end
       end
-      if (switch_req && !model_pending && !model_transition && !entering.bank_switch) begin
+      if (switch_req && !model_pending && !transition_now && !entering.bank_switch) begin
         model_pending = 1'b1;
         model_elapsed = 0;
       end
@@ -384,6 +436,17 @@ module tdv_dpd_smoke_tb;
     switch_timeout <= 32'd100000;
     wait_markers(2);
 
+    // Switch marker held on the output by a stalled DAC, with a write to the
+    // old bank inside the stall
+    stall_on_switch = 1'b1;
+    switch_banks();
+    write_word(1'b0, 0, ONE);
+    repeat (STALL_CYCLES) @(posedge clk);
+    if (stall_done_checks != 1) fail("directed stall on the switch marker did not run");
+    if (stall_unlocked_cycles != STALL_CYCLES - 1) fail("old bank not free for the whole stall");
+    if (stall_writes != 1) fail("old bank not written inside the stall");
+    wait_markers(1);
+
     // Reset in mid-traffic loads identity and selects bypass
     rst_n <= 1'b0;
     bank_kind[1] = KIND_IDENTITY;
@@ -395,7 +458,7 @@ module tdv_dpd_smoke_tb;
     wait_markers(2);
     repeat (LATENCY + 10) @(posedge clk);
 
-    if (switches_done != 4) fail($sformatf("%0d switches done, expected 4", switches_done));
+    if (switches_done != 5) fail($sformatf("%0d switches done, expected 5", switches_done));
     if (errors == 0 && outputs_checked > 2000) begin
       $display("PASS dpd_smoke: %0d outputs, %0d switches, %0d timeouts", outputs_checked,
                switches_done, timeouts_seen);

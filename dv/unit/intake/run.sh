@@ -10,7 +10,6 @@ mkdir -p "$build"
 
 if ! verilator --binary --timing --assert -j 0 \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  dv/unit/intake/waivers.vlt \
   --top-module tb_intake -Mdir "$build/obj" -o tb_intake \
   rtl/common/tdv_pkg.sv rtl/common/tdv_ram_1p.sv -f rtl/intake/intake.f \
   dv/unit/intake/tb_intake.sv >"$build/build.log" 2>&1; then
