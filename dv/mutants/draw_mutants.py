@@ -94,7 +94,7 @@ def classify(text):
 # -----------------------------------------------------------------------------
 def _swap_pair(pattern, table):
     def apply(expr, rng):
-        hits = list(re.finditer(pattern, expr))
+        hits = [h for h in re.finditer(pattern, expr) if _keeps_width(expr, h.start(1), h.end(1))]
         if not hits:
             return None
         hit = rng.choice(hits)
@@ -107,9 +107,41 @@ def _invert(expr, rng):
     return f"!({expr})"
 
 
+def _width_spans(expr):
+    """Spans whose text sets a width: range selects [a:b] and cast widths W'(...)."""
+    spans = []
+    stack = []
+    for pos, char in enumerate(expr):
+        if char == "[":
+            stack.append(pos)
+        elif char == "]" and stack:
+            start = stack.pop()
+            inner = expr[start + 1 : pos]
+            if re.search(r"(?<![+\-]):", inner) or re.search(r"[+\-]:", inner):
+                spans.append((start, pos))
+    for cast in re.finditer(r"'\(", expr):
+        stop = cast.start()
+        if stop > 0 and expr[stop - 1] == ")":
+            depth = 0
+            for pos in range(stop - 1, -1, -1):
+                depth += {")": 1, "(": -1}.get(expr[pos], 0)
+                if depth == 0:
+                    spans.append((pos, stop))
+                    break
+        else:
+            word = re.search(r"\w*$", expr[:stop])
+            spans.append((word.start(), stop))
+    return spans
+
+
+def _keeps_width(expr, start, stop):
+    return all(stop <= a or start > b for a, b in _width_spans(expr))
+
+
 def _const(expr, rng):
     hits = list(re.finditer(r"(?<![\w'.])(\d+'[dh])?(\d+)\b(?!')", expr))
     hits = [h for h in hits if not expr[h.end() :].lstrip().startswith("'")]
+    hits = [h for h in hits if _keeps_width(expr, h.start(), h.end())]
     if not hits:
         return None
     hit = rng.choice(hits)
@@ -122,12 +154,47 @@ def _const(expr, rng):
     return expr[: hit.start(2)] + digits + expr[hit.end(2) :]
 
 
+# Declared widths of the file being drawn, set by candidates()
+DECLARED = {}
+DECLARATION_NAME = re.compile(
+    r"^\s*(?:(?:input|output|inout)\s+)?(?:var\s+)?(logic|bit|wire|reg)\s+(?:signed\s+)?"
+    r"((?:\[[^\]]*\]\s*)*)(\w+)\s*((?:\[[^\]]*\]\s*)*)[,;=]?"
+)
+LOGICAL = re.compile(r"^[\w\s\.\[\]!&|=<>()']+$")
+
+
+def declared_widths(text):
+    """Name to (packed dims, unpacked dims) for plain logic, bit, wire and reg."""
+    widths = {}
+    for line in text.splitlines():
+        match = DECLARATION_NAME.match(line.split("//")[0])
+        if match:
+            widths[match.group(3)] = (match.group(2).count("["), match.group(4).count("["))
+    return widths
+
+
+def _one_bit(expr):
+    """True only when the expression is known to be exactly one bit wide."""
+    expr = expr.strip()
+    if re.fullmatch(r"1'b[01]", expr):
+        return True
+    select = re.fullmatch(r"(\w+)((?:\[[^\]:]*\])*)", expr)
+    if select:
+        dims = DECLARED.get(select.group(1))
+        return dims is not None and select.group(2).count("[") == sum(dims)
+    # Logical and relational results are one bit, given no bitwise or
+    # arithmetic operator at the top
+    if LOGICAL.match(expr) and re.search(r"&&|\|\||==|!=|^!", expr):
+        return not re.search(r"(?<![&|])[&|](?![&|])", expr)
+    return False
+
+
 def _stuck(expr, rng):
-    # A constant bit flips instead, and enum-typed values are left alone
-    # because an OR would not build.
+    # A constant bit flips instead. The OR is drawn only on one-bit values,
+    # because on a wider operand it widens nothing but breaks width-clean builds.
     if expr in ("1'b0", "1'b1"):
         return "1'b1" if expr == "1'b0" else "1'b0"
-    if re.search(r"'0|'1|state|mode|\b[A-Z][A-Z0-9_]*\b", expr):
+    if re.search(r"'0|'1|state|mode|\b[A-Z][A-Z0-9_]*\b", expr) or not _one_bit(expr):
         return None
     return f"({expr}) | 1'b1"
 
@@ -142,6 +209,8 @@ def _swap_ternary(expr, rng):
 def _swap_minus(expr, rng):
     match = re.search(r"([\w\.\[\]]+)\s+-\s+([\w\.\[\]]+)", expr)
     if not match or match.group(1) == match.group(2):
+        return None
+    if not _keeps_width(expr, match.start(), match.end()):
         return None
     return expr[: match.start()] + f"{match.group(2)} - {match.group(1)}" + expr[match.end() :]
 
@@ -187,8 +256,16 @@ def candidates(unit):
     rows = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
         in_property = False
+        in_checks = False
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             text = raw.split("//")[0].strip()
+            # Assertion-only code is not taped out
+            if text.startswith("`ifndef SYNTHESIS"):
+                in_checks = True
+            elif in_checks and text.startswith("`endif"):
+                in_checks = False
+            if in_checks:
+                continue
             if in_property:
                 in_property = not text.endswith(";")
                 continue
@@ -247,8 +324,8 @@ interp"`).
 
 The mutants are listed in the following table.
 
-| Id | Unit | Line | Class | Operator | Old text | New text | Test |
-| --- | --- | --- | --- | --- | --- | --- | --- |
+| Id | Unit | Line | Class | Operator | Old text | New text | Test | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
 """
 
 
@@ -272,21 +349,24 @@ def test_for(unit, rel):
     return UNIT_TESTS[unit]
 
 
-def draw(count, seed, taken):
+def draw(count, seed, taken, quota):
     present = [u for u in UNITS if list((ROOT / "rtl" / u).glob("*.sv"))]
     pools = {}
     with tempfile.NamedTemporaryFile() as source:
         source.write(random.Random(seed).randbytes(1 << 20))
         source.flush()
         for unit in present:
-            lines = [r for r in candidates(unit) if tuple(r.split("\t")[1:3]) not in taken]
+            lines = [
+                r
+                for r in candidates(unit)
+                if tuple(r.split("\t")[1:3]) not in taken and tuple(r.split("\t")[1::3]) not in taken
+            ]
             for cls in ("control", "datapath"):
                 pools[(unit, cls)] = shuffled([r for r in lines if r.split("\t")[3] == cls], source.name)
 
     # Alternate classes, then units, so both halves spread over every unit
     picked = []
     rng = random.Random(seed)
-    quota = {"control": count // 2, "datapath": count - count // 2}
     for cls in ("control", "datapath"):
         turn = 0
         while quota[cls] > 0 and any(pools[(u, cls)] for u in present):
@@ -294,6 +374,8 @@ def draw(count, seed, taken):
             turn += 1
             while pools[(unit, cls)]:
                 unit_name, rel, number, _, text = pools[(unit, cls)].pop(0).split("\t")
+                DECLARED.clear()
+                DECLARED.update(declared_widths((ROOT / rel).read_text()))
                 fault = mutate(text, rng)
                 if fault is None:
                     continue
@@ -301,6 +383,10 @@ def draw(count, seed, taken):
                 quota[cls] -= 1
                 break
     return present, picked
+
+
+def row_cells(line):
+    return [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
 
 
 def main():
@@ -312,22 +398,40 @@ def main():
     if rows and not args.add:
         print(f"{TABLE.relative_to(ROOT)} already holds {len(rows)} rows; use --add N to draw more")
         return 1
-    taken = set()
-    for row in rows:
-        location = row.split("|")[3].strip()
-        rel, number = location.rsplit(":", 1)
-        taken.add((rel, number))
-    count = args.add if rows else TOTAL
-    present, picked = draw(count, SEED + len(rows), taken)
 
-    lines = list(rows)
-    for k, (unit, rel, number, cls, op, old, new) in enumerate(picked, len(rows) + 1):
+    # Drawn lines stay out of later draws, found by location or by their text
+    taken = set()
+    classes = {"control": 0, "datapath": 0}
+    for row in rows:
+        cells = row_cells(row)
+        rel, number = cells[2].rsplit(":", 1)
+        taken.add((rel, number))
+        taken.add((rel, cells[5].strip("`").replace("\\|", "|")))
+        classes[cells[3]] = classes.get(cells[3], 0) + 1
+
+    # New rows bring the whole table back towards half control
+    count = args.add if rows else TOTAL
+    total = len(rows) + count
+    control = min(count, max(0, total // 2 - classes["control"]))
+    quota = {"control": control, "datapath": count - control}
+    present, picked = draw(count, SEED + len(rows), taken, quota)
+
+    first = max((int(row_cells(r)[0][1:]) for r in rows), default=0) + 1
+    lines = []
+    for k, (unit, rel, number, cls, op, old, new) in enumerate(picked, first):
         lines.append(
             f"| M{k:02d} | {unit} | {rel}:{number} | {cls} | {op.replace('|', chr(92) + '|')} | "
-            f"{cell(old)} | {cell(new)} | "
-            f"{test_for(unit, rel)} |"
+            f"{cell(old)} | {cell(new)} | {test_for(unit, rel)} |  |"
         )
-    TABLE.write_text(HEADER + "\n".join(lines) + "\n")
+
+    # Rows are appended after the last one, and every other line is kept as it is
+    if rows:
+        text = TABLE.read_text().splitlines()
+        last = max(k for k, line in enumerate(text) if re.match(r"^\| M\d+ ", line))
+        text[last + 1 : last + 1] = lines
+        TABLE.write_text("\n".join(text) + "\n")
+    else:
+        TABLE.write_text(HEADER + "\n".join(lines) + "\n")
     missing = [u for u in UNITS if u not in present]
     print(f"{len(picked)} rows drawn from {', '.join(present)}" + (f"; no RTL in {', '.join(missing)}" if missing else ""))
     return 0

@@ -15,18 +15,20 @@ limit=${MUTANT_TIMEOUT:-1200}
 # -----------------------------------------------------------------------------
 # Helpers
 # -----------------------------------------------------------------------------
-# Rows of the named units as id, unit, file, line, test, one per line
+# Rows of the named units as id, unit, file, line, test, one per line.
+# MUTANT_IDS (for example "M31 M32") keeps only the rows named there.
 list_rows() {
   python3 - "$table" "$@" <<'EOF'
-import re, sys
+import os, re, sys
 table, units = sys.argv[1], set(sys.argv[2:])
+only = set(os.environ.get("MUTANT_IDS", "").split())
 for line in open(table):
     if not re.match(r"^\| M\d+ ", line):
         continue
     cells = [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
     ident, unit, location, test = cells[0], cells[1], cells[2], cells[7]
     path, number = location.rsplit(":", 1)
-    if unit in units:
+    if unit in units and (not only or ident in only):
         print(ident, unit, path, number, test)
 EOF
 }

@@ -21,6 +21,19 @@ package tdv_pkg;
   localparam int HB_COEF_FRAC = 17;
   localparam int LIM_GAIN_W = 16;  // limiter gain 0 to 2^15
 
+  // ---------------------------------------------------------------------------
+  // Control field widths
+  // ---------------------------------------------------------------------------
+  localparam int CLIP_W = 16;
+  localparam int STEP_GAIN_W = 16;
+  localparam int RESERVE_W = 5;  // sixteenths of the symbol period
+  localparam int PEAK_POWER_W = 32;
+  localparam int SWITCH_TIMEOUT_W = 32;
+  localparam int COEF_DATA_W = 32;
+  localparam int DPD_MODE_W = 2;
+  localparam int BUF_STATE_W = 3;
+  localparam int GUARD_NUM_W = 7;
+
   typedef logic signed [SAMPLE_W-1:0] sample_t;
 
   typedef struct packed {
@@ -47,9 +60,12 @@ package tdv_pkg;
   localparam int MACROS_PER_ROW = 4;
   localparam int MACRO_DEPTH = 1024;
   localparam int MACRO_W = 64;
+  localparam int ROW_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int STORE_RD_LATENCY = 2;  // macro read plus output register
   localparam int MAX_FFT = 32768;
   localparam int SAMPLE_IDX_W = 15;
+
+  typedef csample_t [SAMPLES_PER_WORD-1:0] sample_word_t;
 
   // ---------------------------------------------------------------------------
   // Size and guard codes
@@ -86,16 +102,16 @@ package tdv_pkg;
   // Guard length in samples: N * numerator / 256
   function automatic logic [SAMPLE_IDX_W-1:0] guard_points(input logic [SIZE_CODE_W-1:0] size,
                                                            input logic [GUARD_CODE_W-1:0] guard);
-    logic [6:0] num;
+    logic [GUARD_NUM_W-1:0] num;
     case (guard_e'(guard))
-      GUARD_1_128:  num = 7'd2;
-      GUARD_1_32:   num = 7'd8;
-      GUARD_1_16:   num = 7'd16;
-      GUARD_19_256: num = 7'd19;
-      GUARD_1_8:    num = 7'd32;
-      GUARD_19_128: num = 7'd38;
-      GUARD_1_4:    num = 7'd64;
-      default:      num = 7'd0;
+      GUARD_1_128:  num = GUARD_NUM_W'(2);
+      GUARD_1_32:   num = GUARD_NUM_W'(8);
+      GUARD_1_16:   num = GUARD_NUM_W'(16);
+      GUARD_19_256: num = GUARD_NUM_W'(19);
+      GUARD_1_8:    num = GUARD_NUM_W'(32);
+      GUARD_19_128: num = GUARD_NUM_W'(38);
+      GUARD_1_4:    num = GUARD_NUM_W'(64);
+      default:      num = '0;
     endcase
     return SAMPLE_IDX_W'((32'(num) << (32'(size) + 10)) >> 8);
   endfunction
@@ -138,7 +154,7 @@ package tdv_pkg;
   // ---------------------------------------------------------------------------
   localparam int TIME_W = 32;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [BUF_STATE_W-1:0] {
     BUF_FREE     = 3'd0,
     BUF_FILL     = 3'd1,
     BUF_WAIT_TR  = 3'd2,
@@ -156,12 +172,12 @@ package tdv_pkg;
     logic [SLOT_IDX_W-1:0]    slot;
     logic [KERNEL_BASE_W-1:0] kernel_base;
     logic [PASS_W-1:0]        passes;
-    logic [15:0]              clip;
-    logic [15:0]              step_gain;
-    logic [4:0]               reserve;       // sixteenths of the symbol period
+    logic [CLIP_W-1:0]        clip;
+    logic [STEP_GAIN_W-1:0]   step_gain;
+    logic [RESERVE_W-1:0]     reserve;
     logic                     early_last;
     logic                     late_last;
-    logic [31:0]              peak_power;    // I^2 + Q^2 of the first peak
+    logic [PEAK_POWER_W-1:0]  peak_power;    // I^2 + Q^2 of the first peak
     logic [SAMPLE_IDX_W-1:0]  peak_index;
     logic [TIME_W-1:0]        fill_done;     // timestamp on leaving FILL
   } sym_desc_t;
@@ -169,7 +185,7 @@ package tdv_pkg;
   // ---------------------------------------------------------------------------
   // Register-set configuration seen by the units
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  typedef enum logic [DPD_MODE_W-1:0] {
     DPD_BYPASS   = 2'd0,
     DPD_FROZEN   = 2'd1,
     DPD_ADAPTIVE = 2'd2
@@ -181,9 +197,9 @@ package tdv_pkg;
     logic [GUARD_CODE_W-1:0] guard;
     logic                    tr_en;
     logic [PASS_W-1:0]       passes;
-    logic [15:0]             clip;
-    logic [15:0]             step_gain;
-    logic [4:0]              reserve;
+    logic [CLIP_W-1:0]       clip;
+    logic [STEP_GAIN_W-1:0]  step_gain;
+    logic [RESERVE_W-1:0]    reserve;
   } intake_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -199,6 +215,14 @@ package tdv_pkg;
   localparam int BANK_SCALE_IDX = 96;
   localparam int COEF_ONE = 1 << COEF_FRAC;
   localparam int KNOT_SCALE_RESET = 31 << KNOT_SCALE_FRAC;
+  localparam int DPD_NUM_BANKS = 2;
+  localparam int DPD_LATENCY = 34;  // input FIR 3, gain 27, output FIR 3, output register
+
+  // ---------------------------------------------------------------------------
+  // Final limiter
+  // ---------------------------------------------------------------------------
+  localparam int LIM_CLIP_W = 16;
+  localparam logic [LIM_CLIP_W-1:0] LIM_CLIP_RESET = LIM_CLIP_W'('h7FFF);
 
   typedef struct packed {
     ccoef_t [FIR_TAPS-1:0]   h_in;

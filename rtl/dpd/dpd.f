@@ -1,3 +1,4 @@
+rtl/dpd/tdv_dpd_pkg.sv
 rtl/dpd/tdv_dpd_bank.sv
 rtl/dpd/tdv_dpd_switch.sv
 rtl/dpd/tdv_dpd_fir.sv

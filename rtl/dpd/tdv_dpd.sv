@@ -3,67 +3,58 @@
 // =============================================================================
 module tdv_dpd
   import tdv_pkg::*;
+  import tdv_dpd_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_enable,
-    input  csample_t                     i_sample,
-    input  logic                         i_marker,
-    input  dpd_mode_e                    i_mode,
-    input  logic                         i_coef_wr_en,
-    input  logic                         i_coef_wr_bank,
-    input  logic      [BANK_INDEX_W-1:0] i_coef_wr_index,
-    input  logic      [            31:0] i_coef_wr_data,
-    input  logic                         i_coef_rd_en,
-    input  logic                         i_coef_rd_bank,
-    input  logic      [BANK_INDEX_W-1:0] i_coef_rd_index,
-    output logic      [            31:0] o_coef_rd_data,
-    input  logic                         i_switch_req,
-    input  logic      [            31:0] i_switch_timeout,
-    output logic                         o_switch_pending,
-    output logic                         o_switch_done,
-    output logic                         o_switch_timeout,
-    output logic                         o_active_bank,
-    output logic      [             1:0] o_bank_locked,
-    output dpd_mode_e                    o_active_mode,
-    output csample_t                     o_tap_x,
-    output csample_t                     o_tap_u,
-    output logic                         o_tap_valid,
-    output logic                         o_tap_marker,
-    output csample_t                     o_sample,
-    output logic                         o_marker
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_enable,
+    input  csample_t                         i_sample,
+    input  logic                             i_marker,
+    input  dpd_mode_e                        i_mode,
+    input  logic                             i_coef_wr_en,
+    input  logic                             i_coef_wr_bank,
+    input  logic      [    BANK_INDEX_W-1:0] i_coef_wr_index,
+    input  logic      [     COEF_DATA_W-1:0] i_coef_wr_data,
+    input  logic                             i_coef_rd_en,
+    input  logic                             i_coef_rd_bank,
+    input  logic      [    BANK_INDEX_W-1:0] i_coef_rd_index,
+    output logic      [     COEF_DATA_W-1:0] o_coef_rd_data,
+    input  logic                             i_switch_req,
+    input  logic      [SWITCH_TIMEOUT_W-1:0] i_switch_timeout,
+    output logic                             o_switch_pending,
+    output logic                             o_switch_done,
+    output logic                             o_switch_timeout,
+    output logic                             o_active_bank,
+    output logic      [   DPD_NUM_BANKS-1:0] o_bank_locked,
+    output dpd_mode_e                        o_active_mode,
+    output csample_t                         o_tap_x,
+    output csample_t                         o_tap_u,
+    output logic                             o_tap_valid,
+    output logic                             o_tap_marker,
+    output csample_t                         o_sample,
+    output logic                             o_marker
 );
 
   // ---------------------------------------------------------------------------
   // Pipeline geometry
   // ---------------------------------------------------------------------------
-  localparam int NUM_BANKS = 2;
   localparam int FIR_LATENCY = 3;
   localparam int GAIN_LATENCY = 27;
   localparam int STAGE_GAIN_IN = FIR_LATENCY;
   localparam int STAGE_FIR_OUT_IN = STAGE_GAIN_IN + GAIN_LATENCY;
   localparam int STAGE_OUT = STAGE_FIR_OUT_IN + FIR_LATENCY;
-  localparam int LATENCY = STAGE_OUT + 1;
-
-  typedef struct packed {
-    csample_t x;
-    logic     marker;
-    logic     bank;
-    logic     bypass;
-    logic     bank_switch;
-  } side_t;
 
   // ---------------------------------------------------------------------------
   // Bank store
   // ---------------------------------------------------------------------------
-  dpd_bank_t [NUM_BANKS-1:0]                   banks;
-  ccoef_t    [NUM_BANKS-1:0][    FIR_TAPS-1:0] hin_taps;
-  ccoef_t    [NUM_BANKS-1:0][    FIR_TAPS-1:0] hout_taps;
-  ccoef_t    [NUM_BANKS-1:0][   NUM_KNOTS-1:0] knots;
-  logic      [NUM_BANKS-1:0][KNOT_SCALE_W-1:0] scales;
+  dpd_bank_t [DPD_NUM_BANKS-1:0]                   banks;
+  ccoef_t    [DPD_NUM_BANKS-1:0][    FIR_TAPS-1:0] hin_taps;
+  ccoef_t    [DPD_NUM_BANKS-1:0][    FIR_TAPS-1:0] hout_taps;
+  ccoef_t    [DPD_NUM_BANKS-1:0][   NUM_KNOTS-1:0] knots;
+  logic      [DPD_NUM_BANKS-1:0][KNOT_SCALE_W-1:0] scales;
 
   tdv_dpd_bank #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS(DPD_NUM_BANKS)
   ) u_bank (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -79,7 +70,7 @@ module tdv_dpd
   );
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int b = 0; b < DPD_NUM_BANKS; b++) begin
       hin_taps[b]  = banks[b].h_in;
       hout_taps[b] = banks[b].h_out;
       knots[b]     = banks[b].knot;
@@ -90,14 +81,14 @@ module tdv_dpd
   // ---------------------------------------------------------------------------
   // Switch and mode control
   // ---------------------------------------------------------------------------
-  side_t     side_r            [LATENCY];
+  side_t     side_r            [DPD_LATENCY];
   logic      sample_bank;
   dpd_mode_e sample_mode;
   logic      sample_switch;
   logic      switch_transition;
 
   tdv_dpd_switch #(
-      .TIMEOUT_W(32)
+      .TIMEOUT_W(SWITCH_TIMEOUT_W)
   ) u_switch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -124,7 +115,7 @@ module tdv_dpd
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < LATENCY; k++) begin
+      for (int k = 0; k < DPD_LATENCY; k++) begin
         side_r[k] <= '0;
       end
     end else if (i_enable) begin
@@ -133,7 +124,7 @@ module tdv_dpd
       side_r[0].bank        <= sample_bank;
       side_r[0].bypass      <= sample_mode == DPD_BYPASS;
       side_r[0].bank_switch <= sample_switch;
-      for (int k = 1; k < LATENCY; k++) begin
+      for (int k = 1; k < DPD_LATENCY; k++) begin
         side_r[k] <= side_r[k-1];
       end
     end
@@ -146,7 +137,7 @@ module tdv_dpd
   logic signed [DPD_INT_W-1:0] v_q;
 
   tdv_dpd_fir #(
-      .NUM_BANKS(NUM_BANKS),
+      .NUM_BANKS(DPD_NUM_BANKS),
       .IN_W     (SAMPLE_W),
       .OUT_W    (DPD_INT_W),
       .LATENCY  (FIR_LATENCY)
@@ -169,7 +160,7 @@ module tdv_dpd
   logic signed [DPD_INT_W-1:0] w_q;
 
   tdv_dpd_gain #(
-      .NUM_BANKS(NUM_BANKS),
+      .NUM_BANKS(DPD_NUM_BANKS),
       .LATENCY  (GAIN_LATENCY)
   ) u_gain (
       .i_clk   (i_clk),
@@ -191,7 +182,7 @@ module tdv_dpd
   logic signed [SAMPLE_W-1:0] u_q;
 
   tdv_dpd_fir #(
-      .NUM_BANKS(NUM_BANKS),
+      .NUM_BANKS(DPD_NUM_BANKS),
       .IN_W     (DPD_INT_W),
       .OUT_W    (SAMPLE_W),
       .LATENCY  (FIR_LATENCY)
@@ -236,9 +227,14 @@ module tdv_dpd
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [NUM_BANKS-1:0] bank_in_use;
-  logic                 switch_in_flight;
-  logic                 switch_presented_r;
+  initial begin
+    assert (STAGE_OUT + 1 == DPD_LATENCY)
+    else $error("tdv_dpd: DPD_LATENCY must match the pipeline stages");
+  end
+
+  logic [DPD_NUM_BANKS-1:0] bank_in_use;
+  logic                     switch_in_flight;
+  logic                     switch_presented_r;
 
   // The switch sample is first on the output after the enabled edge that loads it
   always_ff @(posedge i_clk) begin
@@ -256,36 +252,36 @@ module tdv_dpd
     for (int k = 0; k < STAGE_OUT; k++) begin
       switch_in_flight = switch_in_flight | side_r[k].bank_switch;
     end
-    for (int k = 0; k < LATENCY; k++) begin
+    for (int k = 0; k < DPD_LATENCY; k++) begin
       bank_in_use[side_r[k].bank] = 1'b1;
     end
     bank_in_use[sample_bank] = 1'b1;
   end
 
   // Marker entry times, in enabled cycles since reset
-  int   enabled_count;
-  int   marker_entry   [$];
+  int   enabled_count_r;
+  int   marker_entry_r  [$];
   logic marker_waiting;
   int   marker_age;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enabled_count <= 0;
-      marker_entry.delete();
+      enabled_count_r <= 0;
+      marker_entry_r.delete();
     end else if (i_enable) begin
-      enabled_count <= enabled_count + 1;
+      enabled_count_r <= enabled_count_r + 1;
       if (i_marker) begin
-        marker_entry.push_back(enabled_count);
+        marker_entry_r.push_back(enabled_count_r);
       end
-      if (o_marker && marker_entry.size() > 0) begin
-        void'(marker_entry.pop_front());
+      if (o_marker && marker_entry_r.size() > 0) begin
+        void'(marker_entry_r.pop_front());
       end
     end
   end
 
   always_comb begin
-    marker_waiting = marker_entry.size() > 0;
-    marker_age     = marker_waiting ? enabled_count - marker_entry[0] : 0;
+    marker_waiting = marker_entry_r.size() > 0;
+    marker_age     = marker_waiting ? enabled_count_r - marker_entry_r[0] : 0;
   end
 
   a_write_unlocked :
@@ -326,11 +322,11 @@ module tdv_dpd
 
   a_marker_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_marker |-> marker_waiting && marker_age == LATENCY);
+      o_marker |-> marker_waiting && marker_age == DPD_LATENCY);
 
   a_marker_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      marker_waiting && marker_age == LATENCY |-> o_marker);
+      marker_waiting && marker_age == DPD_LATENCY |-> o_marker);
 
   a_events_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -4,7 +4,7 @@
 module tdv_dpd_bank
   import tdv_pkg::*;
 #(
-    parameter int NUM_BANKS = 2
+    parameter int NUM_BANKS = DPD_NUM_BANKS
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -13,12 +13,12 @@ module tdv_dpd_bank
     input  logic      [     BANK_INDEX_W-1:0] i_wr_index,
     // Bits above the scale word are ignored on write
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [                 31:0] i_wr_data,
+    input  logic      [      COEF_DATA_W-1:0] i_wr_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              i_rd_en,
     input  logic      [$clog2(NUM_BANKS)-1:0] i_rd_bank,
     input  logic      [     BANK_INDEX_W-1:0] i_rd_index,
-    output logic      [                 31:0] o_rd_data,
+    output logic      [      COEF_DATA_W-1:0] o_rd_data,
     output dpd_bank_t [        NUM_BANKS-1:0] o_banks
 );
 
@@ -26,7 +26,6 @@ module tdv_dpd_bank
   // Word layout
   // ---------------------------------------------------------------------------
   localparam int COEF_WORDS = BANK_SCALE_IDX;
-  localparam int RD_DATA_W = 32;
   localparam logic [BANK_INDEX_W-1:0] SCALE_INDEX = BANK_INDEX_W'(BANK_SCALE_IDX);
   localparam logic [BANK_INDEX_W-1:0] COEF_INDEX_END = BANK_INDEX_W'(COEF_WORDS);
 
@@ -66,14 +65,14 @@ module tdv_dpd_bank
   // ---------------------------------------------------------------------------
   // Read port
   // ---------------------------------------------------------------------------
-  logic [RD_DATA_W-1:0] rd_word;
-  logic [RD_DATA_W-1:0] rd_data_r;
+  logic [COEF_DATA_W-1:0] rd_word;
+  logic [COEF_DATA_W-1:0] rd_data_r;
 
   always_comb begin
     if (i_rd_index == SCALE_INDEX) begin
-      rd_word = RD_DATA_W'(scale_r[i_rd_bank]);
+      rd_word = COEF_DATA_W'(scale_r[i_rd_bank]);
     end else if (i_rd_index < COEF_INDEX_END) begin
-      rd_word = $unsigned(RD_DATA_W'($signed(word_r[i_rd_bank][i_rd_index])));
+      rd_word = $unsigned(COEF_DATA_W'($signed(word_r[i_rd_bank][i_rd_index])));
     end else begin
       rd_word = '0;
     end

@@ -4,7 +4,7 @@
 module tdv_dpd_fir
   import tdv_pkg::*;
 #(
-    parameter int NUM_BANKS = 2,
+    parameter int NUM_BANKS = DPD_NUM_BANKS,
     parameter int IN_W      = SAMPLE_W,
     parameter int OUT_W     = DPD_INT_W,
     parameter int LATENCY   = 3

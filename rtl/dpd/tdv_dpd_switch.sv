@@ -4,26 +4,26 @@
 module tdv_dpd_switch
   import tdv_pkg::*;
 #(
-    parameter int TIMEOUT_W = 32
+    parameter int TIMEOUT_W = SWITCH_TIMEOUT_W
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_enable,
-    input  logic                      i_marker,
-    input  dpd_mode_e                 i_mode,
-    input  logic                      i_switch_req,
-    input  logic      [TIMEOUT_W-1:0] i_switch_timeout,
-    input  logic                      i_switch_on_output,
-    output logic                      o_sample_bank,
-    output dpd_mode_e                 o_sample_mode,
-    output logic                      o_sample_switch,
-    output logic                      o_switch_pending,
-    output logic                      o_switch_transition,
-    output logic                      o_switch_done,
-    output logic                      o_switch_timeout,
-    output logic                      o_active_bank,
-    output logic      [          1:0] o_bank_locked,
-    output dpd_mode_e                 o_active_mode
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_enable,
+    input  logic                          i_marker,
+    input  dpd_mode_e                     i_mode,
+    input  logic                          i_switch_req,
+    input  logic      [    TIMEOUT_W-1:0] i_switch_timeout,
+    input  logic                          i_switch_on_output,
+    output logic                          o_sample_bank,
+    output dpd_mode_e                     o_sample_mode,
+    output logic                          o_sample_switch,
+    output logic                          o_switch_pending,
+    output logic                          o_switch_transition,
+    output logic                          o_switch_done,
+    output logic                          o_switch_timeout,
+    output logic                          o_active_bank,
+    output logic      [DPD_NUM_BANKS-1:0] o_bank_locked,
+    output dpd_mode_e                     o_active_mode
 );
 
   // ---------------------------------------------------------------------------

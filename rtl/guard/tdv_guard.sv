@@ -31,7 +31,6 @@ module tdv_guard
   localparam int PHASE_W = $clog2(SLOT_CYCLES);
   localparam int LANE_W = $clog2(SAMPLES_PER_WORD);
   localparam int SPAN_W = SAMPLE_IDX_W + 1;
-  localparam int RESERVE_W = 5;
   localparam int RESERVE_CYCLES_W = RESERVE_W + SPAN_W - 1;
   localparam logic [PHASE_W-1:0] PHASE_DECIDE = '0;
   localparam logic [PHASE_W-1:0] PHASE_LOAD = '1;
@@ -358,27 +357,27 @@ module tdv_guard
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  int enabled_since_slot;
-  bit slot_seen;
+  int enabled_since_slot_r;
+  bit slot_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enabled_since_slot <= 0;
-      slot_seen          <= 1'b0;
+      enabled_since_slot_r <= 0;
+      slot_seen_r          <= 1'b0;
     end else if (o_valid) begin
-      enabled_since_slot <= 0;
-      slot_seen          <= 1'b1;
+      enabled_since_slot_r <= 0;
+      slot_seen_r          <= 1'b1;
     end else if (i_enable) begin
-      enabled_since_slot <= enabled_since_slot + 1;
+      enabled_since_slot_r <= enabled_since_slot_r + 1;
     end
   end
 
   a_slot_every_eight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && slot_seen |-> enabled_since_slot == SLOT_CYCLES - 1);
+      o_valid && slot_seen_r |-> enabled_since_slot_r == SLOT_CYCLES - 1);
   a_slot_not_missed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enable && (enabled_since_slot == SLOT_CYCLES - 1) |-> o_valid);
+      i_enable && (enabled_since_slot_r == SLOT_CYCLES - 1) |-> o_valid);
   a_time_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (o_timestamp == $past(
       o_timestamp

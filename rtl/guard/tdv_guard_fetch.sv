@@ -28,8 +28,6 @@ module tdv_guard_fetch
   localparam logic [COUNT_W-1:0] QUEUE_FULL = COUNT_W'(QUEUE_DEPTH);
   localparam int WORD_SHIFT = $clog2(SAMPLES_PER_WORD);
 
-  typedef csample_t [SAMPLES_PER_WORD-1:0] word_t;
-
   // ---------------------------------------------------------------------------
   // Word sequence of the symbol
   // ---------------------------------------------------------------------------
@@ -133,10 +131,10 @@ module tdv_guard_fetch
   // ---------------------------------------------------------------------------
   // Word queue
   // ---------------------------------------------------------------------------
-  word_t                   queue_r   [QUEUE_DEPTH];
-  logic  [QUEUE_PTR_W-1:0] wr_ptr_r;
-  logic  [QUEUE_PTR_W-1:0] rd_ptr_r;
-  word_t                   head_word;
+  sample_word_t                   queue_r   [QUEUE_DEPTH];
+  logic         [QUEUE_PTR_W-1:0] wr_ptr_r;
+  logic         [QUEUE_PTR_W-1:0] rd_ptr_r;
+  sample_word_t                   head_word;
 
   assign count_nxt = count_r + COUNT_W'(capture) - COUNT_W'(i_pop);
 
@@ -158,7 +156,7 @@ module tdv_guard_fetch
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      queue_r[wr_ptr_r] <= word_t'(i_rd_data);
+      queue_r[wr_ptr_r] <= sample_word_t'(i_rd_data);
     end
   end
 

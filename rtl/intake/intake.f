@@ -1,3 +1,4 @@
+rtl/intake/tdv_intake_pkg.sv
 rtl/intake/tdv_intake_peak.sv
 rtl/intake/tdv_intake_buffers.sv
 rtl/intake/tdv_intake_store.sv

@@ -3,6 +3,7 @@
 // =============================================================================
 module tdv_intake
   import tdv_pkg::*;
+  import tdv_intake_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -57,19 +58,8 @@ module tdv_intake
 
   localparam int LANE_W = $clog2(SAMPLES_PER_WORD);
   localparam int BANK_SEL_W = $clog2(ROW_BANKS);
-  localparam int ROW_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int ROW_LSB = LANE_W + BANK_SEL_W;
-  localparam int POWER_W = 32;
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(SAMPLES_PER_WORD - 1);
-
-  typedef enum logic [2:0] {
-    IN_IDLE = 3'd0,  // waiting for the first beat of a symbol
-    IN_DATA = 3'd1,  // storing beats
-    IN_ZERO = 3'd2,  // zero-filling after an early tlast
-    IN_LATE = 3'd3,  // dropping beats after beat N
-    IN_BAD  = 3'd4   // dropping a symbol with an invalid code
-  } in_state_e;
-
   localparam logic [BUF_IDX_W-1:0] LAST_BUF = BUF_IDX_W'(NUM_BUFFERS - 1);
 
   function automatic logic [BUF_IDX_W-1:0] next_buf(input logic [BUF_IDX_W-1:0] ptr);
@@ -339,7 +329,7 @@ module tdv_intake
   // First peak
   // ---------------------------------------------------------------------------
   logic                    peak_done;
-  logic [     POWER_W-1:0] peak_power;
+  logic [PEAK_POWER_W-1:0] peak_power;
   logic [SAMPLE_IDX_W-1:0] peak_index;
 
   tdv_intake_peak u_peak (

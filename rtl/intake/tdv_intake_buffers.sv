@@ -16,7 +16,7 @@ module tdv_intake_buffers
     input  logic                         i_close_early,
     input  logic                         i_close_late,
     input  logic                         i_leave,
-    input  logic      [            31:0] i_peak_power,
+    input  logic      [PEAK_POWER_W-1:0] i_peak_power,
     input  logic      [SAMPLE_IDX_W-1:0] i_peak_index,
     input  logic      [      TIME_W-1:0] i_timestamp,
     output logic      [ NUM_BUFFERS-1:0] o_free_nxt,

@@ -3,9 +3,7 @@
 // =============================================================================
 module tdv_intake_peak
   import tdv_pkg::*;
-#(
-    localparam int POWER_W = 32
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,7 +14,7 @@ module tdv_intake_peak
     input logic     [SAMPLE_IDX_W-1:0] i_index,
 
     output logic                    o_done,
-    output logic [     POWER_W-1:0] o_power,
+    output logic [PEAK_POWER_W-1:0] o_power,
     output logic [SAMPLE_IDX_W-1:0] o_index
 );
 
@@ -86,7 +84,7 @@ module tdv_intake_peak
   logic                    valid_s2_r;
   logic                    first_s2_r;
   logic                    close_s2_r;
-  logic [     POWER_W-1:0] power_s2_r;
+  logic [PEAK_POWER_W-1:0] power_s2_r;
   logic [SAMPLE_IDX_W-1:0] index_s2_r;
 
   always_ff @(posedge i_clk) begin
@@ -112,12 +110,12 @@ module tdv_intake_peak
   // ---------------------------------------------------------------------------
   // Running maximum
   // ---------------------------------------------------------------------------
-  logic [     POWER_W-1:0] max_r;
+  logic [PEAK_POWER_W-1:0] max_r;
   logic [SAMPLE_IDX_W-1:0] max_index_r;
-  logic [     POWER_W-1:0] max_nxt;
+  logic [PEAK_POWER_W-1:0] max_nxt;
   logic [SAMPLE_IDX_W-1:0] max_index_nxt;
   logic                    done_r;
-  logic [     POWER_W-1:0] power_r;
+  logic [PEAK_POWER_W-1:0] power_r;
   logic [SAMPLE_IDX_W-1:0] index_r;
 
   // Strictly greater, so the lowest index keeps a tie.

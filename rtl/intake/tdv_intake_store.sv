@@ -4,8 +4,7 @@
 module tdv_intake_store
   import tdv_pkg::*;
 #(
-    localparam int ROW_ADDR_W = $clog2(MACRO_DEPTH),
-    localparam int HALF_W     = WORD_W
+    localparam int HALF_W = WORD_W
 ) (
     input logic i_clk,
     input logic i_rst_n,

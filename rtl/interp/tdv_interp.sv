@@ -5,16 +5,16 @@ module tdv_interp
   import tdv_pkg::*;
   import tdv_hb_coef_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_enable,
-    input  logic            i_valid,
-    input  csample_t        i_sample,
-    input  logic            i_marker,
-    input  logic     [15:0] i_lim_clip,
-    input  logic            i_lim_bypass,
-    output csample_t        o_sample,
-    output logic            o_marker
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_enable,
+    input  logic                      i_valid,
+    input  csample_t                  i_sample,
+    input  logic                      i_marker,
+    input  logic     [LIM_CLIP_W-1:0] i_lim_clip,
+    input  logic                      i_lim_bypass,
+    output csample_t                  o_sample,
+    output logic                      o_marker
 );
 
   // ---------------------------------------------------------------------------
@@ -24,7 +24,6 @@ module tdv_interp
   localparam int HB1_PERIOD = INPUT_PERIOD;
   localparam int HB2_PERIOD = INPUT_PERIOD / 2;
   localparam int HB3_PERIOD = INPUT_PERIOD / 4;
-  localparam int CLIP_W = 16;
   localparam int LIMITER_LATENCY = 46;
 
   // Enabled cycles from an input sample to its direct image at the stage
@@ -114,7 +113,6 @@ module tdv_interp
   // Stage 3 delivers a sample in every enabled cycle once it has started, and
   // its output register holds zero before that, so the limiter needs no valid.
   tdv_limiter #(
-      .CLIP_W (CLIP_W),
       .LATENCY(LIMITER_LATENCY)
   ) u_limiter (
       .i_clk       (i_clk),

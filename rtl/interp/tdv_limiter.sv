@@ -3,30 +3,29 @@
 // =============================================================================
 module tdv_limiter
   import tdv_pkg::*;
+  import tdv_interp_pkg::*;
 #(
-    parameter int CLIP_W  = 16,
     parameter int LATENCY = 46
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_enable,
-    input  csample_t              i_sample,
-    input  logic                  i_marker,
-    input  logic     [CLIP_W-1:0] i_lim_clip,
-    input  logic                  i_lim_bypass,
-    output csample_t              o_sample,
-    output logic                  o_marker
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_enable,
+    input  csample_t                  i_sample,
+    input  logic                      i_marker,
+    input  logic     [LIM_CLIP_W-1:0] i_lim_clip,
+    input  logic                      i_lim_bypass,
+    output csample_t                  o_sample,
+    output logic                      o_marker
 );
 
   // ---------------------------------------------------------------------------
   // Formats and schedule
   // ---------------------------------------------------------------------------
-  localparam logic [CLIP_W-1:0] CLIP_RESET = CLIP_W'('h7FFF);
   localparam int POWER_W = 2 * SAMPLE_W;
   localparam int ROOT_W = SAMPLE_W;
   localparam int GAIN_FRAC = SAMPLE_FRAC;
   localparam int GAIN_ONE = 1 << GAIN_FRAC;
-  localparam int DIVIDEND_W = CLIP_W + GAIN_FRAC;
+  localparam int DIVIDEND_W = LIM_CLIP_W + GAIN_FRAC;
   localparam int QUOTIENT_W = GAIN_FRAC;
   localparam int WINDOW_RADIUS = 7;
   localparam int WINDOW_LEN = 2 * WINDOW_RADIUS + 1;
@@ -53,28 +52,20 @@ module tdv_limiter
       16'd1247
   };
 
-  typedef logic [LIM_GAIN_W-1:0] gain_t;
-
-  typedef struct packed {
-    csample_t sample;
-    logic             marker;
-    logic             bypass;
-  } tag_t;
-
   // ---------------------------------------------------------------------------
   // Settings sampled at the marker
   // ---------------------------------------------------------------------------
-  logic [CLIP_W-1:0] clip_hold_r;
-  logic              bypass_hold_r;
-  logic [CLIP_W-1:0] clip_now;
-  logic              bypass_now;
+  logic [LIM_CLIP_W-1:0] clip_hold_r;
+  logic                  bypass_hold_r;
+  logic [LIM_CLIP_W-1:0] clip_now;
+  logic                  bypass_now;
 
   assign clip_now   = i_marker ? i_lim_clip : clip_hold_r;
   assign bypass_now = i_marker ? i_lim_bypass : bypass_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clip_hold_r   <= CLIP_RESET;
+      clip_hold_r   <= LIM_CLIP_RESET;
       bypass_hold_r <= 1'b0;
     end else if (i_enable) begin
       clip_hold_r   <= clip_now;
@@ -85,8 +76,8 @@ module tdv_limiter
   // ---------------------------------------------------------------------------
   // Sample and clip delay lines
   // ---------------------------------------------------------------------------
-  tag_t              tag_r [1:OUT_AT-1];
-  logic [CLIP_W-1:0] clip_r[ 1:ROOT_AT];
+  tag_t                  tag_r [1:OUT_AT-1];
+  logic [LIM_CLIP_W-1:0] clip_r[ 1:ROOT_AT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,7 +262,7 @@ module tdv_limiter
   end
 
   // Clip level of each output sample, for the magnitude bound only
-  logic [CLIP_W-1:0] bound_clip_r[ROOT_AT+1:OUT_AT];
+  logic [LIM_CLIP_W-1:0] bound_clip_r[ROOT_AT+1:OUT_AT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -15,7 +15,7 @@ module tdv_regs
     input  logic [APB_ADDR_W-1:0] i_apb_paddr,
     input  logic [APB_DATA_W-1:0] i_apb_pwdata,
     input  logic [APB_STRB_W-1:0] i_apb_pstrb,
-    input  logic [           2:0] i_apb_pprot,
+    input  logic [APB_PROT_W-1:0] i_apb_pprot,
     output logic [APB_DATA_W-1:0] o_apb_prdata,
     output logic                  o_apb_pready,
     output logic                  o_apb_pslverr,
@@ -33,26 +33,26 @@ module tdv_regs
     output logic               o_lim_bypass,
 
     // DPD banks and switch
-    output dpd_mode_e                    o_dpd_mode,
-    output logic                         o_coef_wr_en,
-    output logic                         o_coef_wr_bank,
-    output logic      [BANK_INDEX_W-1:0] o_coef_wr_index,
-    output logic      [  APB_DATA_W-1:0] o_coef_wr_data,
-    output logic                         o_coef_rd_en,
-    output logic                         o_coef_rd_bank,
-    output logic      [BANK_INDEX_W-1:0] o_coef_rd_index,
+    output dpd_mode_e                     o_dpd_mode,
+    output logic                          o_coef_wr_en,
+    output logic                          o_coef_wr_bank,
+    output logic      [ BANK_INDEX_W-1:0] o_coef_wr_index,
+    output logic      [   APB_DATA_W-1:0] o_coef_wr_data,
+    output logic                          o_coef_rd_en,
+    output logic                          o_coef_rd_bank,
+    output logic      [ BANK_INDEX_W-1:0] o_coef_rd_index,
     // Bank words carry at most 20 bits, the rest is not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [  APB_DATA_W-1:0] i_coef_rd_data,
+    input  logic      [   APB_DATA_W-1:0] i_coef_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         o_switch_req,
-    output logic      [  APB_DATA_W-1:0] o_switch_timeout,
-    input  logic                         i_switch_pending,
-    input  logic                         i_switch_done,
-    input  logic                         i_switch_timeout,
-    input  logic                         i_active_bank,
-    input  logic      [             1:0] i_bank_locked,
-    input  dpd_mode_e                    i_active_mode,
+    output logic                          o_switch_req,
+    output logic      [   APB_DATA_W-1:0] o_switch_timeout,
+    input  logic                          i_switch_pending,
+    input  logic                          i_switch_done,
+    input  logic                          i_switch_timeout,
+    input  logic                          i_active_bank,
+    input  logic      [DPD_NUM_BANKS-1:0] i_bank_locked,
+    input  dpd_mode_e                     i_active_mode,
 
     // Kernel store
     output logic                     o_kern_wr_en,
@@ -574,14 +574,15 @@ module tdv_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam logic [3:0] KERN_WAIT_MAX = 4'd8;
-  logic [3:0] kern_wait_count;
+  localparam int KERN_WAIT_W = 4;
+  localparam logic [KERN_WAIT_W-1:0] KERN_WAIT_MAX = KERN_WAIT_W'(8);
+  logic [KERN_WAIT_W-1:0] kern_wait_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !kern_wait_r) begin
-      kern_wait_count <= '0;
+      kern_wait_count_r <= '0;
     end else begin
-      kern_wait_count <= kern_wait_count + 1'b1;
+      kern_wait_count_r <= kern_wait_count_r + 1'b1;
     end
   end
 
@@ -619,7 +620,7 @@ module tdv_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_coef_rd_en |=> !o_apb_pready ##1 o_apb_pready);
   a_kern_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kern_wait_r |-> kern_wait_count < KERN_WAIT_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kern_wait_r |-> kern_wait_count_r < KERN_WAIT_MAX);
 
   // Kernel write handshake
   a_kern_hold :

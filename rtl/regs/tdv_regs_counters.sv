@@ -40,20 +40,20 @@ module tdv_regs_counters #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [COUNT_W-1:0] count_past [NUM];
-  logic [    NUM-1:0] event_past;
-  logic               past_valid;
+  logic [COUNT_W-1:0] count_past_r [NUM];
+  logic [    NUM-1:0] event_past_r;
+  logic               past_valid_r;
 
   always_ff @(posedge i_clk) begin
-    past_valid <= i_rst_n;
-    event_past <= i_event;
-    count_past <= count_r;
+    past_valid_r <= i_rst_n;
+    event_past_r <= i_event;
+    count_past_r <= count_r;
   end
 
   for (genvar c = 0; c < NUM; c++) begin : g_assert
     a_count_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid |-> count_r[c] == count_past[c] + COUNT_W'(event_past[c]));
+        past_valid_r |-> count_r[c] == count_past_r[c] + COUNT_W'(event_past_r[c]));
   end
 `endif
 

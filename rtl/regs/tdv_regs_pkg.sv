@@ -80,8 +80,7 @@ package tdv_regs_pkg;
   localparam int TR_CFG_PASSES_LSB = 0;
   localparam int TR_CFG_RESERVE_LSB = 8;
   localparam int TR_CFG_STEP_GAIN_LSB = 16;
-  localparam int RESERVE_W = 5;
-  localparam int LEVEL_W = 16;
+  localparam int LEVEL_W = CLIP_W;
 
   localparam int SWITCH_REQ_BIT = 0;
   localparam int SWITCH_PENDING_BIT = 4;
@@ -108,17 +107,17 @@ package tdv_regs_pkg;
   localparam logic [PASS_W-1:0] PASSES_MAX = 6'(MAX_PASSES);
   localparam logic [RESERVE_W-1:0] RESERVE_MAX = 5'd16;
   localparam logic [SIZE_CODE_W-1:0] SIZE_MAX = FFT_32K;
-  localparam logic [1:0] DPD_MODE_ILLEGAL = 2'd3;
+  localparam logic [DPD_MODE_W-1:0] DPD_MODE_ILLEGAL = DPD_MODE_W'(3);
   localparam logic [BANK_INDEX_W-1:0] SCALE_INDEX = 7'(BANK_SCALE_IDX);
 
   // ---------------------------------------------------------------------------
   // Register contents
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic       lim_bypass;
-    logic       sb_override;
-    logic       tr_en;
-    logic [1:0] dpd_mode;
+    logic                  lim_bypass;
+    logic                  sb_override;
+    logic                  tr_en;
+    logic [DPD_MODE_W-1:0] dpd_mode;
   } ctrl_t;
 
   typedef struct packed {
@@ -127,7 +126,7 @@ package tdv_regs_pkg;
   } frame_t;
 
   typedef struct packed {
-    logic [15:0]          step_gain;
+    logic [STEP_GAIN_W-1:0] step_gain;
     logic [RESERVE_W-1:0] reserve;
     logic [PASS_W-1:0]    passes;
   } tr_cfg_t;
@@ -144,35 +143,36 @@ package tdv_regs_pkg;
   localparam frame_t FRAME_RESET = '{guard: GUARD_1_8, size: FFT_8K};
   localparam tr_cfg_t TR_CFG_RESET = '{step_gain: 16'h8000, reserve: 5'd8, passes: 6'd16};
   localparam logic [LEVEL_W-1:0] TR_CLIP_RESET = 16'h4000;
-  localparam logic [LEVEL_W-1:0] LIM_CLIP_RESET = 16'h7FFF;
   localparam apb_data_t SWITCH_TIMEOUT_RESET = 32'h0008_0000;
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  typedef logic [4:0] reg_sel_t;
+  localparam int REG_SEL_W = 5;
 
-  localparam reg_sel_t SEL_NONE = 5'd0;
-  localparam reg_sel_t SEL_ID = 5'd1;
-  localparam reg_sel_t SEL_CTRL = 5'd2;
-  localparam reg_sel_t SEL_FRAME = 5'd3;
-  localparam reg_sel_t SEL_TR_CFG = 5'd4;
-  localparam reg_sel_t SEL_TR_CLIP = 5'd5;
-  localparam reg_sel_t SEL_LIM_CLIP = 5'd6;
-  localparam reg_sel_t SEL_DPD_SWITCH = 5'd7;
-  localparam reg_sel_t SEL_SWITCH_TIMEOUT = 5'd8;
-  localparam reg_sel_t SEL_STATUS = 5'd9;
-  localparam reg_sel_t SEL_IRQ_MASK = 5'd10;
-  localparam reg_sel_t SEL_IRQ_STATUS = 5'd11;
-  localparam reg_sel_t SEL_BUF_STATE = 5'd12;
-  localparam reg_sel_t SEL_TIMESTAMP = 5'd13;
-  localparam reg_sel_t SEL_COUNTER = 5'd14;
-  localparam reg_sel_t SEL_TR_STAT = 5'd15;
-  localparam reg_sel_t SEL_KADDR = 5'd16;
-  localparam reg_sel_t SEL_KDATA = 5'd17;
-  localparam reg_sel_t SEL_KSTATUS = 5'd18;
-  localparam reg_sel_t SEL_SLOT = 5'd19;
-  localparam reg_sel_t SEL_BANK = 5'd20;
+  typedef enum logic [REG_SEL_W-1:0] {
+    SEL_NONE = 5'd0,
+    SEL_ID = 5'd1,
+    SEL_CTRL = 5'd2,
+    SEL_FRAME = 5'd3,
+    SEL_TR_CFG = 5'd4,
+    SEL_TR_CLIP = 5'd5,
+    SEL_LIM_CLIP = 5'd6,
+    SEL_DPD_SWITCH = 5'd7,
+    SEL_SWITCH_TIMEOUT = 5'd8,
+    SEL_STATUS = 5'd9,
+    SEL_IRQ_MASK = 5'd10,
+    SEL_IRQ_STATUS = 5'd11,
+    SEL_BUF_STATE = 5'd12,
+    SEL_TIMESTAMP = 5'd13,
+    SEL_COUNTER = 5'd14,
+    SEL_TR_STAT = 5'd15,
+    SEL_KADDR = 5'd16,
+    SEL_KDATA = 5'd17,
+    SEL_KSTATUS = 5'd18,
+    SEL_SLOT = 5'd19,
+    SEL_BANK = 5'd20
+  } reg_sel_t;
 
   // ---------------------------------------------------------------------------
   // Defined status bits

@@ -20,14 +20,30 @@ Every unit of the current build (intake, guard, interp, dpd, regs and common)
 passes its own tests, so all rows run in the test step of CI and by `make
 mutants UNITS="intake guard interp dpd regs common"`. Each row is run on six
 parallel jobs against its own unit testbench only. The Result column holds the
-outcome of the last run by `make mutants`, which took 608 s of wall time. A killed row prints `PASS`, and a
-survivor prints `FAIL` unless this table records its waiver. A run that only
+outcome of the last run by `make mutants`, which took 453 s of wall time. A
+killed row prints `PASS`, and a survivor prints `FAIL` unless this table
+records its waiver. A run that only
 ends at the wall-clock limit is not a kill, but a stop by the testbench's own
 cycle watchdog is.
 
 Rows M01, M06, M13 and M22 left the table because they do not build. Each one
 widens an operand with a 1-bit OR or cast, and the intake and guard testbench
 builds treat width warnings as errors.
+
+Rows M31 to M34 were added with `dv/mutants/draw_mutants.py --add 4`, which
+numbers new rows on from the highest id and appends them below the last row
+without changing any other line. A later draw never picks a fault that changes
+the width of an expression, so the OR is applied only to one-bit values and no
+range bound or cast width is altered. Lines inside assertion-only code are not
+drawn. Three of the new rows are control and one is datapath, which brings the
+table to 15 of each. `MUTANT_IDS="M31 M32"` limits a run to the rows named.
+
+Rows M21 and M29 are the two waivers, both proved equivalent to the unchanged
+RTL. `dv/mutants/equiv/run.sh` applies each row to a copy of the current
+sources under `build/mutants/equiv` and prints `PASS` for each proof. M21 is
+proved by eqy on `tdv_div` at the limiter widths. M29 is proved by Yosys
+`equiv_induct` on `tdv_guard` with `prefix_r` left unmatched and `sym_on_r &&
+prefix_r` kept as the matched point.
 
 The mutants are listed in the following table.
 
@@ -59,3 +75,7 @@ The mutants are listed in the following table.
 | M28 | intake | rtl/intake/tdv_intake.sv:188 | datapath | stuck bit | `bad_code       = 1'b0;` | `bad_code       = 1'b1;` | dv/unit/intake/run.sh | killed by the invalid code event count |
 | M29 | guard | rtl/guard/tdv_guard.sv:231 | datapath | stuck bit | `prefix_r      <= 1'b0;` | `prefix_r      <= 1'b1;` | dv/unit/guard/run.sh | waived: equivalent from reset, because `prefix_r` is read only while `sym_on_r` is set and every take loads it with 1. eqy fails only on the `prefix_r` partition, and Yosys `equiv_induct` proves the module with `sym_on_r && prefix_r` as a matched point |
 | M30 | interp | rtl/interp/tdv_limiter.sv:244 | datapath | swap + and - | `gain_r      <= gain_t'(GAIN_ONE) - window_r;` | `gain_r      <= gain_t'(GAIN_ONE) + window_r;` | dv/unit/interp/run.sh | killed by assertion `a_gain_in_range` |
+| M31 | intake | rtl/intake/tdv_intake.sv:274 | control | stuck bit | `tready_r     <= 1'b0;` | `tready_r     <= 1'b1;` | dv/unit/intake/run.sh | killed by the ready check after reset |
+| M32 | guard | rtl/guard/tdv_guard.sv:329 | control | swap & and \| | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) & SLOT_MASK;` | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) \| SLOT_MASK;` | dv/unit/guard/run.sh | killed by the TR deadline check |
+| M33 | interp | rtl/interp/tdv_limiter.sv:171 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh | killed by assertion `a_window_covers_centre` |
+| M34 | intake | rtl/intake/tdv_intake.sv:151 | datapath | swap && and \|\| | `assign fire = i_in_tvalid && tready_r;` | `assign fire = i_in_tvalid \|\| tready_r;` | dv/unit/intake/run.sh | killed by the descriptor check |
