@@ -1,0 +1,361 @@
+// =============================================================================
+// tdv_tr_engine.sv : TR pass engine, sixteen-lane kernel sweep
+// =============================================================================
+module tdv_tr_engine
+  import tdv_pkg::*;
+#(
+    parameter  int STEP_W     = 18,
+    localparam int LANES      = 2 * SAMPLES_PER_WORD,
+    localparam int LANE_SEL_W = $clog2(LANES),
+    localparam int POWER_W    = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Step control
+    input  logic                            i_fetch,
+    input  logic                            i_pass_start,
+    input  logic        [  SIZE_CODE_W-1:0] i_size,
+    input  logic        [KERNEL_BASE_W-1:0] i_kernel_base,
+    input  logic        [ SAMPLE_IDX_W-1:0] i_peak_index,
+    input  logic signed [       STEP_W-1:0] i_step_i,
+    input  logic signed [       STEP_W-1:0] i_step_q,
+    output logic                            o_fetch_valid,
+    output csample_t                        o_fetch_sample,
+    output logic                            o_peak_valid,
+    output logic        [      POWER_W-1:0] o_peak_power,
+    output logic        [ SAMPLE_IDX_W-1:0] o_peak_index,
+    output csample_t                        o_peak_sample,
+    output logic                            o_busy,
+
+    // Symbol store TR port
+    output logic                   o_tr_rd_en,
+    output logic [PAIR_ADDR_W-1:0] o_tr_rd_pair,
+    input  logic [   2*WORD_W-1:0] i_tr_rd_data,
+    output logic                   o_tr_wr_en,
+    output logic [PAIR_ADDR_W-1:0] o_tr_wr_pair,
+    output logic [   2*WORD_W-1:0] o_tr_wr_data,
+
+    // Kernel write port
+    input  logic                     i_kern_wr_en,
+    input  logic [KERNEL_ADDR_W-1:0] i_kern_wr_addr,
+    input  logic [    CSAMPLE_W-1:0] i_kern_wr_data,
+    output logic                     o_kern_wr_ready,
+    output logic                     o_kern_queue_empty
+);
+
+  localparam int GROUP_W = KERNEL_ADDR_W - LANE_SEL_W;
+  localparam int PRODUCT_W = STEP_W + KERNEL_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int CORRECTION_W = SUM_W - KERNEL_FRAC;
+  localparam int DIFF_W = CORRECTION_W + 1;
+  localparam int RMW_DELAY = 5;  // read to write of one pair, odd
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (KERNEL_FRAC - 1);
+  localparam logic signed [DIFF_W-1:0] SAMPLE_MAX = DIFF_W'((1 << (SAMPLE_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] SAMPLE_MIN = -DIFF_W'(1 << (SAMPLE_W - 1));
+
+  function automatic sample_t sat_sample(input logic signed [DIFF_W-1:0] value);
+    if (value > SAMPLE_MAX) begin
+      return sample_t'(SAMPLE_MAX);
+    end else if (value < SAMPLE_MIN) begin
+      return sample_t'(SAMPLE_MIN);
+    end
+    return sample_t'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sweep control
+  // ---------------------------------------------------------------------------
+  logic [      GROUP_W-1:0] pass_mask;
+  logic [      GROUP_W-1:0] peak_group;
+  logic                     sweep_r;
+  logic [  PAIR_ADDR_W-1:0] pair_r;
+  logic [  PAIR_ADDR_W-1:0] last_pair_r;
+  logic [      GROUP_W-1:0] mask_r;
+  logic [      GROUP_W-1:0] group_low_r;
+  logic [      GROUP_W-1:0] group_high_r;
+  logic [   LANE_SEL_W-1:0] shift_r;
+  logic [KERNEL_BASE_W-1:0] base_r;
+  logic                     sweep_first_r;
+  logic                     sweep_last;
+
+  assign pass_mask  = GROUP_W'(fft_points(i_size) >> LANE_SEL_W) - 1'b1;
+  assign peak_group = GROUP_W'(i_peak_index >> LANE_SEL_W);
+  assign sweep_last = pair_r == last_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r       <= 1'b0;
+      sweep_first_r <= 1'b0;
+      pair_r        <= '0;
+      last_pair_r   <= '0;
+      mask_r        <= '0;
+      group_low_r   <= '0;
+      group_high_r  <= '0;
+      shift_r       <= '0;
+      base_r        <= '0;
+    end else if (i_pass_start) begin
+      sweep_r       <= 1'b1;
+      sweep_first_r <= 1'b1;
+      pair_r        <= '0;
+      last_pair_r   <= PAIR_ADDR_W'(pass_mask);
+      mask_r        <= pass_mask;
+      group_low_r   <= (GROUP_W'(0) - peak_group) & pass_mask;
+      group_high_r  <= (GROUP_W'(0) - peak_group - 1'b1) & pass_mask;
+      shift_r       <= i_peak_index[LANE_SEL_W-1:0];
+      base_r        <= i_kernel_base;
+    end else if (sweep_r) begin
+      sweep_r       <= !sweep_last;
+      sweep_first_r <= 1'b0;
+      pair_r        <= pair_r + 1'b1;
+      group_low_r   <= (group_low_r + 1'b1) & mask_r;
+      group_high_r  <= (group_high_r + 1'b1) & mask_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peak sample fetch
+  // ---------------------------------------------------------------------------
+  logic                   fetch_r;
+  logic [PAIR_ADDR_W-1:0] fetch_pair_r;
+  logic [ LANE_SEL_W-1:0] fetch_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_r      <= 1'b0;
+      fetch_pair_r <= '0;
+      fetch_lane_r <= '0;
+    end else begin
+      fetch_r <= i_fetch;
+      if (i_fetch) begin
+        fetch_pair_r <= i_peak_index[SAMPLE_IDX_W-1:LANE_SEL_W];
+        fetch_lane_r <= i_peak_index[LANE_SEL_W-1:0];
+      end
+    end
+  end
+
+  assign o_tr_rd_en   = sweep_r || fetch_r;
+  assign o_tr_rd_pair = sweep_r ? pair_r : fetch_pair_r;
+
+  // ---------------------------------------------------------------------------
+  // Kernel store
+  // ---------------------------------------------------------------------------
+  csample_t kernel[LANES];
+
+  tdv_tr_kernel_store u_kernel_store (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_kern_wr_en      (i_kern_wr_en),
+      .i_kern_wr_addr    (i_kern_wr_addr),
+      .i_kern_wr_data    (i_kern_wr_data),
+      .o_kern_wr_ready   (o_kern_wr_ready),
+      .o_kern_queue_empty(o_kern_queue_empty),
+      .i_rd_en           (sweep_r),
+      .i_rd_base         (base_r),
+      .i_rd_group_low    (group_low_r),
+      .i_rd_group_high   (group_high_r),
+      .i_rd_shift        (shift_r),
+      .o_rd_kernel       (kernel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+  logic [    RMW_DELAY:1] stage_valid_r;
+  logic [    RMW_DELAY:1] stage_first_r;
+  logic [    RMW_DELAY:1] stage_last_r;
+  logic [PAIR_ADDR_W-1:0] stage_pair_r  [1:RMW_DELAY];
+  logic [            2:1] fetch_stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+      stage_first_r <= '0;
+      stage_last_r  <= '0;
+      fetch_stage_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[RMW_DELAY-1:1], sweep_r};
+      stage_first_r <= {stage_first_r[RMW_DELAY-1:1], sweep_r && sweep_first_r};
+      stage_last_r  <= {stage_last_r[RMW_DELAY-1:1], sweep_r && sweep_last};
+      fetch_stage_r <= {fetch_stage_r[1], fetch_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_pair_r[1] <= pair_r;
+    for (int s = 2; s <= RMW_DELAY; s++) begin
+      stage_pair_r[s] <= stage_pair_r[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fetch return
+  // ---------------------------------------------------------------------------
+  logic     fetch_valid_r;
+  csample_t fetch_sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+    end else begin
+      fetch_valid_r <= fetch_stage_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_stage_r[2]) begin
+      fetch_sample_r <= i_tr_rd_data[CSAMPLE_W*fetch_lane_r+:CSAMPLE_W];
+    end
+  end
+
+  assign o_fetch_valid  = fetch_valid_r;
+  assign o_fetch_sample = fetch_sample_r;
+
+  // ---------------------------------------------------------------------------
+  // Rotation selects
+  // ---------------------------------------------------------------------------
+  // Slot j works on kernel bank j, which serves lane (j + shift) mod 16. The
+  // samples are rotated onto the slots and back, so the kernel reaches the
+  // multipliers without a rotation in front of them. The selects hold through
+  // a pass.
+  logic [LANE_SEL_W-1:0] gather_sel_r [LANES];
+  logic [LANE_SEL_W-1:0] scatter_sel_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < LANES; j++) begin
+        gather_sel_r[j]  <= '0;
+        scatter_sel_r[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < LANES; j++) begin
+        gather_sel_r[j]  <= LANE_SEL_W'(unsigned'(j)) + shift_r;
+        scatter_sel_r[j] <= LANE_SEL_W'(unsigned'(j)) - shift_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+  // The step is taken straight from step control, which holds it from the third
+  // cycle after the pass start to the end of the sweep.
+  csample_t read_sample[LANES];
+  csample_t slot_result[LANES];
+
+  for (genvar b = 0; b < LANES; b++) begin : g_read
+    assign read_sample[b] = i_tr_rd_data[CSAMPLE_W*b+:CSAMPLE_W];
+  end
+
+  for (genvar j = 0; j < LANES; j++) begin : g_slot
+    csample_t                       sample_s3_r;
+    csample_t                       sample_s4_r;
+    logic signed [   PRODUCT_W-1:0] product_ii_r;
+    logic signed [   PRODUCT_W-1:0] product_qq_r;
+    logic signed [   PRODUCT_W-1:0] product_iq_r;
+    logic signed [   PRODUCT_W-1:0] product_qi_r;
+    logic signed [       SUM_W-1:0] sum_i;
+    logic signed [       SUM_W-1:0] sum_q;
+    logic signed [CORRECTION_W-1:0] correction_i_r;
+    logic signed [CORRECTION_W-1:0] correction_q_r;
+    logic signed [      DIFF_W-1:0] diff_i;
+    logic signed [      DIFF_W-1:0] diff_q;
+
+    // Step times kernel
+    always_ff @(posedge i_clk) begin
+      product_ii_r <= PRODUCT_W'(i_step_i) * PRODUCT_W'(kernel[j].i);
+      product_qq_r <= PRODUCT_W'(i_step_q) * PRODUCT_W'(kernel[j].q);
+      product_iq_r <= PRODUCT_W'(i_step_i) * PRODUCT_W'(kernel[j].q);
+      product_qi_r <= PRODUCT_W'(i_step_q) * PRODUCT_W'(kernel[j].i);
+      sample_s3_r  <= read_sample[gather_sel_r[j]];
+    end
+
+    // Complex sum and rounding
+    assign sum_i = SUM_W'(product_ii_r) - SUM_W'(product_qq_r) + ROUND_HALF;
+    assign sum_q = SUM_W'(product_iq_r) + SUM_W'(product_qi_r) + ROUND_HALF;
+
+    always_ff @(posedge i_clk) begin
+      correction_i_r <= CORRECTION_W'(sum_i >>> KERNEL_FRAC);
+      correction_q_r <= CORRECTION_W'(sum_q >>> KERNEL_FRAC);
+      sample_s4_r    <= sample_s3_r;
+    end
+
+    // Subtract and saturate
+    assign diff_i           = DIFF_W'(sample_s4_r.i) - DIFF_W'(correction_i_r);
+    assign diff_q           = DIFF_W'(sample_s4_r.q) - DIFF_W'(correction_q_r);
+    assign slot_result[j].i = sat_sample(diff_i);
+    assign slot_result[j].q = sat_sample(diff_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write back in lane order
+  // ---------------------------------------------------------------------------
+  csample_t written_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < LANES; b++) begin
+      written_r[b] <= slot_result[scatter_sel_r[b]];
+    end
+  end
+
+  for (genvar b = 0; b < LANES; b++) begin : g_write
+    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = written_r[b];
+  end
+
+  assign o_tr_wr_en   = stage_valid_r[RMW_DELAY];
+  assign o_tr_wr_pair = stage_pair_r[RMW_DELAY];
+
+  // ---------------------------------------------------------------------------
+  // Peak search
+  // ---------------------------------------------------------------------------
+  tdv_tr_peak u_peak (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (stage_valid_r[RMW_DELAY]),
+      .i_first (stage_first_r[RMW_DELAY]),
+      .i_last  (stage_last_r[RMW_DELAY]),
+      .i_pair  (stage_pair_r[RMW_DELAY]),
+      .i_sample(written_r),
+      .o_valid (o_peak_valid),
+      .o_power (o_peak_power),
+      .o_index (o_peak_index),
+      .o_sample(o_peak_sample)
+  );
+
+  assign o_busy = sweep_r || (|stage_valid_r) || fetch_r || (|fetch_stage_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (RMW_DELAY % 2 == 1)
+    else $error("tdv_tr_engine: read to write delay must be odd");
+  end
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_start |-> !o_busy);
+  a_fetch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |-> !o_busy && !i_pass_start);
+  a_rd_wr_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tr_rd_en && o_tr_wr_en) |-> (o_tr_rd_pair[0] != o_tr_wr_pair[0]));
+  a_fetch_not_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fetch_r && sweep_r));
+  a_step_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[2] && !stage_first_r[2] |-> $stable(
+      i_step_i
+  ) && $stable(
+      i_step_q
+  ));
+  a_write_follows_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sweep_r && !sweep_first_r) |-> ##RMW_DELAY o_tr_wr_en);
+  a_no_x_ctrl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_fetch, i_pass_start, o_tr_rd_en, o_tr_wr_en}
+  ));
+`endif
+
+endmodule
