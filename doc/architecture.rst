@@ -212,8 +212,8 @@ The constants below complete Table 10.2 of the interface specification.
      - 119
      - from the slot to the direct image at the limiter output
    * - L_DPD
-     - 34
+     - 35
      - DPD input to ``o_dac_tdata``
    * - L_TX
-     - 153
+     - 154
      - L_INTERP plus L_DPD, enabled cycles

@@ -1118,4 +1118,4 @@ The fixed latencies that place events in time are listed below, in cycles.
    * - L_TX
      - From the slot that emits a sample to the cycle its direct image is on
        ``o_dac_tdata`` (enabled cycles)
-     - 153
+     - 154

@@ -143,6 +143,8 @@ package tdv_pkg;
   localparam int KERNEL_BASE_W = 6;  // base in units of 1024 samples
   localparam int MAX_PASSES = 32;
   localparam int PASS_W = 6;
+  localparam int TR_EXIT_W = 2;
+  localparam int TR_STEP_W = 18;  // TR step c, I or Q, 15 fraction bits
 
   function automatic logic [SLOT_IDX_W-1:0] slot_index(input logic [SYM_TYPE_W-1:0] sym_type,
                                                        input logic [SIZE_CODE_W-1:0] size);
@@ -216,7 +218,7 @@ package tdv_pkg;
   localparam int COEF_ONE = 1 << COEF_FRAC;
   localparam int KNOT_SCALE_RESET = 31 << KNOT_SCALE_FRAC;
   localparam int DPD_NUM_BANKS = 2;
-  localparam int DPD_LATENCY = 34;  // input FIR 3, gain 27, output FIR 3, output register
+  localparam int DPD_LATENCY = 35;  // input FIR 3, gain 28, output FIR 3, output register
 
   // ---------------------------------------------------------------------------
   // Final limiter

@@ -39,7 +39,7 @@ module tdv_dpd
   // Pipeline geometry
   // ---------------------------------------------------------------------------
   localparam int FIR_LATENCY = 3;
-  localparam int GAIN_LATENCY = 27;
+  localparam int GAIN_LATENCY = 28;
   localparam int STAGE_GAIN_IN = FIR_LATENCY;
   localparam int STAGE_FIR_OUT_IN = STAGE_GAIN_IN + GAIN_LATENCY;
   localparam int STAGE_OUT = STAGE_FIR_OUT_IN + FIR_LATENCY;

@@ -45,7 +45,8 @@ module tdv_dpd_gain
   localparam int STAGE_POS = STAGE_ROOT + 1;
   localparam int STAGE_SEG = STAGE_POS + 1;
   localparam int STAGE_KNOT = STAGE_SEG + 1;
-  localparam int STAGE_STEP = STAGE_KNOT + 1;
+  localparam int STAGE_DELTA = STAGE_KNOT + 1;
+  localparam int STAGE_STEP = STAGE_DELTA + 1;
   localparam int STAGE_GAIN = STAGE_STEP + 1;
   localparam int STAGE_VG = STAGE_GAIN + 1;
 
@@ -182,25 +183,36 @@ module tdv_dpd_gain
   // ---------------------------------------------------------------------------
   ccoef_t            knot_lo;
   ccoef_t            knot_hi;
-  ccoef_t            knot_base_r  [STAGE_STEP-STAGE_KNOT+1];
+  ccoef_t            knot_lo_r;
+  ccoef_t            knot_hi_r;
+  ccoef_t            knot_base_r  [STAGE_STEP-STAGE_DELTA+1];
   delta_t            delta_r;
+  logic   [FRAC_W:0] fraction_k_r;
   logic   [FRAC_W:0] fraction_d_r;
 
+  // The knot select fans out over both banks, so the fetch gets a stage of
+  // its own and the slope is formed in the next one.
   assign knot_lo = i_knots[bank_r[STAGE_SEG]][segment_r];
   assign knot_hi = i_knots[bank_r[STAGE_SEG]][segment_r+SEG_W'(1'b1)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      knot_lo_r      <= '0;
+      knot_hi_r      <= '0;
+      fraction_k_r   <= '0;
       knot_base_r[0] <= '0;
       knot_base_r[1] <= '0;
       delta_r        <= '0;
       fraction_d_r   <= '0;
     end else if (i_enable) begin
-      knot_base_r[0] <= knot_lo;
+      knot_lo_r      <= knot_lo;
+      knot_hi_r      <= knot_hi;
+      fraction_k_r   <= fraction_r;
+      knot_base_r[0] <= knot_lo_r;
       knot_base_r[1] <= knot_base_r[0];
-      delta_r.i      <= DELTA_W'(knot_hi.i) - DELTA_W'(knot_lo.i);
-      delta_r.q      <= DELTA_W'(knot_hi.q) - DELTA_W'(knot_lo.q);
-      fraction_d_r   <= fraction_r;
+      delta_r.i      <= DELTA_W'(knot_hi_r.i) - DELTA_W'(knot_lo_r.i);
+      delta_r.q      <= DELTA_W'(knot_hi_r.q) - DELTA_W'(knot_lo_r.q);
+      fraction_d_r   <= fraction_k_r;
     end
   end
 

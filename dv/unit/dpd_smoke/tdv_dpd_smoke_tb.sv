@@ -7,7 +7,7 @@ module tdv_dpd_smoke_tb;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = 34;
+  localparam int LATENCY = 35;
   localparam int SYMBOL_LEN = 150;
   localparam int SEED = 7;
   localparam int STALL_CYCLES = 8;
