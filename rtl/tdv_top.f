@@ -3,6 +3,7 @@ rtl/common/tdv_ram_1p.sv
 rtl/common/tdv_isqrt.sv
 rtl/common/tdv_div.sv
 -f rtl/intake/intake.f
+-f rtl/tr/tr.f
 -f rtl/guard/guard.f
 -f rtl/interp/interp.f
 -f rtl/dpd/dpd.f

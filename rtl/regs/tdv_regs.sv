@@ -77,7 +77,15 @@ module tdv_regs
     input logic i_evt_kernel_invalid,
     input logic i_evt_underflow,
     input logic i_evt_size_change,
-    input logic i_evt_symbol_out
+    input logic i_evt_symbol_out,
+
+    // TR statistics of the last reduced symbol
+    input logic                 i_tr_stat_valid,
+    input logic [   PASS_W-1:0] i_tr_stat_passes,
+    input logic [TR_EXIT_W-1:0] i_tr_stat_exit,
+    input logic [ SAMPLE_W-1:0] i_tr_stat_peak_before,
+    input logic [ SAMPLE_W-1:0] i_tr_stat_peak_after,
+    input logic                 i_evt_tr_deadline
 );
 
   localparam int COUNTER_IDX_W = 3;
@@ -161,6 +169,8 @@ module tdv_regs
 
   logic     [   APB_DATA_W-1:0] read_value;
   logic     [   APB_DATA_W-1:0] coef_value;
+  logic     [   APB_DATA_W-1:0] tr_stat0_r;
+  logic     [   APB_DATA_W-1:0] tr_stat1_r;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -428,6 +438,7 @@ module tdv_regs
     status_event[ST_SWITCH_TIMEOUT] = i_switch_timeout;
     status_event[ST_KERNEL_INVALID] = i_evt_kernel_invalid;
     status_event[ST_KERNEL_REFUSED] = kernel_refused;
+    status_event[ST_TR_DEADLINE]    = i_evt_tr_deadline;
 
     count_event                     = '0;
     count_event[CNT_SYM_IN]         = i_evt_symbol_in;
@@ -463,6 +474,22 @@ module tdv_regs
       .i_event(count_event),
       .o_count(count)
   );
+
+  // ---------------------------------------------------------------------------
+  // TR statistics
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tr_stat0_r <= '0;
+      tr_stat1_r <= '0;
+    end else if (i_tr_stat_valid) begin
+      tr_stat0_r                                    <= '0;
+      tr_stat0_r[TR_STAT_PASSES_LSB+:PASS_W]        <= i_tr_stat_passes;
+      tr_stat0_r[TR_STAT_EXIT_LSB+:TR_EXIT_W]       <= i_tr_stat_exit;
+      tr_stat1_r[TR_STAT_PEAK_BEFORE_LSB+:SAMPLE_W] <= i_tr_stat_peak_before;
+      tr_stat1_r[TR_STAT_PEAK_AFTER_LSB+:SAMPLE_W]  <= i_tr_stat_peak_after;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -516,8 +543,8 @@ module tdv_regs
         read_value[SLOT_BUSY_BIT]                = i_slot_busy[slot_number];
         read_value[SLOT_VALID_BIT]               = slot_valid[slot_number];
       end
-      // TR statistics read zero, because this build has no TR engine.
-      // KDATA reads zero, because no kernel store sits behind the port.
+      SEL_TR_STAT:        read_value = i_apb_paddr[2] ? tr_stat1_r : tr_stat0_r;
+      // KDATA reads zero, because the kernel store has no read port.
       default:            read_value = '0;
     endcase
   end

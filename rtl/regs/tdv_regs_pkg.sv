@@ -36,6 +36,11 @@ package tdv_regs_pkg;
   localparam apb_addr_t ADDR_CNT_LAST = 12'h058;
   localparam apb_addr_t ADDR_TR_STAT0 = 12'h060;
   localparam apb_addr_t ADDR_TR_STAT1 = 12'h064;
+
+  localparam int TR_STAT_PASSES_LSB = 0;
+  localparam int TR_STAT_EXIT_LSB = 8;
+  localparam int TR_STAT_PEAK_BEFORE_LSB = 0;
+  localparam int TR_STAT_PEAK_AFTER_LSB = 16;
   localparam apb_addr_t ADDR_KADDR = 12'h080;
   localparam apb_addr_t ADDR_KDATA = 12'h084;
   localparam apb_addr_t ADDR_KSTATUS = 12'h088;

@@ -52,11 +52,11 @@ module tdv_top
   // ---------------------------------------------------------------------------
   intake_cfg_t                     intake_cfg;
   logic        [    NUM_SLOTS-1:0] slot_valid;
-  logic        [KERNEL_BASE_W-1:0] slot_base          [  NUM_SLOTS];
+  logic        [KERNEL_BASE_W-1:0] slot_base           [  NUM_SLOTS];
   logic        [    NUM_SLOTS-1:0] slot_busy;
 
-  buf_state_e                      buf_state          [NUM_BUFFERS];
-  sym_desc_t                       buf_desc           [NUM_BUFFERS];
+  buf_state_e                      buf_state           [NUM_BUFFERS];
+  sym_desc_t                       buf_desc            [NUM_BUFFERS];
   logic        [    BUF_IDX_W-1:0] fill_ptr;
   logic        [    BUF_IDX_W-1:0] reduce_ptr;
   logic        [    BUF_IDX_W-1:0] drain_ptr;
@@ -89,6 +89,12 @@ module tdv_top
   logic                            evt_underflow;
   logic                            evt_size_change;
   logic                            evt_symbol_out;
+  logic                            evt_tr_deadline;
+  logic                            tr_stat_valid;
+  logic        [       PASS_W-1:0] tr_stat_passes;
+  logic        [    TR_EXIT_W-1:0] tr_stat_exit;
+  logic        [     SAMPLE_W-1:0] tr_stat_peak_before;
+  logic        [     SAMPLE_W-1:0] tr_stat_peak_after;
 
   csample_t                        guard_sample;
   logic                            guard_valid;
@@ -140,7 +146,7 @@ module tdv_top
       .i_in_tlast          (i_in_tlast),
       .i_in_tuser          (i_in_tuser),
       .i_cfg               (intake_cfg),
-      .i_tr_present        (1'b0),
+      .i_tr_present        (1'b1),
       .i_slot_valid        (slot_valid),
       .i_slot_base         (slot_base),
       .o_slot_busy         (slot_busy),
@@ -171,15 +177,85 @@ module tdv_top
       .o_evt_kernel_invalid(evt_kernel_invalid)
   );
 
-  // The TR pass engine is not part of this build, so every symbol takes the
-  // store's TR-off path and the engine's store port stays idle.
-  assign tr_take    = 1'b0;
-  assign tr_done    = 1'b0;
-  assign tr_rd_en   = 1'b0;
-  assign tr_rd_pair = '0;
-  assign tr_wr_en   = 1'b0;
-  assign tr_wr_pair = '0;
-  assign tr_wr_data = '0;
+  // ---------------------------------------------------------------------------
+  // TR step control and pass engine
+  // ---------------------------------------------------------------------------
+  logic                            tr_fetch;
+  logic                            tr_pass_start;
+  logic        [  SIZE_CODE_W-1:0] tr_size;
+  logic        [KERNEL_BASE_W-1:0] tr_kernel_base;
+  logic        [ SAMPLE_IDX_W-1:0] tr_step_peak_index;
+  logic signed [    TR_STEP_W-1:0] tr_step_i;
+  logic signed [    TR_STEP_W-1:0] tr_step_q;
+  logic                            tr_fetch_valid;
+  csample_t                        tr_fetch_sample;
+  logic                            tr_peak_valid;
+  logic        [ PEAK_POWER_W-1:0] tr_peak_power;
+  logic        [ SAMPLE_IDX_W-1:0] tr_peak_index;
+  csample_t                        tr_peak_sample;
+  logic                            tr_busy;
+
+  tdv_tr_step u_tr_step (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_buf_state        (buf_state),
+      .i_buf_desc         (buf_desc),
+      .i_reduce_ptr       (reduce_ptr),
+      .o_tr_take          (tr_take),
+      .o_tr_done          (tr_done),
+      .i_timestamp        (timestamp),
+      .i_tr_deadline      (tr_deadline),
+      .i_tr_deadline_valid(tr_deadline_valid),
+      .o_fetch            (tr_fetch),
+      .o_pass_start       (tr_pass_start),
+      .o_size             (tr_size),
+      .o_kernel_base      (tr_kernel_base),
+      .o_peak_index       (tr_step_peak_index),
+      .o_step_i           (tr_step_i),
+      .o_step_q           (tr_step_q),
+      .i_fetch_valid      (tr_fetch_valid),
+      .i_fetch_sample     (tr_fetch_sample),
+      .i_peak_valid       (tr_peak_valid),
+      .i_peak_power       (tr_peak_power),
+      .i_peak_index       (tr_peak_index),
+      .i_peak_sample      (tr_peak_sample),
+      .o_stat_valid       (tr_stat_valid),
+      .o_stat_passes      (tr_stat_passes),
+      .o_stat_exit        (tr_stat_exit),
+      .o_stat_peak_before (tr_stat_peak_before),
+      .o_stat_peak_after  (tr_stat_peak_after),
+      .o_evt_deadline     (evt_tr_deadline)
+  );
+
+  tdv_tr_engine u_tr_engine (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_fetch           (tr_fetch),
+      .i_pass_start      (tr_pass_start),
+      .i_size            (tr_size),
+      .i_kernel_base     (tr_kernel_base),
+      .i_peak_index      (tr_step_peak_index),
+      .i_step_i          (tr_step_i),
+      .i_step_q          (tr_step_q),
+      .o_fetch_valid     (tr_fetch_valid),
+      .o_fetch_sample    (tr_fetch_sample),
+      .o_peak_valid      (tr_peak_valid),
+      .o_peak_power      (tr_peak_power),
+      .o_peak_index      (tr_peak_index),
+      .o_peak_sample     (tr_peak_sample),
+      .o_busy            (tr_busy),
+      .o_tr_rd_en        (tr_rd_en),
+      .o_tr_rd_pair      (tr_rd_pair),
+      .i_tr_rd_data      (tr_rd_data),
+      .o_tr_wr_en        (tr_wr_en),
+      .o_tr_wr_pair      (tr_wr_pair),
+      .o_tr_wr_data      (tr_wr_data),
+      .i_kern_wr_en      (kern_wr_en),
+      .i_kern_wr_addr    (kern_wr_addr),
+      .i_kern_wr_data    (kern_wr_data),
+      .o_kern_wr_ready   (kern_wr_ready),
+      .o_kern_queue_empty(kern_queue_empty)
+  );
 
   // ---------------------------------------------------------------------------
   // Guard insertion
@@ -296,87 +372,84 @@ module tdv_top
   // Registers
   // ---------------------------------------------------------------------------
   tdv_regs u_regs (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_apb_psel          (i_apb_psel),
-      .i_apb_penable       (i_apb_penable),
-      .i_apb_pwrite        (i_apb_pwrite),
-      .i_apb_paddr         (i_apb_paddr),
-      .i_apb_pwdata        (i_apb_pwdata),
-      .i_apb_pstrb         (i_apb_pstrb),
-      .i_apb_pprot         (i_apb_pprot),
-      .o_apb_prdata        (o_apb_prdata),
-      .o_apb_pready        (o_apb_pready),
-      .o_apb_pslverr       (o_apb_pslverr),
-      .o_irq               (o_irq),
-      .o_intake_cfg        (intake_cfg),
-      .o_slot_valid        (slot_valid),
-      .o_slot_base         (slot_base),
-      .i_slot_busy         (slot_busy),
-      .o_lim_clip          (lim_clip),
-      .o_lim_bypass        (lim_bypass),
-      .o_dpd_mode          (dpd_mode),
-      .o_coef_wr_en        (coef_wr_en),
-      .o_coef_wr_bank      (coef_wr_bank),
-      .o_coef_wr_index     (coef_wr_index),
-      .o_coef_wr_data      (coef_wr_data),
-      .o_coef_rd_en        (coef_rd_en),
-      .o_coef_rd_bank      (coef_rd_bank),
-      .o_coef_rd_index     (coef_rd_index),
-      .i_coef_rd_data      (coef_rd_data),
-      .o_switch_req        (switch_req),
-      .o_switch_timeout    (switch_timeout),
-      .i_switch_pending    (switch_pending),
-      .i_switch_done       (switch_done),
-      .i_switch_timeout    (switch_timeout_evt),
-      .i_active_bank       (active_bank),
-      .i_bank_locked       (bank_locked),
-      .i_active_mode       (active_mode),
-      .o_kern_wr_en        (kern_wr_en),
-      .o_kern_wr_addr      (kern_wr_addr),
-      .o_kern_wr_data      (kern_wr_data),
-      .i_kern_wr_ready     (kern_wr_ready),
-      .i_kern_queue_empty  (kern_queue_empty),
-      .i_buf_state         (buf_state),
-      .i_fill_ptr          (fill_ptr),
-      .i_reduce_ptr        (reduce_ptr),
-      .i_drain_ptr         (drain_ptr),
-      .i_timestamp         (timestamp),
-      .i_evt_early_last    (evt_early_last),
-      .i_evt_late_last     (evt_late_last),
-      .i_evt_late_beat     (evt_late_beat),
-      .i_evt_bad_code      (evt_bad_code),
-      .i_evt_symbol_in     (evt_symbol_in),
-      .i_evt_kernel_invalid(evt_kernel_invalid),
-      .i_evt_underflow     (evt_underflow),
-      .i_evt_size_change   (evt_size_change),
-      .i_evt_symbol_out    (evt_symbol_out)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_apb_psel           (i_apb_psel),
+      .i_apb_penable        (i_apb_penable),
+      .i_apb_pwrite         (i_apb_pwrite),
+      .i_apb_paddr          (i_apb_paddr),
+      .i_apb_pwdata         (i_apb_pwdata),
+      .i_apb_pstrb          (i_apb_pstrb),
+      .i_apb_pprot          (i_apb_pprot),
+      .o_apb_prdata         (o_apb_prdata),
+      .o_apb_pready         (o_apb_pready),
+      .o_apb_pslverr        (o_apb_pslverr),
+      .o_irq                (o_irq),
+      .o_intake_cfg         (intake_cfg),
+      .o_slot_valid         (slot_valid),
+      .o_slot_base          (slot_base),
+      .i_slot_busy          (slot_busy),
+      .o_lim_clip           (lim_clip),
+      .o_lim_bypass         (lim_bypass),
+      .o_dpd_mode           (dpd_mode),
+      .o_coef_wr_en         (coef_wr_en),
+      .o_coef_wr_bank       (coef_wr_bank),
+      .o_coef_wr_index      (coef_wr_index),
+      .o_coef_wr_data       (coef_wr_data),
+      .o_coef_rd_en         (coef_rd_en),
+      .o_coef_rd_bank       (coef_rd_bank),
+      .o_coef_rd_index      (coef_rd_index),
+      .i_coef_rd_data       (coef_rd_data),
+      .o_switch_req         (switch_req),
+      .o_switch_timeout     (switch_timeout),
+      .i_switch_pending     (switch_pending),
+      .i_switch_done        (switch_done),
+      .i_switch_timeout     (switch_timeout_evt),
+      .i_active_bank        (active_bank),
+      .i_bank_locked        (bank_locked),
+      .i_active_mode        (active_mode),
+      .o_kern_wr_en         (kern_wr_en),
+      .o_kern_wr_addr       (kern_wr_addr),
+      .o_kern_wr_data       (kern_wr_data),
+      .i_kern_wr_ready      (kern_wr_ready),
+      .i_kern_queue_empty   (kern_queue_empty),
+      .i_buf_state          (buf_state),
+      .i_fill_ptr           (fill_ptr),
+      .i_reduce_ptr         (reduce_ptr),
+      .i_drain_ptr          (drain_ptr),
+      .i_timestamp          (timestamp),
+      .i_evt_early_last     (evt_early_last),
+      .i_evt_late_last      (evt_late_last),
+      .i_evt_late_beat      (evt_late_beat),
+      .i_evt_bad_code       (evt_bad_code),
+      .i_evt_symbol_in      (evt_symbol_in),
+      .i_evt_kernel_invalid (evt_kernel_invalid),
+      .i_evt_underflow      (evt_underflow),
+      .i_evt_size_change    (evt_size_change),
+      .i_evt_symbol_out     (evt_symbol_out),
+      .i_tr_stat_valid      (tr_stat_valid),
+      .i_tr_stat_passes     (tr_stat_passes),
+      .i_tr_stat_exit       (tr_stat_exit),
+      .i_tr_stat_peak_before(tr_stat_peak_before),
+      .i_tr_stat_peak_after (tr_stat_peak_after),
+      .i_evt_tr_deadline    (evt_tr_deadline)
   );
 
-  // The kernel store belongs to the TR pass engine, which is not part of this
-  // build. Kernel words are accepted and dropped.
-  assign kern_wr_ready    = 1'b1;
-  assign kern_queue_empty = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Ports of units outside this build
   // ---------------------------------------------------------------------------
-  // The TR engine, kernel store and capture take these signals once they are
-  // integrated. Until then they are folded into one deliberately unused net.
+  // Capture takes these signals once it is integrated. Until then they are
+  // folded into one deliberately unused net, with the engine's busy flag.
   logic unused_pending_units;
 
   assign unused_pending_units = ^{i_obs_tvalid,
                                   i_obs_tdata,
-                                  tr_rd_data,
-                                  tr_deadline,
-                                  tr_deadline_valid,
+                                  tr_busy,
                                   tap_x,
                                   tap_u,
                                   tap_valid,
-                                  tap_marker,
-                                  kern_wr_en,
-                                  kern_wr_addr,
-                                  kern_wr_data};
+                                  tap_marker};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -105,6 +105,12 @@ module tdv_regs_tb;
   logic                            evt_underflow = 1'b0;
   logic                            evt_size_change = 1'b0;
   logic                            evt_symbol_out = 1'b0;
+  logic                            evt_tr_deadline = 1'b0;
+  logic                            tr_stat_valid = 1'b0;
+  logic        [              5:0] tr_stat_passes = '0;
+  logic        [              1:0] tr_stat_exit = '0;
+  logic        [             15:0] tr_stat_peak_before = '0;
+  logic        [             15:0] tr_stat_peak_after = '0;
 
   initial begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
@@ -253,61 +259,67 @@ module tdv_regs_tb;
   );
 
   tdv_regs u_dut (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_apb_psel          (psel),
-      .i_apb_penable       (penable),
-      .i_apb_pwrite        (pwrite),
-      .i_apb_paddr         (paddr),
-      .i_apb_pwdata        (pwdata),
-      .i_apb_pstrb         (pstrb),
-      .i_apb_pprot         (pprot),
-      .o_apb_prdata        (prdata),
-      .o_apb_pready        (pready),
-      .o_apb_pslverr       (pslverr),
-      .o_irq               (irq),
-      .o_intake_cfg        (intake_cfg),
-      .o_slot_valid        (slot_valid),
-      .o_slot_base         (slot_base),
-      .i_slot_busy         (slot_busy),
-      .o_lim_clip          (lim_clip),
-      .o_lim_bypass        (lim_bypass),
-      .o_dpd_mode          (dpd_mode),
-      .o_coef_wr_en        (coef_wr_en),
-      .o_coef_wr_bank      (coef_wr_bank),
-      .o_coef_wr_index     (coef_wr_index),
-      .o_coef_wr_data      (coef_wr_data),
-      .o_coef_rd_en        (coef_rd_en),
-      .o_coef_rd_bank      (coef_rd_bank),
-      .o_coef_rd_index     (coef_rd_index),
-      .i_coef_rd_data      (coef_rd_data),
-      .o_switch_req        (switch_req),
-      .o_switch_timeout    (switch_timeout),
-      .i_switch_pending    (pending_m),
-      .i_switch_done       (switch_done_m),
-      .i_switch_timeout    (switch_timeout_m),
-      .i_active_bank       (active_bank_m),
-      .i_bank_locked       (bank_locked),
-      .i_active_mode       (active_mode_m),
-      .o_kern_wr_en        (kern_wr_en),
-      .o_kern_wr_addr      (kern_wr_addr),
-      .o_kern_wr_data      (kern_wr_data),
-      .i_kern_wr_ready     (kern_wr_ready),
-      .i_kern_queue_empty  (kern_queue_empty),
-      .i_buf_state         (buf_state),
-      .i_fill_ptr          (fill_ptr),
-      .i_reduce_ptr        (reduce_ptr),
-      .i_drain_ptr         (drain_ptr),
-      .i_timestamp         (timestamp),
-      .i_evt_early_last    (evt_early_last),
-      .i_evt_late_last     (evt_late_last),
-      .i_evt_late_beat     (evt_late_beat),
-      .i_evt_bad_code      (evt_bad_code),
-      .i_evt_symbol_in     (evt_symbol_in),
-      .i_evt_kernel_invalid(evt_kernel_invalid),
-      .i_evt_underflow     (evt_underflow),
-      .i_evt_size_change   (evt_size_change),
-      .i_evt_symbol_out    (evt_symbol_out)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_apb_psel           (psel),
+      .i_apb_penable        (penable),
+      .i_apb_pwrite         (pwrite),
+      .i_apb_paddr          (paddr),
+      .i_apb_pwdata         (pwdata),
+      .i_apb_pstrb          (pstrb),
+      .i_apb_pprot          (pprot),
+      .o_apb_prdata         (prdata),
+      .o_apb_pready         (pready),
+      .o_apb_pslverr        (pslverr),
+      .o_irq                (irq),
+      .o_intake_cfg         (intake_cfg),
+      .o_slot_valid         (slot_valid),
+      .o_slot_base          (slot_base),
+      .i_slot_busy          (slot_busy),
+      .o_lim_clip           (lim_clip),
+      .o_lim_bypass         (lim_bypass),
+      .o_dpd_mode           (dpd_mode),
+      .o_coef_wr_en         (coef_wr_en),
+      .o_coef_wr_bank       (coef_wr_bank),
+      .o_coef_wr_index      (coef_wr_index),
+      .o_coef_wr_data       (coef_wr_data),
+      .o_coef_rd_en         (coef_rd_en),
+      .o_coef_rd_bank       (coef_rd_bank),
+      .o_coef_rd_index      (coef_rd_index),
+      .i_coef_rd_data       (coef_rd_data),
+      .o_switch_req         (switch_req),
+      .o_switch_timeout     (switch_timeout),
+      .i_switch_pending     (pending_m),
+      .i_switch_done        (switch_done_m),
+      .i_switch_timeout     (switch_timeout_m),
+      .i_active_bank        (active_bank_m),
+      .i_bank_locked        (bank_locked),
+      .i_active_mode        (active_mode_m),
+      .o_kern_wr_en         (kern_wr_en),
+      .o_kern_wr_addr       (kern_wr_addr),
+      .o_kern_wr_data       (kern_wr_data),
+      .i_kern_wr_ready      (kern_wr_ready),
+      .i_kern_queue_empty   (kern_queue_empty),
+      .i_buf_state          (buf_state),
+      .i_fill_ptr           (fill_ptr),
+      .i_reduce_ptr         (reduce_ptr),
+      .i_drain_ptr          (drain_ptr),
+      .i_timestamp          (timestamp),
+      .i_evt_early_last     (evt_early_last),
+      .i_evt_late_last      (evt_late_last),
+      .i_evt_late_beat      (evt_late_beat),
+      .i_evt_bad_code       (evt_bad_code),
+      .i_evt_symbol_in      (evt_symbol_in),
+      .i_evt_kernel_invalid (evt_kernel_invalid),
+      .i_evt_underflow      (evt_underflow),
+      .i_evt_size_change    (evt_size_change),
+      .i_evt_symbol_out     (evt_symbol_out),
+      .i_tr_stat_valid      (tr_stat_valid),
+      .i_tr_stat_passes     (tr_stat_passes),
+      .i_tr_stat_exit       (tr_stat_exit),
+      .i_tr_stat_peak_before(tr_stat_peak_before),
+      .i_tr_stat_peak_after (tr_stat_peak_after),
+      .i_evt_tr_deadline    (evt_tr_deadline)
   );
 
   // ---------------------------------------------------------------------------
@@ -382,6 +394,7 @@ module tdv_regs_tb;
       6: evt_underflow = value;
       7: evt_size_change = value;
       8: evt_symbol_out = value;
+      9: evt_tr_deadline = value;
       default: ;
     endcase
   endtask
@@ -687,9 +700,31 @@ module tdv_regs_tb;
     join
     read(A_STATUS, 32'h0000_0092);
 
+    // TR deadline exit
+    write(A_STATUS, 32'hFFFF_FFFF, 1'b0);
+    pulse(9);
+    cycles(1);
+    read(A_STATUS, 32'h0000_0100);
+
     // Status bits without an event source in this build stay clear
     write(A_STATUS, 32'hFFFF_FFFF, 1'b0);
     read(A_STATUS, 32'h0);
+
+    // TR statistics load on their valid pulse and hold
+    @(negedge clk);
+    tr_stat_passes      = 6'd17;
+    tr_stat_exit        = 2'd2;
+    tr_stat_peak_before = 16'h5A5A;
+    tr_stat_peak_after  = 16'h1234;
+    tr_stat_valid       = 1'b1;
+    @(negedge clk);
+    tr_stat_valid       = 1'b0;
+    tr_stat_passes      = '0;
+    tr_stat_exit        = '0;
+    tr_stat_peak_before = '0;
+    tr_stat_peak_after  = '0;
+    read(A_TR_STAT0, 32'h0000_0211);
+    read(A_TR_STAT1, 32'h1234_5A5A);
     end_test("status_w1c");
   endtask
 
