@@ -147,6 +147,46 @@ late beat. Guard insertion pulses ``o_evt_symbol_out`` in the slot that carries
 a marker, ``o_evt_underflow`` in the first zero slot of an underflow and
 ``o_evt_size_change`` with the marker slot of a symbol whose size changed.
 
+4A Tone Reservation
+===================
+
+4A.1 Pass engine
+----------------
+
+The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
+read-modify-write on the row banks of the buffer in TR. It reads pair p while
+it writes the pair five behind (L_RMW = 5, odd), so a read and a write never
+meet in one row bank. Samples are rotated onto the kernel banks before the
+multipliers and rotated back before the write, so the multipliers see no
+rotation mux. The peak of the written samples, with its index and value, is
+found in the same sweep by a pipelined sixteen-lane reduction.
+
+The kernel store has sixteen banks of one 2048 x 64 macro each, two samples per
+row, 64K samples in all. Bank j holds the store addresses congruent to j modulo
+16, and lane b of pair p reads kernel index (16p + b - m) mod N from bank
+(b - m) mod 16. Kernel writes from the registers pass through a queue of four
+entries and are written one sample per cycle in cycles with no sweep read.
+Writes still queued at a reset are dropped, which is harmless because reset
+clears every slot.
+
+4A.2 Step control
+-----------------
+
+Step control takes a buffer in WAIT_TR at the reduce pointer when its symbol
+wants TR, fetches the first peak's sample, and then decides before every pass,
+in this order: the pass count is reached (exit 0), the peak is at or below the
+clip (exit 1), or the pass would end after the deadline (exit 2). The deadline
+test is ``timestamp + N/16 + 51 <= deadline``, which covers the sweep, the next
+peak's square root, the hand-over and the eight-cycle lead of guard insertion.
+``tr_done`` follows the final decision by one cycle, so the peak after the last
+pass is known for the statistics. A symbol that skips TR is reported with exit
+3 as intake releases it.
+
+The latency from the last read of one pass to the first write of the next is
+L = 47 cycles, and a pass takes N/16 + 41 cycles from one first read to the
+next. 32 passes at 1K take 3,378 cycles against the 4,128 of half the symbol
+period with guard 1/128.
+
 5 Guard Insertion
 =================
 

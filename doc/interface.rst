@@ -319,8 +319,6 @@ listed below, which insert wait states.
      - exactly one
    * - Write of ``KDATA``
      - up to 8, while the kernel write queue is full
-   * - Read of ``KDATA``
-     - up to 8
 
 ``o_apb_pready`` is low in reset. An access may start in the first cycle after
 reset ends.
@@ -769,11 +767,11 @@ signed with 14 fraction bits (Q2.14), so unity is 0x4000.
    * - ``KDATA``
      - 31:0
      - ``DATA``
-     - RW
+     - W
      - none
-     - Write stores the sample at ``KADDR``, read returns it, and either
-       increments ``KADDR`` by one (wrapping). A refused write does not
-       increment.
+     - A write stores the sample at ``KADDR`` and increments ``KADDR`` by one
+       (wrapping). A refused write does not increment. A read returns zero and
+       also increments ``KADDR``, because the kernel store has no read port.
    * - ``KSTATUS``
      - 0
      - ``EMPTY``
