@@ -147,11 +147,11 @@ late beat. Guard insertion pulses ``o_evt_symbol_out`` in the slot that carries
 a marker, ``o_evt_underflow`` in the first zero slot of an underflow and
 ``o_evt_size_change`` with the marker slot of a symbol whose size changed.
 
-4A Tone Reservation
-===================
+5 Tone Reservation
+==================
 
-4A.1 Pass engine
-----------------
+5.1 Pass engine
+---------------
 
 The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
@@ -169,8 +169,8 @@ entries and are written one sample per cycle in cycles with no sweep read.
 Writes still queued at a reset are dropped, which is harmless because reset
 clears every slot.
 
-4A.2 Step control
------------------
+5.2 Step control
+----------------
 
 Step control takes a buffer in WAIT_TR at the reduce pointer when its symbol
 wants TR, fetches the first peak's sample, and then decides before every pass,
@@ -187,7 +187,7 @@ L = 47 cycles, and a pass takes N/16 + 41 cycles from one first read to the
 next. 32 passes at 1K take 3,378 cycles against the 4,128 of half the symbol
 period with guard 1/128.
 
-5 Guard Insertion
+6 Guard Insertion
 =================
 
 Guard insertion owns the time base ``o_timestamp``, which counts enabled cycles
@@ -198,7 +198,7 @@ that starts inside a word (G = 76 at 1K, for example) costs nothing. It asserts
 ``o_drain_start`` in the cycle it takes a buffer and ``o_drain_done`` once the
 last word of that buffer has been read.
 
-6 Interpolator
+7 Interpolator
 ==============
 
 Stage 1 takes a sample when ``i_valid`` is high. Each stage time-shares its
@@ -209,10 +209,10 @@ interpolator delivers one sample and marker per enabled cycle on ``o_sample``
 and ``o_marker``. ``i_lim_clip`` and ``i_lim_bypass`` are sampled with each
 marker at the limiter input.
 
-7 Predistorter
+8 Predistorter
 ==============
 
-7.1 Datapath
+8.1 Datapath
 ------------
 
 The DPD takes one sample per enabled cycle. Every multiplier output is
@@ -222,7 +222,7 @@ coefficients from the bank that its sample carries. The bypass output is the
 input delayed by the datapath latency. ``o_tap_x`` and ``o_tap_u`` present the
 input and output of the same sample together, in the cycle that sample leaves.
 
-7.2 Banks
+8.2 Banks
 ---------
 
 Both banks are held in flops. The registers write one word at a time with
@@ -233,7 +233,7 @@ cycle. ``i_coef_rd_en`` returns the word on ``o_coef_rd_data`` one cycle later.
 which the DPD applies with the next marker, and ``o_active_mode`` is the mode
 at its input.
 
-8 Timing Constants
+9 Timing Constants
 ==================
 
 The constants below complete Table 10.2 of the interface specification.

@@ -465,7 +465,7 @@ clear). Offsets are byte addresses.
      - Kernel sample address
    * - 0x084
      - ``KDATA``
-     - RW
+     - W
      - Kernel sample data, auto-incrementing ``KADDR``
    * - 0x088
      - ``KSTATUS``

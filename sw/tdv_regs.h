@@ -217,7 +217,7 @@
 #define TDV_NMSE_MARGIN_RESET                  0x00000800u
 #define TDV_CAP_LEN_RESET                      0x00004000u
 #define TDV_CORR_LEN_RESET                     0x00001000u
-#define TDV_COARSE_DELAY_RESET                 0x00000000u
+#define TDV_COARSE_DELAY_RESET                 0x00000010u
 #define TDV_CLIP_LIMIT_RESET                   0x00000000u
 #define TDV_KNOT_MIN_COUNT_RESET               0x00000010u
 #define TDV_KNOT_MIN_OCCUPIED_RESET            0x00000008u
