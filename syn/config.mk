@@ -1,28 +1,42 @@
 # =============================================================================
-# config.mk : OpenROAD flow configuration, one unit or the whole block
+# config.mk : OpenROAD flow configuration for one module
 # =============================================================================
-# DESIGN_NAME selects the module (tdv_top, tdv_dpd, tdv_interp, ...).
 export DESIGN_NAME     ?= tdv_top
 export DESIGN_NICKNAME  = $(DESIGN_NAME)
 export PLATFORM         = ihp-sg13g2
 export PROJECT_ROOT    ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# VERILOG_FILES is given by syn/run_synth.sh from the module's file list.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-# VERILOG_FILES is expanded from rtl/tdv_top.f by syn/run_synth.sh
-export VERILOG_DEFINES    = -DTDV_SRAM_MACRO -DSYNTHESIS
+export VERILOG_DEFINES    = -DTDV_SRAM_MACRO
 export SDC_FILE           = $(PROJECT_ROOT)/syn/constraint.sdc
 
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
 SRAM_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAMS    = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist
+SRAMS    = RM_IHPSG13_1P_1024x64_c2_bm_bist \
+           RM_IHPSG13_1P_2048x64_c2_bm_bist
+
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAMS),$(SRAM_REF)/lef/$(m).lef)
 export ADDITIONAL_GDS       = $(foreach m,$(SRAMS),$(SRAM_REF)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAMS),$(SRAM_REF)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAMS),$(SRAM_REF)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAMS),$(SRAM_REF)/lib/$(m)_fast_1p32V_m55C.lib)
-export CORNERS              = slow fast
 
-export CORE_UTILIZATION  ?= 40
-export PLACE_DENSITY     ?= 0.6
+# The slang front end blackboxes the macros only when ADDITIONAL_LIBS is set.
+# The platform already reads the typical libraries, so this names the same files.
+export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
+
+# -----------------------------------------------------------------------------
+# Corners and layout
+# -----------------------------------------------------------------------------
+export CORNERS           = slow fast
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.6
 export HOLD_SLACK_MARGIN ?= 0.2
-export TNS_END_PERCENT    = 100
+export TNS_END_PERCENT   = 100

@@ -1,62 +1,63 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_synth.sh : OpenROAD flow synthesis and slow-corner timing of one module
+# run_synth.sh : synthesize one module and time it at slow corner
 # =============================================================================
-set -eu
+set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
-design=${1:-tdv_top}
+design=${1:-${DESIGN:-tdv_top}}
 work=$PWD/build/syn/$design
 mkdir -p "$work"
 
-# Expand the nested file list into absolute paths
-files=$(python3 - <<'PY'
-import os
-def expand(path):
-    out = []
-    for line in open(path):
-        line = line.strip()
-        if not line:
-            continue
-        if line.startswith('-f '):
-            out += expand(line[3:].strip())
-        else:
-            out.append(os.path.abspath(line))
-    return out
-print(' '.join(expand('rtl/tdv_top.f')))
-PY
-)
+# -----------------------------------------------------------------------------
+# File list
+# -----------------------------------------------------------------------------
+expand() {
+  local first rest
+  while read -r first rest; do
+    if [ "$first" = "-f" ]; then
+      expand "$rest"
+    elif [ -n "$first" ]; then
+      echo "$PWD/$first"
+    fi
+  done <"$1"
+}
 
+# A unit takes the common files and the list that holds its module, so an
+# unfinished unit elsewhere cannot stop it.
+unit_list=$(grep -l "/$design\.sv\$" rtl/*/*.f 2>/dev/null | head -n 1 || true)
+if [ "$design" != "tdv_top" ] && [ -n "$unit_list" ]; then
+  files=$(grep -E '^rtl/common/' rtl/tdv_top.f | sed "s|^|$PWD/|"; expand "$unit_list")
+else
+  files=$(expand rtl/tdv_top.f)
+fi
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
 make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$PWD/syn/config.mk" \
   DESIGN_NAME="$design" \
   PROJECT_ROOT="$PWD" \
-  VERILOG_FILES="$files" \
+  VERILOG_FILES="$(echo $files)" \
   WORK_HOME="$work" \
-  NUM_CORES="$(nproc)" \
+  NUM_CORES="${NUM_CORES:-4}" \
   synth
 
-netlist=$(find "$work/results" -name 1_synth.v -o -name 1_2_yosys.v | head -n 1)
-if [ -z "$netlist" ]; then
-  echo "FAIL synth $design: no netlist"
-  exit 1
-fi
+# -----------------------------------------------------------------------------
+# Slow-corner timing
+# -----------------------------------------------------------------------------
+results=$work/results/ihp-sg13g2/$design/base
+reports=$work/reports/ihp-sg13g2/$design/base
 
-# Pre-layout timing at the slow corner
-lib_dir=$PDK_ROOT/ihp-sg13g2/libs.ref
-sta_tcl=$work/sta.tcl
-cat >"$sta_tcl" <<TCL
-read_liberty $lib_dir/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty $lib_dir/sg13g2_sram/lib/RM_IHPSG13_1P_1024x64_c2_bm_bist_slow_1p08V_125C.lib
-read_liberty $lib_dir/sg13g2_sram/lib/RM_IHPSG13_1P_2048x64_c2_bm_bist_slow_1p08V_125C.lib
-read_verilog $netlist
-link_design $design
-read_sdc $PWD/syn/constraint.sdc
-report_checks -path_delay max -group_path_count 5 -format end
-report_wns
-report_tns
-exit
-TCL
-sta -no_init -exit "$sta_tcl" | tee "$work/timing_slow.txt"
-grep -E "^Chip area|Number of cells" -r "$work/reports" 2>/dev/null | head -n 5 || true
+NETLIST=$results/1_2_yosys.v DESIGN_NAME=$design SDC_FILE=$PWD/syn/constraint.sdc \
+  sta -no_init -no_splash -exit syn/sta_slow.tcl | tee "$work/timing_slow.txt"
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+cells=$(grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ +cells$|Number of cells' "$reports/synth_stat.txt" | grep -oE '[0-9]+' | head -n 1)
+area=$(grep -m1 'Chip area' "$reports/synth_stat.txt" | grep -oE '[0-9.]+$')
+slack=$(grep -m1 '^worst slack max' "$work/timing_slow.txt" | awk '{print $NF}')
+echo "$design cells $cells area $area um2 worst slack $slack ns" | tee "$work/summary.txt"
