@@ -8,7 +8,11 @@ Usage: check_top.py RUN_DIR
 
 The run folder holds the files of gen_vectors.py and those the testbench
 recorded (dac.txt, events.txt). Prints a short report and a final line
-``PASS name`` or ``FAIL name: reason``, and exits non-zero on failure.
+``PASS name`` or ``FAIL name: reason``, and exits non-zero on failure. A run
+with TR symbols also prints ``tr_data_error_db`` (the worst symbol's
+data-carrier error added by TR, relative to its carrier power) and
+``tr_papr_delta_db`` (PAPR at a CCDF of 1e-3 of the TR output less that of
+the floating-point model) at the start of a line.
 """
 
 import itertools
@@ -43,6 +47,17 @@ STATUS_BITS = {
     "TR_DEADLINE": 8, "KERNEL_REFUSED": 9,
 }
 ADAPT_STATUS_MASK = 0x00FF0000
+
+# TR figures of the requirements, applied to cases that ask for them
+TARGET_DATA_ERROR_DB = -55.0
+TARGET_PAPR_DELTA_DB = 0.1
+PAPR_CCDF = 1e-3
+
+# Pass time used only to tell whether a deadline exit is possible. A symbol
+# whose passes could overrun its reserve is checked with the pass count that
+# TR_STAT0 reports, which exists only for the last reduced symbol.
+TR_PASS_OVERHEAD = 51
+TR_START_MARGIN = 64
 
 CTRL = model.REGISTERS["CTRL"][0]
 LIM_CLIP = model.REGISTERS["LIM_CLIP"][0]
@@ -126,6 +141,7 @@ class Report:
     def __init__(self):
         self.errors = []
         self.notes = []
+        self.metrics = []
 
     def error(self, text):
         self.errors.append(text)
@@ -228,12 +244,19 @@ class Epoch:
         self.underflows = 0
         self.size_changes = 0
         self.plan = None
+        self.tr_results = {}
+        self.expected_dac = None
+        self.kernels = checker.expected.get("kernels", [])
+        self.kernel_exact = bool(self.kernels)
+        self.deadline_hit = False
+        self.symbol_start = {}
 
     def check(self):
         self.match_apb()
         self.check_markers()
         self.check_schedule()
         self.check_stream()
+        self.check_tone_reservation()
         self.check_apb()
 
     # APB transfers against the operations
@@ -372,6 +395,7 @@ class Epoch:
             slot_q[start:stop] = samples_q[:stop - start]
             slot_marker[start] = True
             self.slot_owner[start:stop] = symbol["index"]
+            self.symbol_start[symbol["index"]] = start
         return slot_i, slot_q, slot_marker
 
     def symbol_samples(self, symbol):
@@ -383,7 +407,76 @@ class Epoch:
         body_q = np.zeros(n, dtype=np.int64)
         for beat, word in enumerate(words):
             body_i[beat], body_q[beat] = model.unpack_sample(word)
+        if symbol.get("tr_run"):
+            return self.reduce(symbol, body_i, body_q)
         return body_i, body_q
+
+    # Tone reservation of one symbol
+    def reduce(self, symbol, body_i, body_q):
+        kernel = self.kernel_of(symbol)
+        if kernel is None:
+            self.report.error(f"{self.tag}: symbol {symbol['index']} runs TR with slot {symbol['slot']} "
+                              f"holding no complete kernel of its size, so it cannot be modelled")
+            return body_i, body_q
+        n = symbol["n_points"]
+        kernel_i, kernel_q = model.tr_kernel(n, kernel["reserved"])
+        passes = symbol["tr_passes"]
+        deadline = self.deadline_passes(symbol)
+        if deadline is not None:
+            passes = deadline
+        y_i, y_q, stats = model.tone_reservation(body_i, body_q, kernel_i, kernel_q, passes,
+                                                 symbol["tr_clip"], symbol["tr_step_gain"])
+        if deadline is not None and stats["exit"] == model.TR_EXIT_COUNT:
+            stats["exit"] = model.TR_EXIT_DEADLINE
+        self.tr_results[symbol["index"]] = {
+            "symbol": symbol, "kernel": kernel, "input": (body_i, body_q),
+            "output": (y_i, y_q), "stats": stats, "passes": passes,
+        }
+        return y_i, y_q
+
+    def kernel_of(self, symbol):
+        kernel_id = symbol.get("kernel_id")
+        if kernel_id is None or kernel_id >= len(self.kernels):
+            return None
+        return self.kernels[kernel_id]
+
+    def tr_stat(self, name):
+        """Observed end read of a TR statistics register, or None."""
+        if not self.last:
+            return None
+        address = model.REGISTERS[name][0]
+        end_line = self.checker.expected["lines"]
+        for operation, transfer in self.transfers:
+            if (not operation["write"] and operation["addr"] == address
+                    and operation["at_beat"] == end_line and not transfer["pslverr"]):
+                return transfer["data"]
+        return None
+
+    def last_reduced(self):
+        reduced = [symbol for symbol in self.sent if symbol.get("tr_run")]
+        return reduced[-1] if reduced else None
+
+    def deadline_possible(self, symbol):
+        n, g = symbol["n_points"], symbol["g_points"]
+        need = symbol["tr_passes"] * (n // 16 + TR_PASS_OVERHEAD) + TR_START_MARGIN
+        return need > symbol["reserve"] * (n + g) // 2
+
+    def deadline_passes(self, symbol):
+        """Pass count of a symbol stopped at its deadline, else None."""
+        if not self.deadline_possible(symbol):
+            return None
+        last = self.last_reduced()
+        stat = self.tr_stat("TR_STAT0")
+        if last is None or last["index"] != symbol["index"] or stat is None:
+            self.report.error(f"{self.tag}: symbol {symbol['index']} may reach its TR deadline and is "
+                              f"not the last reduced symbol, so the case needs a larger RESERVE")
+            return None
+        if (stat >> 8) & 3 != model.TR_EXIT_DEADLINE:
+            return None
+        self.deadline_hit = True
+        self.report.note(f"{self.tag}: symbol {symbol['index']} stopped at its deadline after "
+                         f"{stat & 0x3F} passes (TR_STAT0)")
+        return stat & 0x3F
 
     def check_stream(self):
         observed_i = ((self.words & 0xFFFF) ^ 0x8000) - 0x8000
@@ -397,8 +490,8 @@ class Epoch:
             self.plan = self.control_plan([])
             return
 
-        if any(symbol["tr_wanted"] for symbol in self.sent) and self.kernels_loaded():
-            self.report.error(f"{self.tag}: a symbol may run TR with a loaded kernel, which this checker does not model")
+        if not self.kernel_exact and self.kernels_loaded():
+            self.report.error(f"{self.tag}: a slot is set valid outside a kernel load, so TR cannot be modelled")
 
         interp_i, interp_q, interp_marker = model.interp_marked(*stream)
         span = len(self.dac)
@@ -423,6 +516,7 @@ class Epoch:
 
         plan, wrong, expected_i, expected_q = best
         self.plan = plan
+        self.expected_dac = (expected_i, expected_q, observed_i, observed_q, compare)
         if plan["ambiguous"]:
             self.report.note(f"{self.tag}: {plan['ambiguous']} register changes near a marker, "
                              f"resolved as {plan['choice']}")
@@ -437,6 +531,111 @@ class Epoch:
             self.report.error(f"{self.tag}: DAC sample {j} ({where}, slot sample {stimulus}): expected "
                               f"({int(expected_i[j])}, {int(expected_q[j])}), observed "
                               f"({int(observed_i[j])}, {int(observed_q[j])})")
+
+    # TR output against its input and the floating-point model
+    def check_tone_reservation(self):
+        if not self.tr_results:
+            return
+        fixed_outputs = []
+        float_outputs = []
+        inputs = []
+        error_db = []
+        for index, result in sorted(self.tr_results.items()):
+            symbol = result["symbol"]
+            stats = result["stats"]
+            n = symbol["n_points"]
+            x_i, x_q = result["input"]
+            y_i, y_q = self.observed_body(symbol, result)
+            x = model.to_real(x_i) + 1j * model.to_real(x_q)
+            y = model.to_real(y_i) + 1j * model.to_real(y_q)
+
+            # Spectrum of the change, unitary DFT
+            reserved = np.asarray(result["kernel"]["reserved"], dtype=np.int64)
+            occupied = symbol.get("occupied")
+            carriers = model.ofdm_carriers(n, occupied) if occupied else np.arange(n)
+            data = np.setdiff1d(carriers, reserved)
+            change = np.fft.fft(y - x) / np.sqrt(n)
+            spectrum = np.fft.fft(x) / np.sqrt(n)
+            data_error = float(np.sum(np.abs(change[data]) ** 2))
+            data_power = float(np.sum(np.abs(spectrum[data]) ** 2))
+            worst = float(np.max(np.abs(change[data]))) if len(data) else 0.0
+            bound = np.sqrt(n) * model.tr_error_bound(stats["steps"])
+
+            # Change made with the exact kernel, which lies on the reserved tones only
+            ideal = np.zeros(n, dtype=np.complex128)
+            for peak, (step_i, step_q) in zip(stats["peaks"], stats["steps"]):
+                step = (int(step_i) + 1j * int(step_q)) / float(1 << model.SAMPLE_FRAC)
+                ideal[reserved] -= step * np.exp(-2j * np.pi * reserved * peak / n)
+            ideal *= np.sqrt(n) / len(reserved)
+            reserved_miss = float(np.max(np.abs(change[reserved] - ideal[reserved])))
+            label = f"{self.tag}: TR symbol {index}"
+            if stats["passes"] == 0:
+                if not (np.array_equal(y_i, x_i) and np.array_equal(y_q, x_q)):
+                    self.report.error(f"{label} ran no pass and its output differs from its input")
+            elif stats["saturated"]:
+                self.report.note(f"{label}: {stats['saturated']} saturated updates, carrier bound not applied")
+            elif worst > bound * (1.0 + 1e-9):
+                carrier = int(data[np.argmax(np.abs(change[data]))])
+                self.report.error(f"{label}: data carrier {carrier} changed by {worst:.3e}, "
+                                  f"bound sqrt(N) delta is {bound:.3e}")
+            if stats["passes"] and not stats["saturated"] and reserved_miss > bound * (1.0 + 1e-9):
+                self.report.error(f"{label}: reserved tones differ from the exact-kernel change by "
+                                  f"{reserved_miss:.3e}, bound sqrt(N) delta is {bound:.3e}")
+            level = 10.0 * np.log10(data_error / data_power) if data_error > 0 and data_power > 0 else float("-inf")
+            error_db.append(level)
+            self.report.note(f"{label}: {stats['passes']} passes, exit {stats['exit']}, peak "
+                             f"{stats['peak_before']} to {stats['peak_after']}, data error {level:.1f} dB, "
+                             f"worst data carrier {worst:.2e} and reserved tone {reserved_miss:.2e} "
+                             f"against bound {bound:.2e}")
+
+            # Floating-point reference with the same clip, gain and passes
+            exact_i, exact_q = model.tr_kernel(n, reserved, fixed=False)
+            f_i, f_q, _ = model.tone_reservation(
+                x.real, x.imag, exact_i, exact_q, result["passes"],
+                symbol["tr_clip"] / float(1 << model.SAMPLE_FRAC),
+                symbol["tr_step_gain"] / float(1 << model.SAMPLE_FRAC), fixed=False)
+            inputs.append(x)
+            fixed_outputs.append(y)
+            float_outputs.append(f_i + 1j * f_q)
+
+        worst_db = max(error_db)
+        papr_in = model.papr_at_ccdf(inputs, PAPR_CCDF)
+        papr_fixed = model.papr_at_ccdf(fixed_outputs, PAPR_CCDF)
+        papr_float = model.papr_at_ccdf(float_outputs, PAPR_CCDF)
+        delta = papr_fixed - papr_float
+        self.report.note(f"{self.tag}: PAPR at CCDF {PAPR_CCDF:g} over {len(inputs)} symbols: input "
+                         f"{papr_in:.3f} dB, TR output {papr_fixed:.3f} dB, floating-point TR {papr_float:.3f} dB")
+        self.report.metrics.append(f"tr_data_error_db {worst_db:.2f}")
+        self.report.metrics.append(f"tr_papr_delta_db {delta:+.4f}")
+        if self.checker.expected.get("tr_targets"):
+            if worst_db > TARGET_DATA_ERROR_DB:
+                self.report.error(f"{self.tag}: TR data-carrier error {worst_db:.2f} dB, target "
+                                  f"{TARGET_DATA_ERROR_DB:.0f} dB")
+            if abs(delta) > TARGET_PAPR_DELTA_DB:
+                self.report.error(f"{self.tag}: TR PAPR {papr_fixed:.3f} dB is {delta:+.3f} dB from the "
+                                  f"floating-point model, target {TARGET_PAPR_DELTA_DB} dB")
+
+    def observed_body(self, symbol, result):
+        """TR output of a symbol as seen at the DAC, or the model's where unseen.
+
+        With the limiter and the DPD transparent, the direct image of every
+        slot reaches the DAC unchanged, so the body samples can be read back.
+        """
+        y_i, y_q = result["output"]
+        start = self.symbol_start.get(symbol["index"])
+        if self.expected_dac is None or start is None:
+            return y_i, y_q
+        expected_i, expected_q, observed_i, observed_q, compare = self.expected_dac
+        slots = start + symbol["g_points"] + np.arange(symbol["n_points"])
+        position = 8 * slots + model.INTERP_IMAGE_OFFSET - self.offset
+        if position.min() < 0 or position.max() >= compare:
+            self.report.note(f"{self.tag}: TR symbol {symbol['index']} not wholly at the DAC, model output used")
+            return y_i, y_q
+        if not (np.array_equal(expected_i[position], y_i) and np.array_equal(expected_q[position], y_q)):
+            self.report.note(f"{self.tag}: TR symbol {symbol['index']} is altered after guard insertion, "
+                             f"model output used")
+            return y_i, y_q
+        return observed_i[position], observed_q[position]
 
     def kernels_loaded(self):
         for operation, transfer in self.transfers:
@@ -684,6 +883,8 @@ class Epoch:
                                       f"{self.underflows} or {self.underflows + 1}")
                 return None, 0
             return self.underflows + int(trailing), 0xFFFFFFFF
+        if name in ("TR_STAT0", "TR_STAT1", "KSTATUS") and self.kernel_exact:
+            return self.tr_end_value(name)
         if name == "STATUS":
             bits = {
                 "IN_EARLY_LAST": any(symbol["early_last"] for symbol in valid),
@@ -693,17 +894,17 @@ class Epoch:
                 "SIZE_CHANGE": self.size_changes > 0,
                 "SWITCH_DONE": switches > 0,
                 "SWITCH_TIMEOUT": bool(plan and plan["timeouts"]),
-                "KERNEL_INVALID": any(symbol["tr_wanted"] for symbol in valid),
-                "TR_DEADLINE": False,
-                "KERNEL_REFUSED": False,
+                "KERNEL_INVALID": any(symbol["tr_wanted"] and not symbol.get("kernel_valid") for symbol in valid),
+                "TR_DEADLINE": self.deadline_hit,
+                "KERNEL_REFUSED": any(operation.get("kernel_refused") for operation in self.operations),
             }
             value = sum(1 << STATUS_BITS[key] for key, flag in bits.items() if flag)
             mask = 0xFFFFFFFF & ~cleared
             if trailing is None:
                 mask &= ~(1 << STATUS_BITS["UNDERFLOW"])
-            if "KDATA" in touched:
+            if "KDATA" in touched and not self.kernel_exact:
                 mask &= ~(1 << STATUS_BITS["KERNEL_REFUSED"])
-            if any(key.startswith("SLOT[") for key in touched):
+            if any(key.startswith("SLOT[") for key in touched) and not self.kernel_exact:
                 mask &= ~((1 << STATUS_BITS["KERNEL_INVALID"]) | (1 << STATUS_BITS["TR_DEADLINE"]))
             if "ADAPT_CTRL" in touched:
                 mask &= ~ADAPT_STATUS_MASK
@@ -716,6 +917,22 @@ class Epoch:
         if name in registers and model.REGISTERS[name][1] == "RW":
             return registers[name], 0xFFFFFFFF if model.REGISTERS[name][3] is not None else 0
         return None, 0
+
+    def tr_end_value(self, name):
+        """TR statistics and kernel queue state read at the end."""
+        if name == "KSTATUS":
+            return 1, 0xFFFFFFFF
+        last = self.last_reduced()
+        if last is None or self.sent[-1]["index"] != last["index"]:
+            # Whether a symbol that skips TR replaces the statistics is left open
+            return None, 0
+        result = self.tr_results.get(last["index"])
+        if result is None:
+            return None, 0
+        stats = result["stats"]
+        if name == "TR_STAT0":
+            return stats["passes"] | (stats["exit"] << 8), 0x0000033F
+        return stats["peak_before"] | (stats["peak_after"] << 16), 0xFFFFFFFF
 
     def trailing_underflow(self):
         """Whether the zero slot after the last symbol was due by the end reads."""
@@ -793,6 +1010,8 @@ def main(argv):
     print(f"timing constants: D_F {constants['D_F']}, L_TX {constants['L_TX']}")
     for line in report.notes:
         print(f"  {line}")
+    for line in report.metrics:
+        print(line)
     for line in report.errors[:20]:
         print(f"  error: {line}")
     if len(report.errors) > 20:

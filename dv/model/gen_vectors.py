@@ -20,7 +20,10 @@ Test case (dv/tests/cases/NAME.json)
     ``CTRL.SB_OVERRIDE`` is set at the first beat.
     ``content`` is ``"ofdm"``, ``"random"`` or ``"ramp"``, or an object with
     ``type`` and its parameters (ofdm: ``occupied``, ``rms``, ``qam``; random:
-    ``amplitude``; ramp: ``start``).
+    ``amplitude``; ramp: ``start``). Any content may also take ``peak_at``
+    (rotate the symbol circularly so that its largest sample lands on that
+    index), ``peak_value`` (replace the largest sample by the given I and Q
+    codes) and ``copy_peak_to`` (copy the largest sample to that index too).
     Pacing: ``gap_cycles_mean`` (mean idle cycles before each beat),
     ``"pace": "realtime"`` (one beat per 8 cycles) and ``gap_before`` (extra
     idle cycles before the first beat). Each may also be given at the top of
@@ -33,6 +36,26 @@ Test case (dv/tests/cases/NAME.json)
     ``expect_err`` (0, 1 or null for "decided by the checker"). A ``bank``
     operation writes all 97 words of bank ``bank`` with ``coef`` set to
     ``"identity"``, ``"random"`` (optional ``spread``) or a list of 97 words.
+``kernels``
+    Kernel loads, each with ``slot``, ``base`` (units of 1024 samples),
+    ``size`` (size code), ``reserved`` (``"random1pct"``, ``"random"`` with
+    ``fraction``, or a list of carrier indices), ``seed`` and optionally
+    ``occupied`` (the active band of the random choice, default 0.8),
+    ``at_beat`` (default 0), ``valid`` (set ``VALID`` after the load, default
+    true) and ``expect_err`` (PSLVERR of every ``KDATA`` write, default
+    decided from the slots known valid). A load writes ``KADDR``, the N
+    samples through ``KDATA``, reads ``KADDR`` back, sets ``BASE`` and
+    ``VALID`` in ``SLOT[slot]`` and reads the slot back. The same entry may
+    stand in ``apb`` as ``op`` ``kernel``, in file order with the others.
+    An ofdm symbol whose slot holds a loaded kernel at its first beat leaves
+    that kernel's reserved tones at zero.
+``tr``
+    TR settings of a symbol, ``passes``, ``reserve``, ``step_gain`` and
+    ``clip``, as a default at the top of the case or per symbol. A setting
+    that differs from the register is written at the symbol's first beat.
+``tr_targets``
+    When true, the checker also holds the TR results to the accuracy and
+    PAPR targets of the requirements.
 ``dac_ready_pct``, ``run_after_last``, ``reset_at_beat``, ``end_reads``
     DAC ready probability in percent, cycles to run after the last beat, an
     optional reset before that beat (a symbol that it cuts is abandoned and
@@ -104,8 +127,26 @@ END_READS = (
     "CTRL",
 )
 
+TR_END_READS = (
+    "TR_STAT0",
+    "TR_STAT1",
+    "KSTATUS",
+)
+
 CTRL_TR_EN = 1 << 2
 CTRL_SB_OVERRIDE = 1 << 3
+SLOT_VALID = 1 << 31
+SLOT_BASE_MASK = 0x3F
+STORE_SAMPLES = 1 << 16
+KERNEL_UNIT = 1024
+
+# Reads between a VALID write and the read that checks it, long enough for a
+# full kernel write queue to drain while TR holds the store.
+SLOT_SETTLE_READS = 48
+
+# Sort keys of generated operations within a beat
+KERNEL_ORDER_BASE = -(1 << 20)
+TR_ORDER_BASE = 1 << 30
 
 
 def fft_points(size_code):
@@ -130,15 +171,24 @@ def parse_int(value):
 # APB operations
 # =============================================================================
 
-def expand_apb(case, rng):
-    """Normalize the case's operations into single transfers."""
+def expand_apb(case, rng, kernels):
+    """Normalize the case's operations into single transfers.
+
+    Kernel loads are appended to ``kernels`` as they are found.
+    """
     operations = []
+    for index, entry in enumerate(case.get("kernels", [])):
+        at_beat = int(entry.get("at_beat", 0))
+        operations.extend(_kernel_ops(entry, at_beat, KERNEL_ORDER_BASE + index, kernels))
     for order, entry in enumerate(case.get("apb", [])):
         at_beat = entry.get("at_beat", "end")
         at_beat = at_beat if at_beat == "end" else int(at_beat)
         op = entry["op"].lower()
         if op == "bank":
             operations.extend(_bank_writes(entry, at_beat, rng, order))
+            continue
+        if op == "kernel":
+            operations.extend(_kernel_ops(entry, at_beat, order, kernels))
             continue
         addr = entry["addr"]
         addr = model.register_address(addr) if isinstance(addr, str) and not addr[:1].isdigit() else parse_int(addr)
@@ -176,6 +226,60 @@ def _bank_writes(entry, at_beat, rng, order):
     } for index, word in enumerate(words)]
 
 
+def kernel_tones(entry):
+    """Reserved tones of a kernel entry."""
+    n = fft_points(int(entry["size"]))
+    reserved = entry.get("reserved", "random1pct")
+    if isinstance(reserved, str):
+        fraction = 0.01 if reserved == "random1pct" else float(entry.get("fraction", 0.01))
+        if reserved not in ("random1pct", "random"):
+            raise ValueError(f"unknown reserved set {reserved}")
+        rng = np.random.default_rng(int(entry.get("seed", 1)))
+        carriers = model.ofdm_carriers(n, float(entry.get("occupied", 0.8)))
+        return [int(tone) for tone in model.reserved_tones(rng, carriers, fraction)]
+    return sorted(int(tone) % n for tone in reserved)
+
+
+def _kernel_ops(entry, at_beat, order, kernels):
+    slot = int(entry["slot"])
+    base = int(entry["base"])
+    size = int(entry["size"])
+    if not 0 <= slot < model.NUM_SLOTS or slot % 6 != size:
+        raise ValueError(f"kernel of size code {size} cannot serve slot {slot}")
+    if not 0 <= base <= SLOT_BASE_MASK:
+        raise ValueError("kernel base outside 0 to 63")
+    n = fft_points(size)
+    tones = kernel_tones(entry)
+    kernel_id = len(kernels)
+    kernels.append({"id": kernel_id, "slot": slot, "base": base, "size": size, "reserved": tones})
+    codes_i, codes_q = model.tr_kernel(n, tones)
+    expect_err = entry.get("expect_err")
+
+    def op(write, name, data=None, err=False, **extra):
+        operation = {
+            "at_beat": at_beat,
+            "write": write,
+            "addr": model.register_address(name),
+            "data": data,
+            "expect_err": err,
+            "order": order,
+        }
+        operation.update(extra)
+        return operation
+
+    operations = [op(True, "KADDR", base * KERNEL_UNIT)]
+    for index in range(n):
+        err = None if expect_err is None else bool(expect_err)
+        operations.append(op(True, "KDATA", model.pack_sample(codes_i[index], codes_q[index]), err,
+                             kernel=kernel_id, sample=index))
+    operations.append(op(False, "KADDR", None, kernel_readback=True))
+    if entry.get("valid", True):
+        operations.append(op(True, f"SLOT[{slot}]", base | SLOT_VALID, None))
+        operations.extend(op(False, "KSTATUS") for _ in range(SLOT_SETTLE_READS))
+        operations.append(op(False, f"SLOT[{slot}]", base | SLOT_VALID))
+    return operations
+
+
 def _operation_key(operation):
     at_beat = operation["at_beat"]
     return (float("inf") if at_beat == "end" else int(at_beat), operation["order"])
@@ -185,7 +289,19 @@ def _operation_key(operation):
 # Symbol content
 # =============================================================================
 
-def content_samples(spec, seed, index, n_points, n_beats):
+def content_occupied(spec):
+    """Occupied fraction of ofdm content, None for other content."""
+    if isinstance(spec, str):
+        return 0.8 if spec == "ofdm" else None
+    if "type" not in spec and len(spec) == 1:
+        kind, params = next(iter(spec.items()))
+        spec = dict(params or {}, type=kind)
+    if spec.get("type", "ofdm") != "ofdm":
+        return None
+    return float(spec.get("occupied", 0.8))
+
+
+def content_samples(spec, seed, index, n_points, n_beats, reserved=None):
     """Samples for the beats of one symbol."""
     if isinstance(spec, str):
         spec = {"type": spec}
@@ -198,7 +314,7 @@ def content_samples(spec, seed, index, n_points, n_beats):
     if kind == "ofdm":
         codes_i, codes_q, _ = model.ofdm_symbol(
             rng, n_points, float(spec.get("occupied", 0.8)), float(spec.get("rms", 0.25)),
-            int(spec.get("qam", 64)))
+            int(spec.get("qam", 64)), reserved)
         if length > n_points:
             tail_i, tail_q = model.random_symbol(rng, length - n_points, 0.25)
             codes_i = np.concatenate([codes_i, tail_i])
@@ -209,6 +325,21 @@ def content_samples(spec, seed, index, n_points, n_beats):
         codes_i, codes_q = model.ramp_symbol(length, int(spec.get("start", 0)))
     else:
         raise ValueError(f"unknown content {kind}")
+
+    # Peak placement
+    if "peak_at" in spec or "copy_peak_to" in spec or "peak_value" in spec:
+        power = codes_i[:n_points] ** 2 + codes_q[:n_points] ** 2
+        peak = int(np.argmax(power))
+        if "peak_at" in spec:
+            shift = int(spec["peak_at"]) - peak
+            codes_i[:n_points] = np.roll(codes_i[:n_points], shift)
+            codes_q[:n_points] = np.roll(codes_q[:n_points], shift)
+            peak = int(spec["peak_at"]) % n_points
+        if "peak_value" in spec:
+            codes_i[peak], codes_q[peak] = (int(value) for value in spec["peak_value"])
+        if "copy_peak_to" in spec:
+            target = int(spec["copy_peak_to"]) % n_points
+            codes_i[target], codes_q[target] = codes_i[peak], codes_q[peak]
     return codes_i[:n_beats], codes_q[:n_beats]
 
 
@@ -223,7 +354,8 @@ class Generator:
         self.name = name
         self.seed = int(case.get("seed", 1))
         self.rng = np.random.default_rng(self.seed)
-        self.operations = expand_apb(case, self.rng)
+        self.kernels = []
+        self.operations = expand_apb(case, self.rng, self.kernels)
         self.reset_line = case.get("reset_at_beat")
         self.reset_line = -1 if self.reset_line is None else int(self.reset_line)
         self.beats = []
@@ -232,10 +364,74 @@ class Generator:
         self.operations.sort(key=_operation_key)
         self.next_operation = 0
         self.registers = self._reset_registers()
+        self.tr_writes = 0
+        self.store_owner = np.full(STORE_SAMPLES, -1, dtype=np.int64)
+        self._reset_kernel_state()
 
     @staticmethod
     def _reset_registers():
-        return {name: model.REGISTERS[name][2] for name in ("CTRL", "FRAME", "TR_CFG")}
+        return {name: model.REGISTERS[name][2] for name in ("CTRL", "FRAME", "TR_CFG", "TR_CLIP")}
+
+    # Kernel store and slots, as far as the case decides them
+    def _reset_kernel_state(self):
+        self.slot_base = [0] * model.NUM_SLOTS
+        self.slot_valid = [False] * model.NUM_SLOTS
+        self.kernel_addr = 0
+
+    def _slot_range(self, slot):
+        start = self.slot_base[slot] * KERNEL_UNIT
+        return start, fft_points(slot % 6)
+
+    def _address_locked(self, address):
+        for slot in range(model.NUM_SLOTS):
+            if not self.slot_valid[slot]:
+                continue
+            start, length = self._slot_range(slot)
+            if (address - start) % STORE_SAMPLES < length:
+                return True
+        return False
+
+    def _kernel_write(self, operation, name):
+        if name == "KADDR":
+            if not operation["write"]:
+                if operation.get("kernel_readback"):
+                    operation["data"] = self.kernel_addr
+                return
+            if not operation["expect_err"] and not model.static_write_error(operation["addr"], operation["data"]):
+                self.kernel_addr = operation["data"] & 0xFFFF
+            return
+        if name == "KDATA":
+            if not operation["write"]:
+                return
+            if operation["expect_err"] is None:
+                operation["expect_err"] = self._address_locked(self.kernel_addr)
+            if operation["expect_err"]:
+                operation["kernel_refused"] = True
+                return
+            self.store_owner[self.kernel_addr] = operation.get("kernel", -2)
+            self.kernel_addr = (self.kernel_addr + 1) % STORE_SAMPLES
+            return
+        if not operation["write"]:
+            return
+        slot = int(name[5:-1])
+        base = operation["data"] & SLOT_BASE_MASK
+        if operation["expect_err"] is None:
+            operation["expect_err"] = self.slot_valid[slot] and base != self.slot_base[slot]
+        if operation["expect_err"]:
+            return
+        self.slot_base[slot] = base
+        self.slot_valid[slot] = bool(operation["data"] & SLOT_VALID)
+
+    def _slot_kernel(self, slot):
+        """Kernel entry whose samples fill the slot's range, or None."""
+        start, length = self._slot_range(slot)
+        owners = np.unique(self.store_owner[(start + np.arange(length)) % STORE_SAMPLES])
+        if len(owners) != 1 or owners[0] < 0:
+            return None
+        kernel = self.kernels[int(owners[0])]
+        if kernel["size"] != slot % 6 or kernel["base"] != self.slot_base[slot]:
+            return None
+        return kernel
 
     # Register state seen by symbol fields
     def _apply_operations(self, upto, inclusive):
@@ -248,9 +444,12 @@ class Generator:
             self.next_operation += 1
 
     def _apply_write(self, operation):
+        name = model.register_name(operation["addr"]) or ""
+        if name in ("KADDR", "KDATA") or name.startswith("SLOT["):
+            self._kernel_write(operation, name)
+            return
         if not operation["write"]:
             return
-        name = model.register_name(operation["addr"])
         if name not in self.registers:
             return
         if operation["expect_err"] or model.static_write_error(operation["addr"], operation["data"]):
@@ -263,6 +462,7 @@ class Generator:
         if line == self.reset_line:
             self._apply_operations(line, inclusive=False)
             self.registers = self._reset_registers()
+            self._reset_kernel_state()
             self.epoch += 1
         self._apply_operations(line, inclusive=True)
 
@@ -295,7 +495,8 @@ class Generator:
         self._apply_operations(total, inclusive=True)
 
         if self.case.get("end_reads", True):
-            for name in END_READS:
+            names = END_READS + (TR_END_READS if self.kernels else ())
+            for name in names:
                 self.operations.append({
                     "at_beat": total,
                     "write": False,
@@ -306,9 +507,38 @@ class Generator:
                 })
         self.operations.sort(key=lambda operation: (operation["at_beat"], operation["order"]))
 
+    def _tr_settings(self, spec, first):
+        """Write the symbol's TR settings where they differ from the registers."""
+        settings = dict(self.case.get("tr", {}))
+        settings.update(spec.get("tr", {}))
+        if not settings:
+            return
+        config = self.registers["TR_CFG"]
+        passes = int(settings.get("passes", config & 0x3F))
+        reserve = int(settings.get("reserve", (config >> 8) & 0x1F))
+        step_gain = parse_int(settings.get("step_gain", config >> 16))
+        clip = parse_int(settings.get("clip", self.registers["TR_CLIP"]))
+        wanted = {"TR_CFG": passes | (reserve << 8) | (step_gain << 16), "TR_CLIP": clip}
+        for name, value in wanted.items():
+            if value == self.registers[name]:
+                continue
+            operation = {
+                "at_beat": first,
+                "write": True,
+                "addr": model.register_address(name),
+                "data": value,
+                "expect_err": None,
+                "order": TR_ORDER_BASE + self.tr_writes,
+            }
+            self.tr_writes += 1
+            self.operations.insert(self.next_operation, operation)
+            self._apply_write(operation)
+            self.next_operation += 1
+
     def _symbol(self, spec, index):
         first = len(self.beats)
         self._advance(first)
+        self._tr_settings(spec, first)
 
         # Sideband and effective codes
         kind = spec.get("kind", "normal")
@@ -352,9 +582,16 @@ class Generator:
         if abandoned:
             n_beats = self.reset_line - first
 
+        # Kernel slot as latched at the first beat
+        slot = 6 * sym_type + eff_size if valid else None
+        kernel_valid = slot is not None and self.slot_valid[slot]
+        kernel = self._slot_kernel(slot) if kernel_valid else None
+        tr_wanted = bool(tr_en and (ctrl & CTRL_TR_EN))
+
         content_points = n_points if valid else max(1024, n_beats)
         codes_i, codes_q = content_samples(spec.get("content", "ofdm"), self.seed, index,
-                                           content_points, n_beats)
+                                           content_points, n_beats,
+                                           kernel["reserved"] if kernel else None)
 
         # Closing beat
         closing = None
@@ -407,8 +644,16 @@ class Generator:
             "early_last": early,
             "late_last": late,
             "late_beats": max(0, n_beats - n_points) if valid and not abandoned else 0,
-            "tr_wanted": bool(tr_en and (ctrl & CTRL_TR_EN)),
+            "tr_wanted": tr_wanted,
             "reserve": (self.registers["TR_CFG"] >> 8) & 0x1F,
+            "slot": slot,
+            "kernel_valid": kernel_valid,
+            "kernel_id": kernel["id"] if kernel else None,
+            "tr_run": bool(valid and not abandoned and tr_wanted and kernel_valid),
+            "tr_passes": self.registers["TR_CFG"] & 0x3F,
+            "tr_step_gain": self.registers["TR_CFG"] >> 16,
+            "tr_clip": self.registers["TR_CLIP"],
+            "occupied": content_occupied(spec.get("content", "ofdm")),
         })
 
     # Output files
@@ -417,6 +662,7 @@ class Generator:
         for symbol in self.symbols:
             if symbol["valid"]:
                 cycles += 16 * (symbol["n_points"] + symbol["g_points"])
+        cycles += 12 * len(self.operations)
         cycles += int(self.case.get("run_after_last", 10000))
         ready = max(5, int(self.case.get("dac_ready_pct", 100))) / 100.0
         return int(cycles / ready * 1.5) + 200000
@@ -453,6 +699,8 @@ class Generator:
             "config": config,
             "lines": len(self.beats),
             "symbols": self.symbols,
+            "kernels": self.kernels,
+            "tr_targets": bool(self.case.get("tr_targets", False)),
             "apb": self.operations,
         }
         with open(os.path.join(run_dir, "expected.json"), "w") as handle:

@@ -618,7 +618,8 @@ def tone_reservation(x_i, x_q, kernel_i, kernel_q, passes, clip, step_gain, fixe
     floating-point mode all are real values (clip and step gain in their own
     units, kernel with p(0) = 1). Returns (y_i, y_q, stats) with stats a dict
     of passes, exit, peak_before and peak_after (fixed-point peaks are
-    floor(sqrt(I^2 + Q^2)) codes), plus the peak indices and steps used.
+    floor(sqrt(I^2 + Q^2)) codes), plus the peak indices and steps used and
+    the count of saturated sample updates.
     """
     n = len(x_i)
     if fixed:
@@ -634,18 +635,21 @@ def tone_reservation(x_i, x_q, kernel_i, kernel_q, passes, clip, step_gain, fixe
     index = np.arange(n)
     power = y_i * y_i + y_q * y_q
     peak = int(np.argmax(power))
-    stats = {"passes": 0, "exit": TR_EXIT_COUNT, "peaks": [], "steps": []}
+    stats = {"passes": 0, "exit": TR_EXIT_COUNT, "peaks": [], "steps": [], "saturated": 0}
     stats["peak_before"] = isqrt(int(power[peak])) if fixed else math.sqrt(power[peak])
 
     for _ in range(passes):
         peak_i, peak_q = y_i[peak], y_q[peak]
-        if power[peak] <= clip * clip:
+
+        # Early exit on the rounded-down magnitude, not on the power, so a
+        # peak with A^2 < P < (A + 1)^2 also ends the symbol.
+        root = isqrt(int(power[peak])) if fixed else math.sqrt(power[peak])
+        if root <= clip:
             stats["exit"] = TR_EXIT_CLEAR
             break
 
         # Step from the excess over the clip level
         if fixed:
-            root = isqrt(int(power[peak]))
             ratio = div(int(clip) << 15, root)
             gain = rnd(int(step_gain) * ((1 << 15) - ratio), 15)
             step_i = rnd(gain * int(peak_i), 15)
@@ -660,8 +664,11 @@ def tone_reservation(x_i, x_q, kernel_i, kernel_q, passes, clip, step_gain, fixe
         shifted = (index - peak) % n
         p_i, p_q = kernel_i[shifted], kernel_q[shifted]
         if fixed:
-            y_i = sat(y_i - rnd(step_i * p_i - step_q * p_q, KERNEL_FRAC), SAMPLE_W)
-            y_q = sat(y_q - rnd(step_i * p_q + step_q * p_i, KERNEL_FRAC), SAMPLE_W)
+            wide_i = y_i - rnd(step_i * p_i - step_q * p_q, KERNEL_FRAC)
+            wide_q = y_q - rnd(step_i * p_q + step_q * p_i, KERNEL_FRAC)
+            y_i = sat(wide_i, SAMPLE_W)
+            y_q = sat(wide_q, SAMPLE_W)
+            stats["saturated"] += int(np.count_nonzero((y_i != wide_i) | (y_q != wide_q)))
         else:
             y_i = y_i - (step_i * p_i - step_q * p_q)
             y_q = y_q - (step_i * p_q + step_q * p_i)
@@ -671,6 +678,63 @@ def tone_reservation(x_i, x_q, kernel_i, kernel_q, passes, clip, step_gain, fixe
 
     stats["peak_after"] = isqrt(int(power[peak])) if fixed else math.sqrt(power[peak])
     return y_i, y_q, stats
+
+
+def reserved_tones(rng, carriers, fraction=0.01):
+    """A sorted random subset of the given carriers, at least one tone."""
+    carriers = np.asarray(carriers, dtype=np.int64)
+    count = max(1, int(round(fraction * len(carriers))))
+    return np.sort(rng.choice(carriers, size=count, replace=False))
+
+
+def tr_kernel(n, reserved, fixed=True):
+    """Kernel p(n) of a reserved-tone set, with p(0) = 1.
+
+    p is the inverse DFT of the indicator of the set, scaled so that p(0) is
+    exactly one. The fixed-point mode returns Q2.14 codes (I, Q), the
+    floating-point mode the exact kernel as real arrays.
+    """
+    reserved = np.asarray(reserved, dtype=np.int64) % n
+    if len(np.unique(reserved)) != len(reserved) or not len(reserved):
+        raise ValueError("a reserved set holds distinct tones, at least one")
+    indicator = np.zeros(n, dtype=np.complex128)
+    indicator[reserved] = 1.0
+    kernel = np.fft.ifft(indicator) * (n / len(reserved))
+    if not fixed:
+        return kernel.real.copy(), kernel.imag.copy()
+    scale = float(1 << KERNEL_FRAC)
+    codes_i = sat(np.round(kernel.real * scale).astype(np.int64), KERNEL_W)
+    codes_q = sat(np.round(kernel.imag * scale).astype(np.int64), KERNEL_W)
+    return codes_i, codes_q
+
+
+def tr_error_bound(steps):
+    """Bound delta of section 2.3 on the sample error, in full-scale units.
+
+    steps holds the fixed-point (c_I, c_Q) codes of every pass run.
+    """
+    total = 0.0
+    for step_i, step_q in steps:
+        magnitude = math.hypot(int(step_i), int(step_q)) / float(1 << SAMPLE_FRAC)
+        total += math.sqrt(2.0) * (magnitude * 2.0 ** -15 + 2.0 ** -16)
+    return total
+
+
+def papr_at_ccdf(symbols, probability=1e-3):
+    """PAPR in dB exceeded by the given fraction of samples.
+
+    Each symbol is a complex array and is normalized to its own mean power.
+    """
+    ratios = []
+    for samples in symbols:
+        power = np.abs(np.asarray(samples)) ** 2
+        mean = float(np.mean(power))
+        if mean > 0:
+            ratios.append(power / mean)
+    if not ratios:
+        return float("nan")
+    ratios = np.sort(np.concatenate(ratios))
+    return float(10.0 * np.log10(np.quantile(ratios, 1.0 - probability)))
 
 
 # =============================================================================
@@ -709,21 +773,31 @@ def transmit(slot_i, slot_q, slot_marker, lim_clip, lim_bypass, bank_sel,
 # Symbol content
 # =============================================================================
 
-def ofdm_symbol(rng, n, occupied=0.8, rms=0.25, qam=64):
+def ofdm_carriers(n, occupied=0.8):
+    """Active carriers of the occupied band centred on DC, less DC."""
+    half = int(round(occupied * n / 2))
+    return np.concatenate([np.arange(1, half + 1), np.arange(n - half, n)])
+
+
+def ofdm_symbol(rng, n, occupied=0.8, rms=0.25, qam=64, reserved=None):
     """Useful part of one OFDM symbol as 16-bit codes.
 
     Data carriers are the occupied fraction of the band centred on DC, less
-    DC itself, each with a random square-QAM point. The time signal is scaled
-    to the given complex rms in full-scale units, rounded and saturated.
-    Returns (i, q, carriers) with carriers the FFT bin indices in use.
+    DC itself, each with a random square-QAM point. Tones in ``reserved`` are
+    left at zero, as the modulator leaves them for TR, and the random draws
+    do not depend on it. The time signal is scaled to the given complex rms
+    in full-scale units, rounded and saturated. Returns (i, q, carriers) with
+    carriers the FFT bin indices in use.
     """
-    half = int(round(occupied * n / 2))
-    carriers = np.concatenate([np.arange(1, half + 1), np.arange(n - half, n)])
+    carriers = ofdm_carriers(n, occupied)
     side = int(round(math.sqrt(qam)))
     levels = 2 * np.arange(side) - (side - 1)
     points = rng.choice(levels, size=len(carriers)) + 1j * rng.choice(levels, size=len(carriers))
     spectrum = np.zeros(n, dtype=np.complex128)
     spectrum[carriers] = points
+    if reserved is not None and len(reserved):
+        spectrum[np.asarray(reserved, dtype=np.int64) % n] = 0
+        carriers = np.setdiff1d(carriers, np.asarray(reserved, dtype=np.int64) % n)
     time = np.fft.ifft(spectrum)
     time *= rms / math.sqrt(np.mean(np.abs(time) ** 2))
     codes_i = sat(np.round(time.real * (1 << SAMPLE_FRAC)).astype(np.int64), SAMPLE_W)
@@ -778,7 +852,7 @@ REGISTERS = {
     "TR_STAT0":           (0x060, "RO",  0x00000000,  0x00000000),
     "TR_STAT1":           (0x064, "RO",  0x00000000,  0x00000000),
     "KADDR":              (0x080, "RW",  0x00000000,  0x0000FFFF),
-    "KDATA":              (0x084, "RW",  None,        0xFFFFFFFF),
+    "KDATA":              (0x084, "W",   None,        0xFFFFFFFF),
     "KSTATUS":            (0x088, "RO",  0x00000001,  0x00000000),
     "ADAPT_CTRL":         (0x200, "W1",  0x00000000,  0x00000003),
     "ADAPT_STATUS":       (0x204, "RO",  0x00000000,  0x00000000),

@@ -244,6 +244,80 @@ def test_tone_reservation():
     assert f_stats["peak_after"] <= clip / 32768.0 + 1e-12
 
 
+def test_tr_early_exit():
+    # A peak whose power lies between A^2 and (A + 1)^2 has isqrt(P) = A, so
+    # it exits at once. A peak one code higher runs the passes.
+    clip = 16384
+    kernel_i = np.zeros(64, dtype=np.int64)
+    kernel_q = np.zeros(64, dtype=np.int64)
+    kernel_i[0] = 1 << model.KERNEL_FRAC
+    x_i = np.full(64, 100, dtype=np.int64)
+    x_q = np.zeros(64, dtype=np.int64)
+    x_i[5], x_q[5] = clip, 181
+    assert clip ** 2 < x_i[5] ** 2 + x_q[5] ** 2 < (clip + 1) ** 2
+    y_i, y_q, stats = model.tone_reservation(x_i, x_q, kernel_i, kernel_q, 8, clip, 0x8000)
+    assert stats["passes"] == 0 and stats["exit"] == model.TR_EXIT_CLEAR
+    assert stats["peak_before"] == clip and stats["peak_after"] == clip
+    assert np.array_equal(y_i, x_i) and np.array_equal(y_q, x_q)
+
+    x_i[5], x_q[5] = clip + 1, 0
+    _, _, stats = model.tone_reservation(x_i, x_q, kernel_i, kernel_q, 8, clip, 0x8000)
+    assert stats["passes"] >= 1 and stats["peaks"][0] == 5
+
+    # Floating-point mode exits on a magnitude equal to the clip
+    level = clip / 32768.0
+    real_i = model.to_real(x_i)
+    real_i[5] = level
+    _, _, stats = model.tone_reservation(real_i, np.zeros(64), kernel_i / 16384.0, kernel_q / 16384.0,
+                                         8, level, 1.0, fixed=False)
+    assert stats["passes"] == 0 and stats["exit"] == model.TR_EXIT_CLEAR
+
+
+def test_tr_kernel():
+    rng = np.random.default_rng(11)
+    for n, reserved in ((1024, [100]), (8192, None), (2048, [1, 2047])):
+        if reserved is None:
+            reserved = model.reserved_tones(rng, model.ofdm_carriers(n), 0.01)
+            assert len(reserved) == round(0.01 * len(model.ofdm_carriers(n)))
+        codes_i, codes_q = model.tr_kernel(n, reserved)
+        exact_i, exact_q = model.tr_kernel(n, reserved, fixed=False)
+        assert codes_i[0] == 0x4000 and codes_q[0] == 0
+        assert np.max(np.abs(codes_i / 16384.0 - exact_i)) <= 2.0 ** -15 + 1e-12
+        assert np.max(np.abs(codes_q / 16384.0 - exact_q)) <= 2.0 ** -15 + 1e-12
+        spectrum = np.fft.fft(exact_i + 1j * exact_q)
+        others = np.setdiff1d(np.arange(n), reserved)
+        assert np.max(np.abs(spectrum[others])) < 1e-9
+
+    # A single tone has a kernel of unit magnitude everywhere
+    single_i, single_q = model.tr_kernel(1024, [100], fixed=False)
+    assert np.allclose(np.hypot(single_i, single_q), 1.0)
+
+
+def test_tr_data_carriers():
+    # TR leaves the data carriers within the bound of the quantization rule
+    rng = np.random.default_rng(12)
+    n = 2048
+    reserved = model.reserved_tones(rng, model.ofdm_carriers(n), 0.01)
+    kernel_i, kernel_q = model.tr_kernel(n, reserved)
+    x_i, x_q, data = model.ofdm_symbol(rng, n, rms=0.25, reserved=reserved)
+    assert not set(data.tolist()) & set(reserved.tolist())
+    y_i, y_q, stats = model.tone_reservation(x_i, x_q, kernel_i, kernel_q, 16, 16000, 0x8000)
+    assert stats["passes"] > 0 and stats["peak_after"] < stats["peak_before"]
+    change = (model.to_real(y_i - x_i) + 1j * model.to_real(y_q - x_q))
+    spectrum = np.fft.fft(change) / math.sqrt(n)
+    bound = math.sqrt(n) * model.tr_error_bound(stats["steps"])
+    assert np.max(np.abs(spectrum[data])) <= bound
+    assert np.sum(np.abs(spectrum[reserved]) ** 2) > 100 * np.sum(np.abs(spectrum[data]) ** 2)
+
+    # The floating-point mode with the exact kernel is close in PAPR
+    exact_i, exact_q = model.tr_kernel(n, reserved, fixed=False)
+    f_i, f_q, _ = model.tone_reservation(model.to_real(x_i), model.to_real(x_q), exact_i, exact_q,
+                                         16, 16000 / 32768.0, 1.0, fixed=False)
+    fixed_papr = model.papr_at_ccdf([model.to_real(y_i) + 1j * model.to_real(y_q)], 1e-2)
+    float_papr = model.papr_at_ccdf([f_i + 1j * f_q], 1e-2)
+    assert abs(fixed_papr - float_papr) < 0.1, (fixed_papr, float_papr)
+
+
 # =============================================================================
 # Runner
 # =============================================================================
