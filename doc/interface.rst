@@ -715,7 +715,8 @@ event in the same cycle as a clearing write leaves the bit set.
 7.4 TR statistics
 -----------------
 
-``TR_STAT0`` and ``TR_STAT1`` describe the last symbol that left TR.
+``TR_STAT0`` and ``TR_STAT1`` describe the last symbol that left WAIT_TR or TR,
+including a symbol that skipped TR (exit 3).
 
 .. list-table:: TR statistics fields
    :header-rows: 1

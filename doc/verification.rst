@@ -54,6 +54,11 @@ below with the make target that runs them.
      - Reset values, access types, every PSLVERR case, wait states, locks,
        events, counters and interrupt
      - ``make test``
+   * - ``unit_tr``
+     - TR engine and step control bit-exact against the model on 140 symbols
+       of 1K to 32K, wrap peaks, ties, early and deadline exits, skips, reset
+       in a sweep
+     - ``make test``
    * - ``unit_dpd_smoke``
      - Identity banks in every mode, identity-equivalent banks across a switch
      - ``make test``
@@ -106,6 +111,30 @@ the model.
    * - ``reset_mid_traffic``, ``reset_backpressure``
      - reset in mid-traffic, and an access on every port in the first cycle
        after reset ends
+   * - ``mode_adaptive_timeout``
+     - a switch request that times out, adaptive mode at a marker with bank
+       writes and requests refused
+   * - ``tr_8k_accuracy``
+     - 8K, 1% of the active carriers reserved, 16 passes, with the
+       data-carrier error and PAPR targets checked
+   * - ``tr_single_tone``
+     - a reserved set of a single tone
+   * - ``tr_wrap_peak``
+     - peaks at N - 1 and at 0, a tie across the wrap, 32 passes
+   * - ``tr_kernel_reload``
+     - refused kernel writes in mid-traffic, VALID cleared, reload and VALID set
+   * - ``tr_size_change``
+     - 16K to 32K with three buffers busy and a 32K kernel that wraps the store
+   * - ``tr_deadline_reserve``
+     - a small TR reserve, so TR stops at the deadline
+   * - ``tr_early_exit``
+     - the early-exit boundary, with DAC back-pressure and input gaps
+   * - ``tr_passes_every_size``
+     - 32 passes at every size with guard 1/128 within the TR reserve
+   * - ``tr_realtime_first_off``
+     - real-time source whose first symbol has TR off
+   * - ``tr_reset_mid_traffic``
+     - reset during TR and a kernel reload after it
 
 3 Correctness Properties
 ========================
@@ -119,9 +148,9 @@ The three properties that carry the design are covered as follows.
    * - Property
      - Coverage
    * - TR changes only reserved tones
-     - Planned with the TR engine: numpy.fft of the output against the input
-       on every data carrier, within the bound of the datapath specification
-       (section 2.3)
+     - numpy.fft of the TR output against the input on every data carrier of
+       every TR case, within the bound of the datapath specification (section
+       2.3), and the change on the reserved tones against the exact kernel
    * - A bank in use is never written
      - Assertions in the predistorter and registers, refused writes in
        ``unit_regs``, ``dpd`` and ``bank_switch``
@@ -205,13 +234,6 @@ its unit lands.
 
    * - Test
      - Content
-   * - TR accuracy
-     - 8K, reserved set of 1% of active carriers, 16 passes, data-carrier
-       error at or below -55 dB, PAPR at 1e-3 within 0.1 dB of the model
-   * - TR corners
-     - a single reserved tone, peaks at the circular wrap, 32 passes at every
-       size and guard within half the symbol period, kernel reload in
-       mid-traffic, a real-time source whose first symbol has TR off
    * - Solver sweep
      - random Hermitian matrices up to condition 1e4 against SciPy, residual
        2^-18 or better, near-singular matrices rejected
