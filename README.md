@@ -9,17 +9,21 @@ gain and predistorts the result with a Wiener-Hammerstein model (8-tap complex
 input and output filters around a 32-knot complex gain curve) before the DAC.
 
 ```
-              +--------+   +-------+   +--------------+   +---------+   +-----+
- modulator -->| intake |-->| guard |-->| interpolator |-->| limiter |-->| DPD |--> DAC
-  AXI-S       | 3 x 32K|   | CP,   |   | 3 half-bands |   | window  |   | 2   |   AXI-S
-              | buffers|   | sched.|   | 8x           |   | max     |   | banks|
-              +--------+   +-------+   +--------------+   +---------+   +-----+
-                   ^  TR pass engine,                                      |
-                   |  step control (not in this build)                     | x, u taps
-   APB4 --> registers, kernel load, status, interrupt      observation ADC -> (capture,
-                                                            alignment, regression,
-                                                            solver, sequencer: not
-                                                            in this build)
+                 +------------+   +-------+   +--------------+   +---------+   +-------+
+ modulator  ---->| intake     |-->| guard |-->| interpolator |-->| limiter |-->| DPD   |---> DAC
+ AXI4-Stream     | 3 x 32K    |   | CP,   |   | 3 half-bands |   | window  |   | 2     |   AXI4-Stream
+                 | buffers    |   | sched.|   | 8x           |   | max     |   | banks |
+                 +------------+   +-------+   +--------------+   +---------+   +-------+
+                    ^      |          | deadline                                   | x, u taps
+                    |      v          v                                            v
+                 +------------+   +------------+                      capture, alignment,
+                 | TR pass    |<->| TR step    |                      regression, solver,
+                 | engine,    |   | control    |                      sequencer (not built)
+                 | 16 kernel  |   +------------+                               ^
+                 | banks      |                                                |
+                 +------------+                                      observation ADC
+                    ^ kernel
+ APB4 ----> registers, kernel load, status, counters, interrupt
 ```
 
 ## Features in this build
@@ -35,7 +39,7 @@ The features below are built and tested at the top level.
 | 8x half-band interpolation and windowed peak limiter | built |
 | Predistorter datapath, two banks, switch at a symbol boundary | built |
 | APB4 registers, status, counters and interrupt | built |
-| TR pass engine, step control and kernel store | not built |
+| TR pass engine, step control and sixteen-bank kernel store | built |
 | Observation alignment, regression, solver and adaptation sequencer | not built |
 
 ## Documents
@@ -70,7 +74,10 @@ The figures below were measured by the make target named with each.
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
-| Transmit path bit-exact to the model, whole DAC stream, 15 top-level cases | `make test` | 15 of 15 | bit-exact |
+| Transmit path bit-exact to the model, whole DAC stream, 26 top-level cases | `make test` | 26 of 26 | bit-exact |
+| TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.6 dB | -55 dB or lower |
+| TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 0.0002 dB | within 0.1 dB |
+| TR time for 32 passes at 1K, guard 1/128 (unit test) | `make test` | 3,378 cycles | 4,128 (half the symbol period) |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
@@ -81,8 +88,10 @@ yet built.
 
 | Item | Reason |
 | --- | --- |
-| TR pass engine, step control and kernel store not built | every symbol takes the TR-off path of the store; the TR accuracy and PAPR targets are not measured |
-| Adaptation path not built | capture, alignment, regression, solver and sequencer are specified but absent; the adaptation registers at 0x200 to 0x26C answer PSLVERR and the closed-loop targets are not measured |
-| `KDATA` reads return zero | the kernel store is part of the TR engine |
-| Coverage, formal and mutant runs not yet in CI | they join once every unit runs at the top level |
+| Adaptation path not built | capture, alignment, regression, solver and sequencer are specified but absent; the adaptation registers at 0x200 to 0x26C answer PSLVERR, and the closed-loop and solver targets are not measured |
+| Predistorter timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_dpd` gave -50.2 ns on the unplaced, unbuffered netlist, on the knot fetch whose select drives 478 loads; the fetch has since been given its own stage, and the check is repeated below once it finishes |
+| TR engine timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_tr_engine` gave -40.8 ns on an earlier version, with the lane rotation and the multiply in one stage and a write-mask net of 512 macro pins; the rotation has since moved off the multiplier input, and the check is repeated below once it finishes |
+| Whole-block synthesis not finished | `make synth` on `tdv_top` was stopped after more than 80 minutes in ABC; about 600,000 cells are expected, so layout must run unit by unit |
 | Layout not run | `make pnr` is not yet written |
+| Coverage and formal not in CI | they run by `make coverage` and `make formal` and join CI once the adaptation units run at the top level |
+| `KDATA` reads return zero | the kernel store has no read port |
