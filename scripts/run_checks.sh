@@ -66,7 +66,7 @@ for step in "$@"; do
       done
       run_suite dpd dv/unit/dpd/run.sh
       run_suite top dv/tests/run_top.sh
-      run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common
+      run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common tr
       ;;
     *)
       record FAIL "$step" "unknown step"

@@ -13,7 +13,7 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.md"
 
-UNITS = ["intake", "guard", "interp", "dpd", "regs", "common"]
+UNITS = ["intake", "guard", "interp", "dpd", "regs", "common", "tr"]
 TOTAL = 30
 SEED = 20261220
 
@@ -24,6 +24,7 @@ UNIT_TESTS = {
     "interp": "dv/unit/interp/run.sh",
     "dpd": "dv/unit/dpd/run.sh",
     "regs": "dv/unit/regs/run.sh",
+    "tr": "dv/unit/tr/run.sh",
 }
 
 # Shared blocks are caught by the unit that uses them
@@ -349,8 +350,8 @@ def test_for(unit, rel):
     return UNIT_TESTS[unit]
 
 
-def draw(count, seed, taken, quota):
-    present = [u for u in UNITS if list((ROOT / "rtl" / u).glob("*.sv"))]
+def draw(count, seed, taken, quota, units):
+    present = [u for u in units if list((ROOT / "rtl" / u).glob("*.sv"))]
     pools = {}
     with tempfile.NamedTemporaryFile() as source:
         source.write(random.Random(seed).randbytes(1 << 20))
@@ -392,7 +393,12 @@ def row_cells(line):
 def main():
     parser = argparse.ArgumentParser(description="Draw mutation lines into the mutation table")
     parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    parser.add_argument("--units", nargs="+", choices=UNITS, help="draw added rows only from these units")
     args = parser.parse_args()
+    units = [u for u in UNITS if u in (args.units or UNITS)]
+    if args.units and not args.add:
+        print("--units only applies to a draw with --add")
+        return 2
 
     rows = existing_rows()
     if rows and not args.add:
@@ -414,7 +420,7 @@ def main():
     total = len(rows) + count
     control = min(count, max(0, total // 2 - classes["control"]))
     quota = {"control": control, "datapath": count - control}
-    present, picked = draw(count, SEED + len(rows), taken, quota)
+    present, picked = draw(count, SEED + len(rows), taken, quota, units)
 
     first = max((int(row_cells(r)[0][1:]) for r in rows), default=0) + 1
     lines = []
@@ -432,7 +438,7 @@ def main():
         TABLE.write_text("\n".join(text) + "\n")
     else:
         TABLE.write_text(HEADER + "\n".join(lines) + "\n")
-    missing = [u for u in UNITS if u not in present]
+    missing = [u for u in units if u not in present]
     print(f"{len(picked)} rows drawn from {', '.join(present)}" + (f"; no RTL in {', '.join(missing)}" if missing else ""))
     return 0
 

@@ -181,7 +181,7 @@ fi
 # Rows and front-end baselines
 # -----------------------------------------------------------------------------
 if [ $# -eq 0 ]; then
-  echo "usage: run_mutants.sh UNIT... (units whose own tests pass: intake guard interp dpd regs common)"
+  echo "usage: run_mutants.sh UNIT... (units whose own tests pass: intake guard interp dpd regs common tr)"
   exit 2
 fi
 if [ ! -f "$table" ]; then

@@ -16,11 +16,11 @@ gone, and later draws only add rows. `dv/mutants/run_mutants.sh` runs the rows
 of the units whose own tests pass (for example `make mutants UNITS="dpd
 interp"`).
 
-Every unit of the current build (intake, guard, interp, dpd, regs and common)
-passes its own tests, so all rows run in the test step of CI and by `make
-mutants UNITS="intake guard interp dpd regs common"`. Each row is run on six
+Every unit of the current build (intake, guard, interp, dpd, regs, common and
+tr) passes its own tests, so all rows run in the test step of CI and by `make
+mutants UNITS="intake guard interp dpd regs common tr"`. Each row is run on six
 parallel jobs against its own unit testbench only. The Result column holds the
-outcome of the last run by `make mutants`, which took 453 s of wall time. A
+outcome of the last run of all rows, which took 574 s of wall time. A
 killed row prints `PASS`, and a survivor prints `FAIL` unless this table
 records its waiver. A run that only
 ends at the wall-clock limit is not a kill, but a stop by the testbench's own
@@ -37,6 +37,11 @@ the width of an expression, so the OR is applied only to one-bit values and no
 range bound or cast width is altered. Lines inside assertion-only code are not
 drawn. Three of the new rows are control and one is datapath, which brings the
 table to 15 of each. `MUTANT_IDS="M31 M32"` limits a run to the rows named.
+
+Rows M35 to M40 cover the TR pass engine and step control. They were added
+with `dv/mutants/draw_mutants.py --add 6 --units tr`, where `--units` limits
+a draw to the units named. Three of them are control and three are datapath,
+which keeps the table at 18 of each.
 
 Rows M21 and M29 are the two waivers, both proved equivalent to the unchanged
 RTL. `dv/mutants/equiv/run.sh` applies each row to a copy of the current
@@ -79,3 +84,9 @@ The mutants are listed in the following table.
 | M32 | guard | rtl/guard/tdv_guard.sv:329 | control | swap & and \| | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) & SLOT_MASK;` | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) \| SLOT_MASK;` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M33 | interp | rtl/interp/tdv_limiter.sv:171 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh | killed by assertion `a_window_covers_centre` |
 | M34 | intake | rtl/intake/tdv_intake.sv:151 | datapath | swap && and \|\| | `assign fire = i_in_tvalid && tready_r;` | `assign fire = i_in_tvalid \|\| tready_r;` | dv/unit/intake/run.sh | killed by the descriptor check |
+| M35 | tr | rtl/tr/tdv_tr_step.sv:360 | control | swap && and \|\| | `if ((state_r == ST_SWEEP) && i_peak_valid) begin` | `if ((state_r == ST_SWEEP) \|\| i_peak_valid) begin` | dv/unit/tr/run.sh | killed by the pass count check |
+| M36 | tr | rtl/tr/tdv_tr_engine.sv:84 | control | swap == and != | `assign sweep_last = pair_r == last_pair_r;` | `assign sweep_last = pair_r != last_pair_r;` | dv/unit/tr/run.sh | killed by assertion `a_pass_spacing` |
+| M37 | tr | rtl/tr/tdv_tr_engine.sv:211 | control | stuck bit | `assign o_fetch_valid  = fetch_valid_r;` | `assign o_fetch_valid  = (fetch_valid_r) \| 1'b1;` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
+| M38 | tr | rtl/tr/tdv_tr_peak.sv:143 | datapath | swap > and >= | `assign upper_beats_peak = level3[1].power > peak_r.power;` | `assign upper_beats_peak = level3[1].power >= peak_r.power;` | dv/unit/tr/run.sh | killed by the bit-exact symbol check |
+| M39 | tr | rtl/tr/tdv_tr_peak.sv:73 | datapath | constant off by one | `pair_r[s] <= pair_r[s-1];` | `pair_r[s] <= pair_r[s-0];` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
+| M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
