@@ -23,7 +23,6 @@ module tdv_dpd_gain
   // Widths and stage numbers
   // ---------------------------------------------------------------------------
   localparam int BANK_W = $clog2(NUM_BANKS);
-  localparam int SQUARE_W = 2 * DPD_INT_W;
   localparam int POWER_W = 2 * MAG_W;
   localparam int POS_W = MAG_W + KNOT_SCALE_W;
   localparam int POS_FRAC = SAMPLE_FRAC + KNOT_SCALE_FRAC;
@@ -112,21 +111,18 @@ module tdv_dpd_gain
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
-  logic signed [SQUARE_W-1:0] square_i_r;
-  logic signed [SQUARE_W-1:0] square_q_r;
-  logic        [ POWER_W-1:0] power_r;
+  logic [POWER_W-1:0] power_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      square_i_r <= '0;
-      square_q_r <= '0;
-      power_r    <= '0;
-    end else if (i_enable) begin
-      square_i_r <= SQUARE_W'(v_r[0].i) * SQUARE_W'(v_r[0].i);
-      square_q_r <= SQUARE_W'(v_r[0].q) * SQUARE_W'(v_r[0].q);
-      power_r    <= $unsigned(square_i_r) + $unsigned(square_q_r);
-    end
-  end
+  tdv_power #(
+      .IN_W(DPD_INT_W)
+  ) u_power (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(i_enable),
+      .i_i     (v_r[0].i),
+      .i_q     (v_r[0].q),
+      .o_power (power_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Magnitude

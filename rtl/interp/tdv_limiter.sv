@@ -102,21 +102,18 @@ module tdv_limiter
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
-  logic signed [POWER_W-1:0] square_i_r;
-  logic signed [POWER_W-1:0] square_q_r;
-  logic        [POWER_W-1:0] power_r;
+  logic [POWER_W-1:0] power_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      square_i_r <= '0;
-      square_q_r <= '0;
-      power_r    <= '0;
-    end else if (i_enable) begin
-      square_i_r <= i_sample.i * i_sample.i;
-      square_q_r <= i_sample.q * i_sample.q;
-      power_r    <= $unsigned(square_i_r) + $unsigned(square_q_r);
-    end
-  end
+  tdv_power #(
+      .IN_W(SAMPLE_W)
+  ) u_power (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(i_enable),
+      .i_i     (i_sample.i),
+      .i_q     (i_sample.q),
+      .o_power (power_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Magnitude and gain

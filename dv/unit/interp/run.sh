@@ -19,7 +19,7 @@ fi
 # Testbench build
 if ! verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   -O2 --top-module tb_tdv_interp -Mdir "$build/obj" -o tb_tdv_interp \
-  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_div.sv \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_power.sv rtl/common/tdv_div.sv \
   -f rtl/interp/interp.f dv/unit/interp/tb_tdv_interp.sv >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "FAIL interp_build: see $build/build.log"
