@@ -25,10 +25,19 @@ module tdv_cover_points
     input logic                        i_switch_done,
     input logic                        i_switch_timeout,
     input logic       [LIM_GAIN_W-1:0] i_limiter_gain,
-    input logic                        i_limiter_bypass
+    input logic                        i_limiter_bypass,
+    input logic                        i_tr_stat_valid,
+    input logic       [    PASS_W-1:0] i_tr_stat_passes,
+    input logic       [ TR_EXIT_W-1:0] i_tr_stat_exit,
+    input logic                        i_kernel_refused
 );
 
   localparam logic [LIM_GAIN_W-1:0] GAIN_ONE = LIM_GAIN_W'(1 << SAMPLE_FRAC);
+
+  // Exit field of the TR statistics
+  localparam logic [TR_EXIT_W-1:0] EXIT_CLEAR    = TR_EXIT_W'(1);
+  localparam logic [TR_EXIT_W-1:0] EXIT_DEADLINE = TR_EXIT_W'(2);
+  localparam logic [TR_EXIT_W-1:0] EXIT_SKIPPED  = TR_EXIT_W'(3);
 
   // ---------------------------------------------------------------------------
   // Derived terms
@@ -137,6 +146,24 @@ module tdv_cover_points
       i_dac_tvalid && !i_dac_tready && i_dac_marker);
 
   // ---------------------------------------------------------------------------
+  // Tone reservation
+  // ---------------------------------------------------------------------------
+  c_tr_reduced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr_stat_valid && i_tr_stat_exit != EXIT_SKIPPED && i_tr_stat_passes != '0);
+  c_tr_early_exit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr_stat_valid && i_tr_stat_exit == EXIT_CLEAR);
+  c_tr_deadline_exit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr_stat_valid && i_tr_stat_exit == EXIT_DEADLINE);
+  c_tr_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr_stat_valid && i_tr_stat_exit == EXIT_SKIPPED);
+  c_tr_kernel_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_kernel_refused);
+
+  // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
   c_reset_in_traffic :
@@ -167,5 +194,9 @@ bind tdv_top tdv_cover_points u_cover_points (
     .i_switch_done    (switch_done),
     .i_switch_timeout (switch_timeout_evt),
     .i_limiter_gain   (u_interp.u_limiter.gain_r),
-    .i_limiter_bypass (u_interp.u_limiter.tag_r[44].bypass)
+    .i_limiter_bypass (u_interp.u_limiter.tag_r[44].bypass),
+    .i_tr_stat_valid  (tr_stat_valid),
+    .i_tr_stat_passes (tr_stat_passes),
+    .i_tr_stat_exit   (tr_stat_exit),
+    .i_kernel_refused (u_regs.kernel_refused)
 );

@@ -26,7 +26,8 @@ wait_slot() {
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# Sources and options follow each suite's own run script, with coverage added.
+# Options and testbench sources follow each suite's own run script, with
+# coverage added.
 # Writes "PASS" or "FAIL reason" to the build folder's result file.
 build() {
   local name=$1 top=$2
@@ -44,32 +45,38 @@ build() {
 
 x_random=(--x-assign unique --x-initial unique)
 
+# Unit builds take the shared modules from the top file list, so a module added
+# there reaches every unit without an edit here.
+mapfile -t common < <(grep '^rtl/common/' rtl/tdv_top.f)
+
 wait_slot
 build tb_top tdv_tb_top --timescale 1ns/1ps "${x_random[@]}" \
   -f rtl/tdv_top.f -f dv/tb/tb.f dv/coverage/cover_points.sv &
 wait_slot
-build unit_intake tb_intake --timescale 1ns/1ps "${x_random[@]}" dv/unit/intake/waivers.vlt \
-  rtl/common/tdv_pkg.sv rtl/common/tdv_ram_1p.sv -f rtl/intake/intake.f \
+build unit_intake tb_intake --timescale 1ns/1ps "${x_random[@]}" \
+  "${common[@]}" -f rtl/intake/intake.f \
   dv/unit/intake/tb_intake.sv &
 wait_slot
 build unit_guard tb_guard dv/unit/guard/waivers.vlt \
-  rtl/common/tdv_pkg.sv -f rtl/guard/guard.f dv/unit/guard/tb_guard.sv &
+  "${common[@]}" -f rtl/guard/guard.f dv/unit/guard/tb_guard.sv &
 wait_slot
 build unit_interp tb_tdv_interp "${x_random[@]}" -O2 \
-  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_div.sv \
-  -f rtl/interp/interp.f dv/unit/interp/tb_tdv_interp.sv &
+  "${common[@]}" -f rtl/interp/interp.f dv/unit/interp/tb_tdv_interp.sv &
 wait_slot
 build unit_regs tdv_regs_tb --timescale 1ns/1ps "${x_random[@]}" \
-  rtl/common/tdv_pkg.sv -f rtl/regs/regs.f \
+  "${common[@]}" -f rtl/regs/regs.f \
   dv/unit/regs/tdv_apb_master.sv dv/unit/regs/tdv_regs_tb.sv &
 wait_slot
 build unit_dpd_smoke tdv_dpd_smoke_tb \
-  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv -f rtl/dpd/dpd.f \
+  "${common[@]}" -f rtl/dpd/dpd.f \
   dv/unit/dpd_smoke/tdv_dpd_smoke_tb.sv &
 wait_slot
 build unit_dpd tb_tdv_dpd --timescale 1ns/1ps "${x_random[@]}" \
-  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv -f rtl/dpd/dpd.f \
+  "${common[@]}" -f rtl/dpd/dpd.f \
   dv/unit/dpd/tb_tdv_dpd.sv &
+wait_slot
+build unit_tr tb_tr --timescale 1ns/1ps scripts/lint_waivers.vlt \
+  "${common[@]}" -f rtl/tr/tr.f dv/unit/tr/tb_tr.sv &
 wait
 
 build_failures=()
@@ -153,6 +160,9 @@ run_unit() {
       [ $rc -eq 0 ] && python3 dv/unit/dpd/dpd_vectors.py check "$run" --dir "$out/unit_dpd" \
         >"$dir/check.log" 2>&1 && passed=1
       ;;
+    unit_tr)
+      [ $rc -eq 0 ] && grep -q '^PASS: ' "$dir/sim.log" && ! grep -q '^FAIL' "$dir/sim.log" && passed=1
+      ;;
   esac
   finish_run "$dir" $rc $passed "unit test failure"
 }
@@ -164,6 +174,7 @@ built() {
 # Stimulus of the units that generate it ahead of simulation
 interp_seeds="11 12"
 dpd_tests="bitexact corners timeout nmse"
+tr_seed=1
 stimulus_ok=1
 for seed in $interp_seeds; do
   python3 dv/unit/interp/interp_model.py --seed "$seed" --out "$out/unit_interp/vectors_$seed" \
@@ -172,8 +183,10 @@ done
 # shellcheck disable=SC2086
 python3 dv/unit/dpd/dpd_vectors.py gen $dpd_tests --dir "$out/unit_dpd" \
   >"$out/unit_dpd/vectors.log" 2>&1 || stimulus_ok=0
+python3 dv/unit/tr/tr_vectors.py "$out/unit_tr/vectors" "$tr_seed" \
+  >"$out/unit_tr/vectors.log" 2>&1 || stimulus_ok=0
 if [ $stimulus_ok -eq 0 ]; then
-  echo "FAIL stimulus: unit vector generation failed (logs in $out/unit_interp and $out/unit_dpd)"
+  echo "FAIL stimulus: unit vector generation failed (logs in $out/unit_interp, $out/unit_dpd and $out/unit_tr)"
 fi
 
 if built tb_top; then
@@ -212,6 +225,10 @@ if built unit_dpd; then
       +verilator+rand+reset+2 +verilator+seed+1 &
   done
 fi
+if built unit_tr; then
+  wait_slot
+  run_unit unit_tr "seed$tr_seed" +VECTORS="$out/unit_tr/vectors" &
+fi
 wait
 
 run_failures=()
@@ -246,6 +263,142 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   >"$out/annotate.log" 2>&1 || echo "annotated report failed (log $out/annotate.log)"
 
 # -----------------------------------------------------------------------------
+# Exclusions
+# -----------------------------------------------------------------------------
+# Each marker is looked up in the current source and written out as the lines
+# it covers, one "file line" pair a line. Problems go to exclusion_errors.txt.
+awk -v lines_out="$out/excluded_lines.txt" -v ranges_out="$out/excluded_ranges.txt" \
+  -v errors_out="$out/exclusion_errors.txt" '
+  function problem(text) {
+    printf "%s: %s\n", entry, text > errors_out
+    errors++
+  }
+
+  function mark(first, last, n) {
+    printf "%s:%d-%d %s\n", file, first, last, marker > ranges_out
+    for (n = first; n <= last; n++) printf "%s %d\n", file, n > lines_out
+    found++
+  }
+
+  # `ifndef SYNTHESIS blocks, through the matching `endif
+  function mark_assertions(n, depth, first) {
+    depth = 0
+    for (n = 1; n <= size; n++) {
+      if (depth == 0) {
+        if (source[n] ~ /^[[:space:]]*`ifndef[[:space:]]+SYNTHESIS([[:space:]]|$)/) {
+          first = n
+          depth = 1
+        }
+        continue
+      }
+      if (source[n] ~ /^[[:space:]]*`if(n?def)[[:space:]]/) depth++
+      if (source[n] ~ /^[[:space:]]*`endif/ && --depth == 0) mark(first, n)
+    }
+  }
+
+  # The `ifdef NAME branch, ending before its `else, `elsif or `endif
+  function mark_ifdef(name, n, depth, first) {
+    depth = 0
+    for (n = 1; n <= size; n++) {
+      if (depth == 0) {
+        if (source[n] ~ ("^[[:space:]]*`ifdef[[:space:]]+" name "([[:space:]]|$)")) {
+          first = n
+          depth = 1
+        }
+        continue
+      }
+      if (source[n] ~ /^[[:space:]]*`if(n?def)[[:space:]]/) depth++
+      if (depth == 1 && source[n] ~ /^[[:space:]]*`(else|elsif)/) {
+        mark(first, n)
+        depth = 0
+      } else if (source[n] ~ /^[[:space:]]*`endif/ && --depth == 0) {
+        mark(first, n)
+      }
+    }
+  }
+
+  function mark_function(name, n, first) {
+    first = 0
+    for (n = 1; n <= size; n++) {
+      if (!first && source[n] ~ ("^[[:space:]]*function[[:space:]].*[^A-Za-z0-9_]" name "[[:space:]]*\\(")) {
+        first = n
+      } else if (first && source[n] ~ /^[[:space:]]*endfunction/) {
+        mark(first, n)
+        first = 0
+      }
+    }
+  }
+
+  function mark_text(text, after, n, hits, first) {
+    hits = 0
+    for (n = 1; n <= size; n++) {
+      if (index(source[n], text)) {
+        hits++
+        first = n
+      }
+    }
+    if (hits > 1) {
+      problem(sprintf("text found on %d lines", hits))
+      found = -1
+    } else if (hits == 1) {
+      mark(first, first + after)
+    }
+  }
+
+  /^[[:space:]]*(#|$)/ { next }
+
+  {
+    entries++
+    entry = $0
+    sub(/[[:space:]]+$/, "", entry)
+    file = $1
+    if (match($0, /^[^[:space:]]+[[:space:]]+text:"[^"]*"\+[0-9]+/)) {
+      marker = substr($0, 1, RLENGTH)
+      sub(/^[^[:space:]]+[[:space:]]+/, "", marker)
+      reason = substr($0, RLENGTH + 1)
+    } else {
+      marker = $2
+      reason = $0
+      sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+[^[:space:]]+/, "", reason)
+    }
+    gsub(/^[[:space:]]+|[[:space:]]+$/, "", reason)
+    if (reason == "") problem("no reason")
+
+    size = 0
+    delete source
+    while ((status = (getline text < file)) > 0) source[++size] = text
+    close(file)
+    if (status < 0) {
+      problem("missing file")
+      next
+    }
+
+    found = 0
+    if (marker == "assertions") {
+      mark_assertions()
+    } else if (marker ~ /^ifdef:/) {
+      mark_ifdef(substr(marker, 7))
+    } else if (marker ~ /^function:/) {
+      mark_function(substr(marker, 10))
+    } else if (marker ~ /^text:"/) {
+      split(marker, part, "\"")
+      mark_text(part[2], substr(part[3], 2) + 0)
+    } else {
+      problem("unknown marker")
+      next
+    }
+    if (found == 0) problem("marker not found")
+  }
+
+  END {
+    printf "" > lines_out
+    printf "" > ranges_out
+    printf "" > errors_out
+  }
+' "$exclusions"
+exclusion_entries=$(grep -cvE '^[[:space:]]*(#|$)' "$exclusions")
+
+# -----------------------------------------------------------------------------
 # Line and branch totals for rtl/
 # -----------------------------------------------------------------------------
 # Lines are the DA records of the lcov report. Branches are the if, else and
@@ -257,20 +410,14 @@ tr '\001\002' '|=' <"$out/merged.dat" |
   sed -E 's/ (branch|line)\|page=[^|]*\|o=/ /' >"$out/branches.txt"
 
 awk -v threshold="$threshold" -v report="$out/summary.txt" -v gaps="$out/gaps.txt" \
-  -v exclusions="$exclusions" -v branch_list="$out/branches.txt" '
+  -v exclusions="$out/excluded_lines.txt" -v branch_list="$out/branches.txt" \
+  -v count="$exclusion_entries" '
   function percent(hit, total) {
     return total == 0 ? 100 : 100 * hit / total
   }
 
   FILENAME == exclusions {
-    if ($0 ~ /^[[:space:]]*(#|$)/) next
-    split($1, spec, ":")
-    split(spec[2], range, "-")
-    if (range[2] == "") range[2] = range[1]
-    count++
-    if (NF < 2) bad_reason++
-    if (system("test -f " spec[1]) != 0) bad_file++
-    for (line = range[1]; line <= range[2]; line++) excluded[spec[1], line] = 1
+    excluded[$1, $2] = 1
     next
   }
 
@@ -341,12 +488,15 @@ awk -v threshold="$threshold" -v report="$out/summary.txt" -v gaps="$out/gaps.tx
     status = ""
     if (line_pct < threshold) status = status sprintf("; lines %.1f%% below %d%%", line_pct, threshold)
     if (branch_pct < threshold) status = status sprintf("; branches %.1f%% below %d%%", branch_pct, threshold)
-    if (bad_reason) status = status sprintf("; %d exclusions without a reason", bad_reason)
-    if (bad_file) status = status sprintf("; %d exclusions name a missing file", bad_file)
     if (status != "") print substr(status, 3)
   }
-' "$exclusions" "$out/branches.txt" "$out/merged.info" >"$out/line_status.txt"
+' "$out/excluded_lines.txt" "$out/branches.txt" "$out/merged.info" >"$out/line_status.txt"
 cat "$out/summary.txt"
+if [ -s "$out/exclusion_errors.txt" ]; then
+  echo
+  echo "Exclusions not resolved:"
+  sed 's/^/  /' "$out/exclusion_errors.txt"
+fi
 
 # -----------------------------------------------------------------------------
 # Cover points
@@ -372,6 +522,8 @@ done <"$out/cover_points.txt"
 # -----------------------------------------------------------------------------
 reasons=()
 [ -s "$out/line_status.txt" ] && reasons+=("$(cat "$out/line_status.txt")")
+[ -s "$out/exclusion_errors.txt" ] &&
+  reasons+=("$(wc -l <"$out/exclusion_errors.txt") exclusions not resolved")
 [ ! -s "$out/cover_points.txt" ] && reasons+=("no cover points in the database")
 [ ${#missed[@]} -gt 0 ] && reasons+=("cover points missed: ${missed[*]}")
 [ ${#build_failures[@]} -gt 0 ] && reasons+=("builds failed: ${build_failures[*]}")
