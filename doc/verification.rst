@@ -136,6 +136,22 @@ the model.
    * - ``tr_reset_mid_traffic``
      - reset during TR and a kernel reload after it
 
+2.3 Coverage
+------------
+
+``make coverage`` builds every unit testbench and the top-level testbench with
+Verilator line and branch coverage, runs every unit test and every top-level
+case, merges the results and counts ``rtl/`` only. Exclusions are listed in
+``dv/coverage/exclusions.txt``, each keyed by a marker in the source (an
+assertion block, a synthesis-only branch, a function or a unique line) and
+given a reason. Saturation branches that end in ``return`` are among them,
+because Verilator does not count them, so saturation of the filters and of TR
+is not measured by coverage. The test plan's cover points are bound into the
+top-level build (``dv/coverage/cover_points.sv``) and read from the coverage
+database. The last run gave 100% of lines, 99.6% of branches and all 31 cover
+points. The two branches missed are a bank write past the last coefficient
+index and a VALID write to a slot that is already valid.
+
 3 Correctness Properties
 ========================
 

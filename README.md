@@ -78,6 +78,11 @@ The figures below were measured by the make target named with each.
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.6 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 0.0002 dB | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (unit test) | `make test` | 3,378 cycles | 4,128 (half the symbol period) |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 100% (1,461 of 1,461) | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 99.6% (457 of 459) | 90% |
+| Test-plan cover points hit | `make coverage` | 31 of 31 | all |
+| Mutants killed or proved equivalent (36 rows, two waived) | `make mutants` | 36 of 36 | all, at most two waived |
+| Formal proofs of buffer rotation and bank locks (k-induction) | `make formal` | 9 of 9 proved | all |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
