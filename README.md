@@ -47,7 +47,8 @@ The features below are built and tested at the top level.
 The specification is in `doc/`: the interface and register map
 (`doc/interface.rst`), the datapath numerics (`doc/datapath.rst`), the
 architecture (`doc/architecture.rst`), the adaptation rules
-(`doc/adaptation.rst`) and the design review (`doc/design_review.rst`). The C
+(`doc/adaptation.rst`), the verification plan (`doc/verification.rst`) and
+the design review (`doc/design_review.rst`). The C
 register header is `sw/tdv_regs.h`, generated from the register tables by
 `sw/gen_regs_header.py`.
 
@@ -62,15 +63,18 @@ Yosys with `read_slang`, Verible and the IHP SG13G2 kit under `PDK_ROOT`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation and macro builds |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | model self-tests, filter checks, unit tests, DPD testbench and top-level tests |
+| `make test` | model self-tests, filter checks, unit tests, DPD testbench, top-level tests and mutants |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points |
+| `make formal` | SymbiYosys proofs of buffer rotation and bank locks, and the same properties as SVA |
+| `make mutants` | the mutant table, each row against its unit test |
 | `make dpd-figures` | DPD bit-exactness and NMSE against the floating-point model |
-| `make synth` | OpenROAD flow synthesis and slow-corner timing of one module |
+| `make synth DESIGN=tdv_dpd` | OpenROAD flow synthesis of one module and its slow-corner timing before placement |
 
 ## Measured results
 
 The figures below were measured by the make target named with each.
 
-| Figure | Target | Result | Target |
+| Figure | Make target | Result | Required |
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
