@@ -98,7 +98,7 @@ yet built.
 | Item | Reason |
 | --- | --- |
 | Adaptation path not built | capture, alignment, regression, solver and sequencer are specified but absent; the adaptation registers at 0x200 to 0x26C answer PSLVERR, and the closed-loop and solver targets are not measured |
-| Predistorter timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_dpd` gave -50.2 ns on the unplaced, unbuffered netlist, on the knot fetch whose select drives 478 loads; the fetch has since been given its own stage, and the check is repeated below once it finishes |
+| Predistorter timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_dpd` gave -50.2 ns on the unplaced, unbuffered netlist, on the knot fetch whose select drives 478 loads; the fetch has since been given its own stage, and a second run on that version was stopped after 70 minutes in ABC without a result |
 | TR engine timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_tr_engine` gave -40.8 ns on an earlier version (lane rotation and multiply in one stage), and -8.8 ns after the rotation moved off the multiplier input; the worst path is now the kernel write mask, one register driving 512 macro mask pins, whose slew stretches the macro setup, then a gather select with 426 loads; both are unbuffered in the unplaced netlist, and the mask register should be replicated per bank |
 | Whole-block synthesis not finished | `make synth` on `tdv_top` was stopped after more than 80 minutes in ABC; about 600,000 cells are expected, so layout must run unit by unit |
 | Layout not run | `make pnr` is not yet written |
