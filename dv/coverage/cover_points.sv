@@ -34,11 +34,6 @@ module tdv_cover_points
 
   localparam logic [LIM_GAIN_W-1:0] GAIN_ONE = LIM_GAIN_W'(1 << SAMPLE_FRAC);
 
-  // Exit field of the TR statistics
-  localparam logic [TR_EXIT_W-1:0] EXIT_CLEAR    = TR_EXIT_W'(1);
-  localparam logic [TR_EXIT_W-1:0] EXIT_DEADLINE = TR_EXIT_W'(2);
-  localparam logic [TR_EXIT_W-1:0] EXIT_SKIPPED  = TR_EXIT_W'(3);
-
   // ---------------------------------------------------------------------------
   // Derived terms
   // ---------------------------------------------------------------------------
@@ -46,7 +41,7 @@ module tdv_cover_points
   logic                    draining;
   logic                    traffic;
   logic                    transmit;
-  logic [SIZE_CODE_W-1:0]  drain_size;
+  logic [ SIZE_CODE_W-1:0] drain_size;
   logic [GUARD_CODE_W-1:0] drain_guard;
 
   always_comb begin
@@ -150,16 +145,16 @@ module tdv_cover_points
   // ---------------------------------------------------------------------------
   c_tr_reduced :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_stat_valid && i_tr_stat_exit != EXIT_SKIPPED && i_tr_stat_passes != '0);
+      i_tr_stat_valid && i_tr_stat_exit != TR_EXIT_SKIPPED && i_tr_stat_passes != '0);
   c_tr_early_exit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_stat_valid && i_tr_stat_exit == EXIT_CLEAR);
+      i_tr_stat_valid && i_tr_stat_exit == TR_EXIT_CLEAR);
   c_tr_deadline_exit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_stat_valid && i_tr_stat_exit == EXIT_DEADLINE);
+      i_tr_stat_valid && i_tr_stat_exit == TR_EXIT_DEADLINE);
   c_tr_skipped :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_stat_valid && i_tr_stat_exit == EXIT_SKIPPED);
+      i_tr_stat_valid && i_tr_stat_exit == TR_EXIT_SKIPPED);
   c_tr_kernel_refused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_kernel_refused);
 

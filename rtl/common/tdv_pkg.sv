@@ -144,6 +144,12 @@ package tdv_pkg;
   localparam int MAX_PASSES = 32;
   localparam int PASS_W = 6;
   localparam int TR_EXIT_W = 2;
+
+  // TR exit reasons, as reported in TR_STAT0
+  localparam logic [TR_EXIT_W-1:0] TR_EXIT_COUNT = TR_EXIT_W'(0);
+  localparam logic [TR_EXIT_W-1:0] TR_EXIT_CLEAR = TR_EXIT_W'(1);
+  localparam logic [TR_EXIT_W-1:0] TR_EXIT_DEADLINE = TR_EXIT_W'(2);
+  localparam logic [TR_EXIT_W-1:0] TR_EXIT_SKIPPED = TR_EXIT_W'(3);
   localparam int TR_STEP_W = 18;  // TR step c, I or Q, 15 fraction bits
 
   function automatic logic [SLOT_IDX_W-1:0] slot_index(input logic [SYM_TYPE_W-1:0] sym_type,

@@ -4,10 +4,10 @@
 module tdv_tr_engine
   import tdv_pkg::*;
 #(
-    parameter  int STEP_W     = 18,
+    parameter  int STEP_W     = TR_STEP_W,
     localparam int LANES      = 2 * SAMPLES_PER_WORD,
     localparam int LANE_SEL_W = $clog2(LANES),
-    localparam int POWER_W    = 32
+    localparam int POWER_W    = PEAK_POWER_W
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -6,7 +6,7 @@ module tdv_tr_peak
 #(
     localparam int LANES      = 2 * SAMPLES_PER_WORD,
     localparam int LANE_SEL_W = $clog2(LANES),
-    localparam int POWER_W    = 32
+    localparam int POWER_W    = PEAK_POWER_W
 ) (
     input logic i_clk,
     input logic i_rst_n,

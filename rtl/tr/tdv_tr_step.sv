@@ -4,11 +4,11 @@
 module tdv_tr_step
   import tdv_pkg::*;
 #(
-    parameter  int STEP_W     = 18,
-    parameter  int PEAK_DELAY = 9,   // engine, last pair read to peak valid
-    localparam int POWER_W    = 32,
-    localparam int ROOT_W     = 16,
-    localparam int EXIT_W     = 2
+    parameter  int STEP_W     = TR_STEP_W,
+    parameter  int PEAK_DELAY = 9,             // engine, last pair read to peak valid
+    localparam int POWER_W    = PEAK_POWER_W,
+    localparam int ROOT_W     = SAMPLE_W,
+    localparam int EXIT_W     = TR_EXIT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -72,10 +72,6 @@ module tdv_tr_step
   localparam int READY_LEAD = 8;
   localparam int DEADLINE_MARGIN = PASS_OVERHEAD + HANDOVER + READY_LEAD;
 
-  localparam logic [EXIT_W-1:0] EXIT_COUNT = 2'd0;
-  localparam logic [EXIT_W-1:0] EXIT_CLEAR = 2'd1;
-  localparam logic [EXIT_W-1:0] EXIT_DEADLINE = 2'd2;
-  localparam logic [EXIT_W-1:0] EXIT_SKIPPED = 2'd3;
 
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
@@ -193,11 +189,11 @@ module tdv_tr_step
 
   always_comb begin
     if (count_reached) begin
-      finish_exit = EXIT_COUNT;
+      finish_exit = TR_EXIT_COUNT;
     end else if (clear) begin
-      finish_exit = EXIT_CLEAR;
+      finish_exit = TR_EXIT_CLEAR;
     end else begin
-      finish_exit = EXIT_DEADLINE;
+      finish_exit = TR_EXIT_DEADLINE;
     end
   end
 
@@ -404,7 +400,7 @@ module tdv_tr_step
     end else begin
       done_r         <= finish;
       stat_valid_r   <= finish || skip_ready;
-      evt_deadline_r <= finish && (finish_exit == EXIT_DEADLINE);
+      evt_deadline_r <= finish && (finish_exit == TR_EXIT_DEADLINE);
       if (finish) begin
         stat_passes_r <= passes_run_r;
         stat_exit_r   <= finish_exit;
@@ -412,7 +408,7 @@ module tdv_tr_step
         stat_after_r  <= root;
       end else if (skip_ready) begin
         stat_passes_r <= '0;
-        stat_exit_r   <= EXIT_SKIPPED;
+        stat_exit_r   <= TR_EXIT_SKIPPED;
         stat_before_r <= root;
         stat_after_r  <= root;
       end
