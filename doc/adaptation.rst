@@ -8,9 +8,15 @@ Turtledove-DFE Adaptation Specification
 The adaptation path trains the predistorter by indirect learning. The
 observation receiver returns the amplifier output y, the post-inverse is fitted
 so that it maps y/G back to the DPD output u, and the fitted coefficients are
-copied into the shadow bank. Capture and alignment, regression, the Cholesky
-solver and the sequencer take part in every round. The registers of section 7.6
-of the interface specification control the loop.
+copied into the shadow bank. Capture and alignment (``tdv_obs_align``),
+regression (``tdv_regress``), the Cholesky solver (``tdv_solver``) and the
+sequencer (``tdv_adapt``) take part in every round. The registers of section
+7.6 of the interface specification control the loop.
+
+A round takes one capture. Every problem of the round reads that capture again
+through replay passes, so the transmit path runs on undisturbed while the
+round is solved. The shared types and widths named below are those of
+``tdv_adapt_pkg``.
 
 2 Capture and Alignment
 =======================
@@ -18,58 +24,215 @@ of the interface specification control the loop.
 2.1 Capture
 -----------
 
-A capture records ``CAP_LEN`` triples, the DPD input x(n), its output u(n) and
-the observation y. The y memory holds 72 samples more than the others, from
-``COARSE_DELAY - 4`` to ``COARSE_DELAY + CAP_LEN + 68``, so every correlation lag
-and every Farrow tap of a full capture reads written data. Each capture records
-the bank in use at its first and last sample.
+A capture records ``CAP_LEN`` pairs of the DPD input x(n) and output u(n),
+n = 0 to ``CAP_LEN`` - 1, and ``CAP_LEN`` + 72 observed samples. The pair x(0),
+u(0) is the sample on the DPD capture taps in cycle c0, the first clock cycle
+at least four cycles after the capture is started. Pair n is taken in cycle
+c0 + n. The observed sample y_c(k) is the ``i_obs_tdata`` value in cycle
+c0 + ``COARSE_DELAY`` + k, for k = -4 to ``CAP_LEN`` + 67. The capture window
+is the span of cycles from c0 to c0 + ``COARSE_DELAY`` + ``CAP_LEN`` + 67.
 
-A capture is rejected, with ``CAPTURE_REJECT`` set and no coefficient change,
-when any of the following holds:
+The bank recorded for the capture is the bank carried by x(0). A capture is
+rejected, with ``CAPTURE_REJECT`` set and no coefficient change, when any of
+the following holds. The causes are reported together in ``CAP_STATUS``.
 
-* ``i_obs_tvalid`` is low in any cycle of the capture
-* ``i_dac_tready`` is low in any cycle of the capture
-* more than ``CLIP_LIMIT`` observed samples have I or Q at full scale
-* the bank recorded at the first and last sample differ
+.. list-table:: Capture rejection causes
+   :header-rows: 1
+   :widths: 10 18 72
 
-2.2 Delay and gain
-------------------
+   * - Bit
+     - Cause
+     - Condition
+   * - 0
+     - ``GAP``
+     - ``i_obs_tvalid`` is low in a cycle that carries a y_c sample
+   * - 1
+     - ``STALL``
+     - a DAC transfer is missing (``i_dac_tready`` low) in any cycle of the
+       capture window
+   * - 2
+     - ``CLIP``
+     - more than ``CLIP_LIMIT`` of the y_c samples have I or Q equal to
+       -32768 or 32767
+   * - 3
+     - ``BANK``
+     - x(``CAP_LEN`` - 1) carries another bank than x(0)
 
-The integer delay d0 in [0, 64) maximizes |R(d)|^2, with R(d) the sum of
-y(n + d) conj(u(n)) over ``CORR_LEN`` samples. The fractional delay comes from a
-parabolic fit of |R| around d0, and a cubic Farrow filter resamples y at that
-delay. The complex gain G is the least-squares gain from x to the resampled y.
-Each replay pass streams y/G, x and u, and accumulates the error sum E of
-|y/G - x|^2 and the power P of x. E/P is the output NMSE of the bank recorded by
-the capture, and the pair (E, P) is stored with that bank number.
+A rejected capture ends with the window. An accepted one goes on to alignment
+and ends with ``CAPTURE_DONE``.
 
-3 Regression and Solver
-=======================
+2.2 Integer delay
+-----------------
 
-The accumulator builds the columns of the post-inverse for one of three
-problems (32 knot gains, 8 output taps, or 16 real input-tap parameters in a
-Gauss-Newton step) in block floating point with 48-bit accumulators. A scan pass
-counts the samples under each knot.
+The correlation at lag d is
 
-Knots are then classed by their counts against ``KNOT_MIN_COUNT``. A knot with
-enough samples is trained. A sparse knot below the highest trained knot is held
-at its working value and left out of the problem. A sparse knot above the
-highest trained knot is left out of the problem and set to the gain solved for
-the highest trained knot. This extrapolation lets the drive, and so the
-coverage of the upper knots, grow from round to round. A capture with fewer
-trained knots than ``KNOT_MIN_OCCUPIED`` is rejected with ``KNOT_REJECT``.
+``R(d) = sum over n = 0 to CORR_LEN - 1 of y_c(n + d) conj(u(n))``
 
-Each problem is posed for the change from the working coefficients. The solver
-factors A + lambda (D + epsilon mean(D) I) = L L^H for up to 32 unknowns with
-D the diagonal of A, and rejects the problem with ``SOLVER_REJECT`` when the
-smallest L_jj^2 over the largest is below ``PIVOT_MIN`` x 2^-32. A rejected
-solution is never used. The solver meets a relative residual of 2^-18 against
-a double-precision solve up to condition number 1e4.
+with exact products and sums. The delay d0 is the lag in 0 to 63 with the
+largest ``|Rt(d)|^2``, where ``Rt(d) = floor(R(d) / 2^16)`` for I and Q
+separately. The lowest lag wins a tie. R is also formed at lags -1 and 64 for
+the fit below.
 
-4 Sequencer
+2.3 Fractional delay
+--------------------
+
+With ``a = |Rt(d0 - 1)|``, ``b = |Rt(d0)|`` and ``c = |Rt(d0 + 1)|``, the
+fractional delay is
+
+``delta = (a - c) / (2 (a - 2 b + c))``
+
+limited to the range -0.5 to 0.5 - 2^-16, and zero when the denominator is not
+negative. It is held with 16 fraction bits. The total delay is D = d0 + delta,
+its integer part is ``m = floor(D)`` and ``mu = D - m`` lies in [0, 1).
+
+2.4 Resampling
+--------------
+
+A cubic Lagrange Farrow filter gives the resampled observation
+
+``yr(n) = sum over k = -1 to 2 of h_k(mu) y_c(n + m + k)``
+
+with ``h_-1 = -mu (mu - 1) (mu - 2) / 6``, ``h_0 = (mu + 1) (mu - 1) (mu - 2) / 2``,
+``h_1 = -(mu + 1) mu (mu - 2) / 2`` and ``h_2 = (mu + 1) mu (mu - 1) / 6``.
+
+2.5 Gain and replay
+-------------------
+
+The complex gain is the least-squares gain from x to yr over the whole capture,
+``G = sum yr(n) conj(x(n)) / sum |x(n)|^2``. Each replay pass streams, for
+n = 0 to ``CAP_LEN`` - 1, the triple of ``z(n) = yr(n) / G``, x(n) and u(n). z is
+signed with 15 fraction bits in 18 bits (``zsample_t``), rounded and saturated.
+
+Every pass, and the pass that ends alignment, accumulates
+
+* ``E = sum of (zi - xi)^2 + (zq - xq)^2``, each difference saturated to 17
+  bits
+* ``P = sum of xi^2 + xq^2``
+
+over all n, with z and x taken as integers of their 15-fraction-bit formats, so
+E and P are in units of 2^-30. Both are 48-bit unsigned and cannot overflow.
+The values of the alignment pass are the capture's result, stored with the
+capture's bank.
+
+2.6 Accuracy
+------------
+
+The integer delay, the bank, the causes and P are exact. The other results
+may differ from the same equations evaluated in double precision on the same
+capture by no more than the bounds below.
+
+.. list-table:: Alignment accuracy
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Bound
+   * - delta
+     - 2^-10
+   * - G
+     - 2^-12 of abs(G)
+   * - z
+     - sum of abs(z - z_ref)^2 at most 2^-20 of the sum of abs(z_ref)^2
+   * - E
+     - 0.02 E_ref + 2^-22 P
+
+3 Regression
+============
+
+3.1 Post-inverse
+----------------
+
+The regression accumulator fits the post-inverse, which has the form of the
+DPD (datapath specification, section 4) driven by z. With the working
+coefficients h_in, K, h_out and S (``dpd_bank_t``) it computes, for every
+replay sample,
+
+* ``v(n) = sum over t of h_in(t) z(n - t)``
+* s(n) and f(n) from ``|v(n)|`` and S as in the datapath specification
+* ``G(n) = K(s) (1 - f) + K(s + 1) f``, ``w(n) = v(n) G(n)``
+* ``p(n) = sum over t of h_out(t) w(n - t)`` and the residual ``e(n) = u(n) - p(n)``
+
+The first ``HISTORY`` = 14 samples of a pass fill the filter histories and
+enter no sum. Every sum of this section runs over n = 14 to ``CAP_LEN`` - 1.
+
+3.2 Problems
+------------
+
+Each problem is posed for the change of its unknowns from the working
+coefficients, with the columns phi_j below and the target e.
+
+.. list-table:: Regression problems
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Problem
+     - Unknowns
+     - Column
+   * - ``PROB_KNOTS``
+     - trained knots, complex
+     - ``phi_k(n) = sum over t of h_out(t) v(n - t) B_k(n - t)``, with
+       B_k the hat weight of knot k (1 - f on knot s, f on knot s + 1)
+   * - ``PROB_HOUT``
+     - 8 taps, complex
+     - ``phi_t(n) = w(n - t)``
+   * - ``PROB_HIN``
+     - 16 real parameters
+     - the derivative of p(n) by the real and the imaginary part of each
+       h_in tap, through the gain slope ``G' = (K(s + 1) - K(s)) S``:
+       ``dw = G dv + v G' Re(conj(v) dv) / |v|``
+
+The Gram matrix is ``A(i, j) = sum conj(phi_i) phi_j`` and the cross vector
+``b(i) = sum conj(phi_i) e``. For ``PROB_HIN`` both are real, ``Re`` of the
+same sums.
+
+3.3 Knot classing
+-----------------
+
+The scan pass counts the samples n whose segment s(n) places weight on each
+knot (a sample counts for knots s and s + 1). Knots are classed by these counts
+against ``KNOT_MIN_COUNT``. A knot with enough samples is trained. A sparse knot
+below the highest trained knot is held at its working value and left out of
+the problem. A sparse knot above the highest trained knot is left out of the
+problem and set to the gain solved for the highest trained knot. This
+extrapolation lets the drive, and so the coverage of the upper knots, grow
+from round to round. A capture with fewer trained knots than
+``KNOT_MIN_OCCUPIED`` is rejected with ``KNOT_REJECT``. Unknown j of the knot
+problem is the j-th trained knot in increasing order.
+
+3.4 Block floating point
+------------------------
+
+Column j is scaled by a block exponent c_j, and the target by c_t, found in the
+scan pass, so that every scaled value fits a signed 16-bit mantissa. The
+accumulator then holds ``M(i, j) = A(i, j) 2^-(c_i + c_j)`` and
+``m(i) = b(i) 2^-(c_i + c_t)`` in 48-bit signed accumulators, which cannot
+overflow over 16384 samples. The solution of the mantissa system is turned
+back into coefficient units by ``delta_j = x_j 2^(c_t - c_j)``.
+
+4 Solver
+========
+
+The sequencer poses each problem for the change from the working
+coefficients, so the Tikhonov term pulls toward the coefficients in use. On
+the mantissa system the solver factors
+
+``M + lambda (D + epsilon mean(D) I) = L L^H``
+
+for n of 1 to 32 unknowns, where D is the diagonal of M, lambda is
+``ADAPT_LAMBDA`` and epsilon is ``ADAPT_EPSILON``, and then solves by forward and
+back substitution. The problem is rejected with ``SOLVER_REJECT`` when the
+smallest ``L_jj^2`` over the largest is below ``PIVOT_MIN`` x 2^-32, and a
+rejected solution is never used. The solution x_j, complex, is given as a
+32-bit signed mantissa per part with a shared exponent per unknown
+(``csolution_t``). Its relative error against a double-precision solve of the
+same regularized system, ``|x - x_ref| / |x_ref|`` in the 2-norm, is at most
+2^-18 for condition numbers up to 1e4. A 32-unknown solve finishes within
+50,000 cycles.
+
+5 Sequencer
 ===========
 
-4.1 Round
+5.1 Round
 ---------
 
 In adaptive mode the sequencer owns the shadow bank and runs rounds until
@@ -90,11 +253,12 @@ use was written by the sequencer and has not yet been judged.
    worse when E_new P_prev 2^15 > E_prev P_new (2^15 + ``NMSE_MARGIN``). Then
    switch back to the previous bank, wait for its switch-done, set
    ``ROLLBACK``, clear the flag and end the round. Otherwise clear the flag.
-4. Solve the knots, then the output filter, then take one Gauss-Newton step for
-   the input filter, ``ADAPT_ITERS`` times. A rejection ends the round with no
-   write.
-5. Damp, so each new coefficient is the working one plus ``ADAPT_DAMPING``
-   times the change.
+4. Copy the bank in use into the working coefficients. Solve the knots, then
+   the output filter, then take one Gauss-Newton step for the input filter,
+   ``ADAPT_ITERS`` times, each solution updating the working coefficients
+   before the next problem. A rejection ends the round with no write.
+5. Damp, so each new coefficient is the coefficient in use plus
+   ``ADAPT_DAMPING`` times the change to the working one.
 6. Write the shadow bank, request a switch, wait for switch-done, record the old
    bank as the previous bank, set the unchecked flag, count the round and set
    ``ROUND_DONE``.
@@ -102,17 +266,67 @@ use was written by the sequencer and has not yet been judged.
 The shadow bank is never written while the unchecked flag is set, because the
 previous bank is then the only copy known to be good.
 
-4.2 Final check
+5.2 Final check
 ---------------
 
 After the last counted round, steps 1 to 3 run once more as a check of the bank
 that round wrote, with the same rollback. Only then does the sequencer stop and
 set ``ADAPT_DONE``.
 
-4.3 Leaving adaptive mode
+5.3 Leaving adaptive mode
 -------------------------
 
 Leaving adaptive mode or writing ``STOP`` ends the sequence at the next step
 boundary. A bank write that has not completed is abandoned without a switch
 request, and ``ADAPT_STATUS`` keeps the unchecked flag so that software can
 judge or restore the bank in use.
+
+6 Unit Interfaces
+=================
+
+6.1 Capture and replay
+----------------------
+
+``tdv_obs_align`` takes the DPD capture taps (x, u, the sample's bank and the
+transfer flag) and the observation stream. The sequencer starts a capture with
+a one-cycle pulse, which is ignored while the unit is busy. ``o_busy`` is high
+from the start until the result is final and during every replay pass, and the
+capture memories are not read over APB while it is high. ``o_capture_done``
+pulses once per capture, accepted or rejected, and ``o_result``
+(``capture_result_t``) holds from that pulse until the next start.
+
+A replay pass is requested with a one-cycle pulse and delivers ``CAP_LEN``
+triples (``replay_t``) under valid and ready, with ``first`` on n = 0 and
+``last`` on n = ``CAP_LEN`` - 1. A triple is transferred in a cycle with both
+valid and ready high.
+
+The APB read port takes a one-cycle request with a memory select (0 x, 1 u,
+2 y) and an index, and returns the word exactly three cycles later. Index k of
+y is y_c(k - 4).
+
+6.2 Regression and solver
+-------------------------
+
+``tdv_regress`` takes a start pulse, the problem and the working coefficients,
+which hold from the start until done. It requests its own replay passes. At
+the end it writes the upper triangle of M, row at most column, and the vector
+m into the solver through the solver's load port, one entry a cycle, and
+pulses done with the number of unknowns, the trained-knot mask, the block
+exponents and the knot rejection flag. A rejected problem loads nothing.
+
+``tdv_solver`` takes a start pulse with the number of unknowns and the
+register settings, pulses done with a reject flag, and holds its solution until
+the next accepted solve. A rejected solve changes nothing that the solution
+read port returns. The read port returns unknown j one cycle after j is
+presented. The load port is written only while the solver is not busy.
+
+6.3 Sequencer
+-------------
+
+``tdv_adapt`` reads both DPD banks, writes the shadow bank one word a cycle
+through the same port as the register file, and requests switches. It writes
+only while ``CTRL.DPD_MODE`` selects adaptive, so a write from APB and one from
+the sequencer never meet. It takes the start, stop and capture commands of
+``ADAPT_CTRL`` and reports its step, round count, busy and unchecked flags and
+one-cycle events for the status bits of section 7.3 of the interface
+specification.

@@ -319,6 +319,11 @@ listed below, which insert wait states.
      - exactly one
    * - Write of ``KDATA``
      - up to 8, while the kernel write queue is full
+   * - Read of ``KDATA``
+     - until the kernel store has a free cycle after the queued writes, at
+       most 2,100
+   * - Read of ``CAP_X``, ``CAP_U`` or ``CAP_Y``
+     - exactly three
 
 ``o_apb_pready`` is low in reset. An access may start in the first cycle after
 reset ends.
@@ -340,7 +345,11 @@ transfers. An erroring write changes no state.
   or while ``CTRL.DPD_MODE`` selects adaptive
 * a write of ``KDATA`` whose address falls in a slot that is valid or busy
   (section 10)
-* a read of ``CAP_X``, ``CAP_U`` or ``CAP_Y`` while a capture is running
+* a read of ``CAP_X``, ``CAP_U`` or ``CAP_Y`` while the capture memories are
+  busy (``CAP_STATUS.BUSY``)
+* a read of ``CAP_X`` or ``CAP_U`` with ``CAP_ADDR`` at or above ``CAP_LEN``, or of
+  ``CAP_Y`` with ``CAP_ADDR`` at or above ``CAP_LEN`` + 72
+* a write of ``ADAPT_CTRL.START`` while ``CTRL.DPD_MODE`` does not select adaptive
 
 A read never errors at a mapped address. Bits of a register that are not
 defined read as zero and are ignored on write. Read-only fields of a register
@@ -771,8 +780,8 @@ signed with 14 fraction bits (Q2.14), so unity is 0x4000.
      - W
      - none
      - A write stores the sample at ``KADDR`` and increments ``KADDR`` by one
-       (wrapping). A refused write does not increment. A read returns zero and
-       also increments ``KADDR``, because the kernel store has no read port.
+       (wrapping). A refused write does not increment. A read returns the
+       sample at ``KADDR``, after every queued write, and increments ``KADDR``.
    * - ``KSTATUS``
      - 0
      - ``EMPTY``
@@ -825,12 +834,14 @@ The adaptation registers are listed below.
      - ``ADAPT_CTRL``
      - W1
      - 0
-     - Bit 0 ``START``, bit 1 ``STOP``
+     - Bit 0 ``START`` (adaptive mode only), bit 1 ``STOP``, bit 2 ``CAPTURE``
+       (one capture and alignment, in any mode, while the sequencer is idle)
    * - 0x204
      - ``ADAPT_STATUS``
      - RO
      - 0
-     - Bits 3:0 step, 15:8 round count, 16 busy, 17 unchecked switch
+     - Bits 3:0 step, 15:8 round count, 16 busy, 17 unchecked switch, 18
+       previous bank
    * - 0x208
      - ``ADAPT_ROUNDS``
      - RW
@@ -920,7 +931,21 @@ The adaptation registers are listed below.
      - ``ALIGN``
      - RO
      - 0
-     - Bits 5:0 integer delay, bits 31:16 fractional delay (16 fraction bits)
+     - Bits 5:0 integer delay d0, bits 31:16 fractional delay delta, signed
+       with 16 fraction bits
+   * - 0x258
+     - ``GAIN``
+     - RO
+     - 0
+     - Complex gain G of the last accepted capture, I in bits 15:0 and Q in
+       bits 31:16, signed with 12 fraction bits, saturated
+   * - 0x25C
+     - ``CAP_STATUS``
+     - RO
+     - 0
+     - Bits 3:0 rejection causes of the last capture (adaptation specification,
+       section 2.1), bit 7 ``BUSY``, bit 8 bank of the last capture, bits
+       30:16 clipped observation samples of the last capture
    * - 0x260
      - ``CAP_ADDR``
      - RW

@@ -1,4 +1,5 @@
 rtl/common/tdv_pkg.sv
+rtl/common/tdv_adapt_pkg.sv
 rtl/common/tdv_ram_1p.sv
 rtl/common/tdv_isqrt.sv
 rtl/common/tdv_power.sv

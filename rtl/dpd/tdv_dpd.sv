@@ -31,6 +31,8 @@ module tdv_dpd
     output csample_t                         o_tap_u,
     output logic                             o_tap_valid,
     output logic                             o_tap_marker,
+    output logic                             o_tap_bank,
+    output dpd_bank_t [   DPD_NUM_BANKS-1:0] o_banks,
     output csample_t                         o_sample,
     output logic                             o_marker
 );
@@ -222,6 +224,8 @@ module tdv_dpd
   assign o_tap_u      = sample_r;
   assign o_tap_valid  = i_enable;
   assign o_tap_marker = side_r[STAGE_OUT].marker;
+  assign o_tap_bank   = side_r[STAGE_OUT].bank;
+  assign o_banks      = banks;
 
   // ---------------------------------------------------------------------------
   // Assertions
