@@ -13,7 +13,7 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.md"
 
-UNITS = ["intake", "guard", "interp", "dpd", "regs", "common", "tr"]
+UNITS = ["intake", "guard", "interp", "dpd", "regs", "common", "tr", "align", "regress", "solver", "adapt"]
 TOTAL = 30
 SEED = 20261220
 
@@ -25,6 +25,10 @@ UNIT_TESTS = {
     "dpd": "dv/unit/dpd/run.sh",
     "regs": "dv/unit/regs/run.sh",
     "tr": "dv/unit/tr/run.sh",
+    "align": "dv/unit/align/run.sh",
+    "regress": "dv/unit/regress/run.sh",
+    "solver": "dv/unit/solver/run.sh",
+    "adapt": "dv/unit/adapt/run.sh",
 }
 
 # Shared blocks are caught by the unit that uses them
