@@ -1,0 +1,715 @@
+// =============================================================================
+// tdv_adapt.sv : adaptation sequencer
+// =============================================================================
+module tdv_adapt
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+  import tdv_adapt_seq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and commands. The solver and regression fields of the
+    // settings are wired to those units directly.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input adapt_cfg_t                i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [COARSE_W-1:0] i_coarse_delay,
+    input dpd_mode_e                 i_mode,
+    input logic                      i_cmd_start,
+    input logic                      i_cmd_stop,
+    input logic                      i_cmd_capture,
+
+    // DPD banks and switch
+    input dpd_bank_t [DPD_NUM_BANKS-1:0] i_banks,
+    input logic                          i_active_bank,
+    input logic      [DPD_NUM_BANKS-1:0] i_bank_locked,
+    input logic                          i_switch_done,
+    input logic                          i_switch_timeout,
+    input logic                          i_sw_wr_en,
+    input logic                          i_sw_wr_bank,
+
+    output logic                    o_coef_wr_en,
+    output logic                    o_coef_wr_bank,
+    output logic [BANK_INDEX_W-1:0] o_coef_wr_index,
+    output logic [ COEF_DATA_W-1:0] o_coef_wr_data,
+    output logic                    o_switch_req,
+
+    // Capture and alignment
+    output logic            o_capture_start,
+    input  logic            i_capture_busy,
+    input  logic            i_capture_done,
+    // Only the cause, the bank, E and P of a capture decide anything here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  capture_result_t i_capture_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            i_read_active,
+
+    // Regression
+    output logic                            o_regress_start,
+    output problem_e                        o_problem,
+    output dpd_bank_t                       o_work,
+    input  logic                            i_regress_done,
+    input  logic                            i_knot_reject,
+    input  logic        [UNKNOWN_CNT_W-1:0] i_regress_size,
+    input  logic        [    NUM_KNOTS-1:0] i_trained,
+    input  logic signed [    BFP_EXP_W-1:0] i_col_exp      [MAX_UNKNOWNS],
+    input  logic signed [    BFP_EXP_W-1:0] i_rhs_exp,
+
+    // Solver
+    output logic                           o_solver_start,
+    output logic       [UNKNOWN_CNT_W-1:0] o_solver_size,
+    output logic       [UNKNOWN_IDX_W-1:0] o_sol_idx,
+    input  logic                           i_solver_done,
+    input  logic                           i_solver_reject,
+    input  csolution_t                     i_sol,
+
+    // Status
+    output adapt_step_e                o_step,
+    output logic        [ROUNDS_W-1:0] o_round_count,
+    output logic                       o_busy,
+    output logic                       o_unchecked,
+    output logic                       o_prev_bank,
+
+    // One-cycle events
+    output logic o_evt_capture_done,
+    output logic o_evt_capture_reject,
+    output logic o_evt_knot_reject,
+    output logic o_evt_solver_reject,
+    output logic o_evt_round_done,
+    output logic o_evt_rollback,
+    output logic o_evt_adapt_done,
+    output logic o_evt_check_failed
+);
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  seq_state_e                       state_r;
+  seq_state_e                       state_nxt;
+  problem_e                         problem_r;
+  problem_e                         problem_nxt;
+  logic        [       ITERS_W-1:0] iter_r;
+  logic        [       ITERS_W-1:0] iter_nxt;
+  logic        [      ROUNDS_W-1:0] round_r;
+  logic        [      ROUNDS_W-1:0] round_nxt;
+  logic        [       ITERS_W-1:0] fail_r;
+  logic        [       ITERS_W-1:0] fail_nxt;
+  logic                             unchecked_r;
+  logic                             unchecked_nxt;
+  logic                             prev_bank_r;
+  logic                             prev_bank_nxt;
+  logic                             live_bank_r;
+  logic                             live_bank_nxt;
+  logic                             final_r;
+  logic                             final_nxt;
+  logic                             stop_r;
+  logic                             stop_nxt;
+  logic                             check_failed_r;
+  logic                             check_failed_nxt;
+  logic        [SETTLE_COUNT_W-1:0] settle_r;
+  logic        [SETTLE_COUNT_W-1:0] settle_nxt;
+  logic        [SETTLE_COUNT_W-1:0] settle_total_r;
+
+  logic        [ UNKNOWN_CNT_W-1:0] size_r;
+  logic        [     NUM_KNOTS-1:0] trained_r;
+  logic signed [     BFP_EXP_W-1:0] col_exp_r             [ MAX_UNKNOWNS];
+  logic signed [     BFP_EXP_W-1:0] rhs_exp_r;
+
+  logic        [          EP_W-1:0] ep_err_r              [DPD_NUM_BANKS];
+  logic        [          EP_W-1:0] ep_pwr_r              [DPD_NUM_BANKS];
+  logic        [ DPD_NUM_BANKS-1:0] ep_valid_r;
+
+  logic                             capture_start_nxt;
+  logic                             capture_start_r;
+  logic                             regress_start_nxt;
+  logic                             regress_start_r;
+  logic                             solver_start_nxt;
+  logic                             solver_start_r;
+  logic                             compare_start_nxt;
+  logic                             compare_start_r;
+  logic                             update_start_nxt;
+  logic                             update_start_r;
+  logic                             damp_start_nxt;
+  logic                             damp_start_r;
+  logic                             write_start_nxt;
+  logic                             write_start_r;
+  logic                             load;
+  logic                             switch_req_nxt;
+  logic                             switch_req_r;
+
+  logic                             evt_knot_reject_nxt;
+  logic                             evt_solver_reject_nxt;
+  logic                             evt_round_done_nxt;
+  logic                             evt_rollback_nxt;
+  logic                             evt_adapt_done_nxt;
+  logic                             evt_check_failed_nxt;
+  logic                             evt_capture_done_r;
+  logic                             evt_capture_reject_r;
+  logic                             evt_knot_reject_r;
+  logic                             evt_solver_reject_r;
+  logic                             evt_round_done_r;
+  logic                             evt_rollback_r;
+  logic                             evt_adapt_done_r;
+  logic                             evt_check_failed_r;
+
+  logic                             adaptive;
+  logic                             halt;
+  logic                             capture_free;
+  logic                             capture_accepted;
+  logic                             new_bank;
+  logic                             write_target;
+  logic                             write_allow;
+  logic                             own_switch_wait;
+  logic                             coef_done;
+  logic                             compare_done;
+  logic                             compare_worse;
+  logic                             writer_done;
+  logic                             writer_abandoned;
+  logic                             last_round;
+  logic                             fail_limit;
+
+  // ---------------------------------------------------------------------------
+  // Conditions
+  // ---------------------------------------------------------------------------
+  assign adaptive         = i_mode == DPD_ADAPTIVE;
+  assign halt             = stop_r || i_cmd_stop || !adaptive;
+  assign capture_free     = !i_capture_busy && !i_read_active;
+  assign capture_accepted = i_capture_result.cause == '0;
+  assign new_bank         = !prev_bank_r;
+  assign write_target     = !live_bank_r;
+  assign write_allow      = adaptive && !stop_r && !i_cmd_stop && !i_bank_locked[write_target];
+  assign own_switch_wait  = state_r == SEQ_SWITCH_WAIT || state_r == SEQ_ROLLBACK_WAIT;
+  assign load             = state_r == SEQ_COPY;
+  assign last_round       = ROUNDS_W'(round_r + 1'b1) >= i_cfg.rounds;
+  assign fail_limit       = ITERS_W'(fail_r + 1'b1) >= i_cfg.check_reject_limit;
+
+  // Settling after a switch, summed ahead of use
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_total_r <= '0;
+    end else begin
+      settle_total_r <= SETTLE_COUNT_W'(unsigned'(DPD_LATENCY + NUM_LAGS + FARROW_SPAN)) +
+          SETTLE_COUNT_W'(i_coarse_delay) + SETTLE_COUNT_W'(i_cfg.settle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round control
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_nxt             = state_r;
+    problem_nxt           = problem_r;
+    iter_nxt              = iter_r;
+    round_nxt             = round_r;
+    fail_nxt              = fail_r;
+    unchecked_nxt         = unchecked_r;
+    prev_bank_nxt         = prev_bank_r;
+    live_bank_nxt         = live_bank_r;
+    final_nxt             = final_r;
+    stop_nxt              = stop_r;
+    check_failed_nxt      = check_failed_r;
+    settle_nxt            = settle_r;
+
+    capture_start_nxt     = 1'b0;
+    regress_start_nxt     = 1'b0;
+    solver_start_nxt      = 1'b0;
+    compare_start_nxt     = 1'b0;
+    update_start_nxt      = 1'b0;
+    damp_start_nxt        = 1'b0;
+    write_start_nxt       = 1'b0;
+    switch_req_nxt        = 1'b0;
+
+    evt_knot_reject_nxt   = 1'b0;
+    evt_solver_reject_nxt = 1'b0;
+    evt_round_done_nxt    = 1'b0;
+    evt_rollback_nxt      = 1'b0;
+    evt_adapt_done_nxt    = 1'b0;
+    evt_check_failed_nxt  = 1'b0;
+
+    if (state_r != SEQ_IDLE && (i_cmd_stop || !adaptive)) begin
+      stop_nxt = 1'b1;
+    end
+
+    case (state_r)
+      SEQ_IDLE: begin
+        stop_nxt = 1'b0;
+        if (i_cmd_start && adaptive && !i_cmd_stop) begin
+          state_nxt        = SEQ_SETTLE;
+          settle_nxt       = settle_total_r;
+          round_nxt        = '0;
+          fail_nxt         = '0;
+          final_nxt        = 1'b0;
+          check_failed_nxt = 1'b0;
+        end else if (i_cmd_capture && capture_free) begin
+          capture_start_nxt = 1'b1;
+        end
+      end
+
+      // Step 1: settle, capture and align
+      SEQ_SETTLE: begin
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+        end else if (settle_r == '0) begin
+          state_nxt = SEQ_CAP_START;
+        end else begin
+          settle_nxt = settle_r - 1'b1;
+        end
+      end
+
+      SEQ_CAP_START: begin
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+        end else if (capture_free) begin
+          state_nxt         = SEQ_CAP_WAIT;
+          capture_start_nxt = 1'b1;
+        end
+      end
+
+      SEQ_CAP_WAIT: begin
+        if (i_capture_done) begin
+          if (!unchecked_r && final_r) begin
+            state_nxt          = SEQ_IDLE;
+            evt_adapt_done_nxt = 1'b1;
+          end else if (halt) begin
+            state_nxt = SEQ_IDLE;
+          end else if (capture_accepted) begin
+            state_nxt = unchecked_r ? SEQ_CHECK_START : SEQ_COPY;
+          end else if (!unchecked_r) begin
+            state_nxt  = SEQ_SETTLE;
+            settle_nxt = settle_total_r;
+          end else if (fail_limit) begin
+            state_nxt        = SEQ_ROLLBACK_REQ;
+            check_failed_nxt = 1'b1;
+          end else begin
+            state_nxt  = SEQ_SETTLE;
+            settle_nxt = settle_total_r;
+            fail_nxt   = fail_r + 1'b1;
+          end
+        end
+      end
+
+      // Steps 2 and 3: judge the bank in use against the previous one
+      SEQ_CHECK_START: begin
+        if (!ep_valid_r[new_bank]) begin
+          // The accepted capture carried another bank, so it cannot judge
+          if (fail_limit) begin
+            state_nxt        = SEQ_ROLLBACK_REQ;
+            check_failed_nxt = 1'b1;
+          end else begin
+            state_nxt  = SEQ_SETTLE;
+            settle_nxt = settle_total_r;
+            fail_nxt   = fail_r + 1'b1;
+          end
+        end else begin
+          state_nxt         = SEQ_CHECK_WAIT;
+          compare_start_nxt = 1'b1;
+        end
+      end
+
+      SEQ_CHECK_WAIT: begin
+        if (compare_done) begin
+          if (compare_worse && ep_valid_r[prev_bank_r]) begin
+            state_nxt = halt ? SEQ_IDLE : SEQ_ROLLBACK_REQ;
+          end else begin
+            unchecked_nxt = 1'b0;
+            fail_nxt      = '0;
+            if (final_r) begin
+              state_nxt          = SEQ_IDLE;
+              evt_adapt_done_nxt = 1'b1;
+            end else begin
+              state_nxt = halt ? SEQ_IDLE : SEQ_COPY;
+            end
+          end
+        end
+      end
+
+      SEQ_ROLLBACK_REQ: begin
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+        end else if (!i_bank_locked[!i_active_bank]) begin
+          state_nxt      = SEQ_ROLLBACK_WAIT;
+          switch_req_nxt = 1'b1;
+        end
+      end
+
+      SEQ_ROLLBACK_WAIT: begin
+        if (i_switch_done) begin
+          unchecked_nxt        = 1'b0;
+          fail_nxt             = '0;
+          check_failed_nxt     = 1'b0;
+          evt_rollback_nxt     = 1'b1;
+          evt_check_failed_nxt = check_failed_r;
+          if (final_r) begin
+            state_nxt          = SEQ_IDLE;
+            evt_adapt_done_nxt = 1'b1;
+          end else if (halt) begin
+            state_nxt = SEQ_IDLE;
+          end else begin
+            state_nxt  = SEQ_SETTLE;
+            settle_nxt = settle_total_r;
+          end
+        end else if (i_switch_timeout) begin
+          state_nxt        = SEQ_IDLE;
+          check_failed_nxt = 1'b0;
+        end
+      end
+
+      // Step 4: solve the three problems on the working set
+      SEQ_COPY: begin
+        state_nxt         = SEQ_REGRESS;
+        live_bank_nxt     = i_active_bank;
+        problem_nxt       = PROB_KNOTS;
+        iter_nxt          = '0;
+        regress_start_nxt = 1'b1;
+      end
+
+      SEQ_REGRESS: begin
+        if (i_regress_done) begin
+          if (i_knot_reject) begin
+            evt_knot_reject_nxt = 1'b1;
+            state_nxt           = halt ? SEQ_IDLE : SEQ_SETTLE;
+            settle_nxt          = settle_total_r;
+          end else begin
+            state_nxt        = SEQ_SOLVE;
+            solver_start_nxt = 1'b1;
+          end
+        end
+      end
+
+      SEQ_SOLVE: begin
+        if (i_solver_done) begin
+          if (i_solver_reject) begin
+            evt_solver_reject_nxt = 1'b1;
+            state_nxt             = halt ? SEQ_IDLE : SEQ_SETTLE;
+            settle_nxt            = settle_total_r;
+          end else begin
+            state_nxt        = SEQ_UPDATE;
+            update_start_nxt = 1'b1;
+          end
+        end
+      end
+
+      SEQ_UPDATE: begin
+        if (coef_done) begin
+          if (ITERS_W'(iter_r + 1'b1) < i_cfg.iters) begin
+            iter_nxt          = iter_r + 1'b1;
+            state_nxt         = SEQ_REGRESS;
+            regress_start_nxt = 1'b1;
+          end else if (halt) begin
+            state_nxt = SEQ_IDLE;
+          end else if (problem_r == PROB_HIN) begin
+            state_nxt      = SEQ_DAMP;
+            damp_start_nxt = 1'b1;
+          end else begin
+            iter_nxt          = '0;
+            problem_nxt       = (problem_r == PROB_KNOTS) ? PROB_HOUT : PROB_HIN;
+            state_nxt         = SEQ_REGRESS;
+            regress_start_nxt = 1'b1;
+          end
+        end
+      end
+
+      // Step 5: damp toward the live bank
+      SEQ_DAMP: begin
+        if (coef_done) begin
+          if (halt) begin
+            state_nxt = SEQ_IDLE;
+          end else begin
+            state_nxt       = SEQ_WRITE;
+            write_start_nxt = 1'b1;
+          end
+        end
+      end
+
+      // Step 6: write the shadow bank and switch to it
+      SEQ_WRITE: begin
+        if (writer_abandoned) begin
+          state_nxt = SEQ_IDLE;
+        end else if (writer_done) begin
+          state_nxt = halt ? SEQ_IDLE : SEQ_SWITCH_REQ;
+        end
+      end
+
+      SEQ_SWITCH_REQ: begin
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+        end else if (!i_bank_locked[write_target]) begin
+          state_nxt      = SEQ_SWITCH_WAIT;
+          switch_req_nxt = 1'b1;
+        end
+      end
+
+      SEQ_SWITCH_WAIT: begin
+        if (i_switch_done) begin
+          prev_bank_nxt      = live_bank_r;
+          unchecked_nxt      = 1'b1;
+          fail_nxt           = '0;
+          round_nxt          = round_r + 1'b1;
+          final_nxt          = last_round;
+          evt_round_done_nxt = 1'b1;
+          state_nxt          = halt ? SEQ_IDLE : SEQ_SETTLE;
+          settle_nxt         = settle_total_r;
+        end else if (i_switch_timeout) begin
+          state_nxt = SEQ_IDLE;
+        end
+      end
+
+      default: state_nxt = SEQ_IDLE;
+    endcase
+
+    // A software write to the previous bank or a switch made by software
+    // leaves no known good bank to return to.
+    if (i_sw_wr_en && i_sw_wr_bank == prev_bank_r) begin
+      unchecked_nxt = 1'b0;
+    end
+    if (i_switch_done && !own_switch_wait) begin
+      unchecked_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= SEQ_IDLE;
+      problem_r       <= PROB_KNOTS;
+      iter_r          <= '0;
+      round_r         <= '0;
+      fail_r          <= '0;
+      unchecked_r     <= 1'b0;
+      prev_bank_r     <= 1'b0;
+      live_bank_r     <= 1'b0;
+      final_r         <= 1'b0;
+      stop_r          <= 1'b0;
+      check_failed_r  <= 1'b0;
+      settle_r        <= '0;
+      capture_start_r <= 1'b0;
+      regress_start_r <= 1'b0;
+      solver_start_r  <= 1'b0;
+      compare_start_r <= 1'b0;
+      update_start_r  <= 1'b0;
+      damp_start_r    <= 1'b0;
+      write_start_r   <= 1'b0;
+      switch_req_r    <= 1'b0;
+    end else begin
+      state_r         <= state_nxt;
+      problem_r       <= problem_nxt;
+      iter_r          <= iter_nxt;
+      round_r         <= round_nxt;
+      fail_r          <= fail_nxt;
+      unchecked_r     <= unchecked_nxt;
+      prev_bank_r     <= prev_bank_nxt;
+      live_bank_r     <= live_bank_nxt;
+      final_r         <= final_nxt;
+      stop_r          <= stop_nxt;
+      check_failed_r  <= check_failed_nxt;
+      settle_r        <= settle_nxt;
+      capture_start_r <= capture_start_nxt;
+      regress_start_r <= regress_start_nxt;
+      solver_start_r  <= solver_start_nxt;
+      compare_start_r <= compare_start_nxt;
+      update_start_r  <= update_start_nxt;
+      damp_start_r    <= damp_start_nxt;
+      write_start_r   <= write_start_nxt;
+      switch_req_r    <= switch_req_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Regression results
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_r    <= '0;
+      trained_r <= '0;
+      rhs_exp_r <= '0;
+      for (int j = 0; j < MAX_UNKNOWNS; j++) begin
+        col_exp_r[j] <= '0;
+      end
+    end else if (state_r == SEQ_REGRESS && i_regress_done) begin
+      size_r    <= i_regress_size;
+      trained_r <= i_trained;
+      rhs_exp_r <= i_rhs_exp;
+      col_exp_r <= i_col_exp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // E and P per bank
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ep_valid_r <= '0;
+      for (int b = 0; b < DPD_NUM_BANKS; b++) begin
+        ep_err_r[b] <= '0;
+        ep_pwr_r[b] <= '0;
+      end
+    end else begin
+      if (i_capture_done && capture_accepted) begin
+        ep_err_r[i_capture_result.bank]   <= i_capture_result.err;
+        ep_pwr_r[i_capture_result.bank]   <= i_capture_result.pwr;
+        ep_valid_r[i_capture_result.bank] <= 1'b1;
+      end
+      if (i_sw_wr_en) begin
+        ep_valid_r[i_sw_wr_bank] <= 1'b0;
+      end
+      if (write_start_r) begin
+        ep_valid_r[write_target] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Comparison, working set and bank writer
+  // ---------------------------------------------------------------------------
+  tdv_adapt_compare u_compare (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (compare_start_r),
+      .i_err_new (ep_err_r[new_bank]),
+      .i_pwr_new (ep_pwr_r[new_bank]),
+      .i_err_prev(ep_err_r[prev_bank_r]),
+      .i_pwr_prev(ep_pwr_r[prev_bank_r]),
+      .i_margin  (i_cfg.nmse_margin),
+      .o_done    (compare_done),
+      .o_worse   (compare_worse)
+  );
+
+  tdv_adapt_coef u_coef (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (load),
+      .i_load_bank   (i_banks[i_active_bank]),
+      .i_update_start(update_start_r),
+      .i_problem     (problem_r),
+      .i_trained     (trained_r),
+      .i_col_exp     (col_exp_r),
+      .i_rhs_exp     (rhs_exp_r),
+      .o_sol_idx     (o_sol_idx),
+      .i_sol         (i_sol),
+      .i_damp_start  (damp_start_r),
+      .i_live        (i_banks[live_bank_r]),
+      .i_damping     (i_cfg.damping),
+      .o_done        (coef_done),
+      .o_work        (o_work)
+  );
+
+  tdv_adapt_writer u_writer (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (write_start_r),
+      .i_bank     (write_target),
+      .i_allow    (write_allow),
+      .i_work     (o_work),
+      .o_wr_en    (o_coef_wr_en),
+      .o_wr_bank  (o_coef_wr_bank),
+      .o_wr_index (o_coef_wr_index),
+      .o_wr_data  (o_coef_wr_data),
+      .o_done     (writer_done),
+      .o_abandoned(writer_abandoned)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_capture_done_r   <= 1'b0;
+      evt_capture_reject_r <= 1'b0;
+      evt_knot_reject_r    <= 1'b0;
+      evt_solver_reject_r  <= 1'b0;
+      evt_round_done_r     <= 1'b0;
+      evt_rollback_r       <= 1'b0;
+      evt_adapt_done_r     <= 1'b0;
+      evt_check_failed_r   <= 1'b0;
+    end else begin
+      evt_capture_done_r   <= i_capture_done && capture_accepted;
+      evt_capture_reject_r <= i_capture_done && !capture_accepted;
+      evt_knot_reject_r    <= evt_knot_reject_nxt;
+      evt_solver_reject_r  <= evt_solver_reject_nxt;
+      evt_round_done_r     <= evt_round_done_nxt;
+      evt_rollback_r       <= evt_rollback_nxt;
+      evt_adapt_done_r     <= evt_adapt_done_nxt;
+      evt_check_failed_r   <= evt_check_failed_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    case (state_r)
+      SEQ_IDLE:                            o_step = STEP_IDLE;
+      SEQ_SETTLE:                          o_step = STEP_SETTLE;
+      SEQ_CAP_START, SEQ_CAP_WAIT:         o_step = STEP_CAPTURE;
+      SEQ_CHECK_START, SEQ_CHECK_WAIT:     o_step = STEP_CHECK;
+      SEQ_ROLLBACK_REQ, SEQ_ROLLBACK_WAIT: o_step = STEP_ROLLBACK;
+      SEQ_COPY:                            o_step = STEP_KNOTS;
+      SEQ_REGRESS, SEQ_SOLVE, SEQ_UPDATE: begin
+        case (problem_r)
+          PROB_KNOTS: o_step = STEP_KNOTS;
+          PROB_HOUT:  o_step = STEP_HOUT;
+          default:    o_step = STEP_HIN;
+        endcase
+      end
+      SEQ_DAMP:                            o_step = STEP_DAMP;
+      SEQ_WRITE:                           o_step = STEP_WRITE;
+      default:                             o_step = STEP_SWITCH;
+    endcase
+  end
+
+  assign o_switch_req         = switch_req_r;
+  assign o_capture_start      = capture_start_r;
+  assign o_regress_start      = regress_start_r;
+  assign o_problem            = problem_r;
+  assign o_solver_start       = solver_start_r;
+  assign o_solver_size        = size_r;
+  assign o_round_count        = round_r;
+  assign o_busy               = state_r != SEQ_IDLE;
+  assign o_unchecked          = unchecked_r;
+  assign o_prev_bank          = prev_bank_r;
+  assign o_evt_capture_done   = evt_capture_done_r;
+  assign o_evt_capture_reject = evt_capture_reject_r;
+  assign o_evt_knot_reject    = evt_knot_reject_r;
+  assign o_evt_solver_reject  = evt_solver_reject_r;
+  assign o_evt_round_done     = evt_round_done_r;
+  assign o_evt_rollback       = evt_rollback_r;
+  assign o_evt_adapt_done     = evt_adapt_done_r;
+  assign o_evt_check_failed   = evt_check_failed_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The shadow is never written while the bank in use is unjudged
+  a_no_write_unchecked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coef_wr_en |-> !unchecked_r);
+  a_write_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_coef_wr_en |-> !i_bank_locked[o_coef_wr_bank] && adaptive);
+  a_write_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_coef_wr_en |-> o_coef_wr_bank != i_active_bank);
+  a_switch_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_switch_req |-> !i_bank_locked[!i_active_bank]);
+  a_switch_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_req |=> !o_switch_req);
+  a_capture_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture_start |-> !i_capture_busy);
+  a_capture_after_own_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_capture_start && o_busy |-> !own_switch_wait);
+  a_rollback_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_ROLLBACK_REQ && switch_req_nxt |-> i_active_bank == new_bank);
+  a_regress_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_regress_start |-> state_r == SEQ_REGRESS);
+  a_events_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_round_done |=> !o_evt_round_done);
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_busy |-> !o_coef_wr_en && !o_switch_req && !o_regress_start && !o_solver_start);
+`endif
+
+endmodule

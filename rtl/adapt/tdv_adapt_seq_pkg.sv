@@ -1,0 +1,56 @@
+// =============================================================================
+// tdv_adapt_seq_pkg.sv : sequencer states and sub-unit modes
+// =============================================================================
+package tdv_adapt_seq_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Round control
+  // ---------------------------------------------------------------------------
+  localparam int SEQ_STATE_W = 5;
+
+  typedef enum logic [SEQ_STATE_W-1:0] {
+    SEQ_IDLE          = 5'd0,
+    SEQ_SETTLE        = 5'd1,
+    SEQ_CAP_START     = 5'd2,
+    SEQ_CAP_WAIT      = 5'd3,
+    SEQ_CHECK_START   = 5'd4,
+    SEQ_CHECK_WAIT    = 5'd5,
+    SEQ_ROLLBACK_REQ  = 5'd6,
+    SEQ_ROLLBACK_WAIT = 5'd7,
+    SEQ_COPY          = 5'd8,
+    SEQ_REGRESS       = 5'd9,
+    SEQ_SOLVE         = 5'd10,
+    SEQ_UPDATE        = 5'd11,
+    SEQ_DAMP          = 5'd12,
+    SEQ_WRITE         = 5'd13,
+    SEQ_SWITCH_REQ    = 5'd14,
+    SEQ_SWITCH_WAIT   = 5'd15
+  } seq_state_e;
+
+  // Loop settling after a switch: DPD latency is added from tdv_pkg, the
+  // Farrow filter spans four observed samples
+  localparam int FARROW_SPAN = 4;
+  localparam int SETTLE_COUNT_W = 34;
+
+  // ---------------------------------------------------------------------------
+  // Comparison
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PHASE_IDLE    = 2'd0,
+    PHASE_PRODUCT = 2'd1,
+    PHASE_SCALE   = 2'd2,
+    PHASE_DECIDE  = 2'd3
+  } compare_phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Working coefficients
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    MODE_IDLE   = 3'd0,
+    MODE_UPDATE = 3'd1,
+    MODE_FIND   = 3'd2,
+    MODE_EXTEND = 3'd3,
+    MODE_DAMP   = 3'd4
+  } coef_mode_e;
+
+endpackage

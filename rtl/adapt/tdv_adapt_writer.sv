@@ -1,0 +1,137 @@
+// =============================================================================
+// tdv_adapt_writer.sv : shadow bank writer, one word a cycle
+// =============================================================================
+module tdv_adapt_writer
+  import tdv_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_start,
+    input logic      i_bank,
+    input logic      i_allow,
+    input dpd_bank_t i_work,
+
+    output logic                    o_wr_en,
+    output logic                    o_wr_bank,
+    output logic [BANK_INDEX_W-1:0] o_wr_index,
+    output logic [ COEF_DATA_W-1:0] o_wr_data,
+
+    output logic o_done,
+    output logic o_abandoned
+);
+
+  localparam int COEF_WORDS = BANK_SCALE_IDX;
+  localparam logic [BANK_INDEX_W-1:0] LAST_INDEX = BANK_INDEX_W'(BANK_SCALE_IDX);
+
+  typedef logic [BANK_INDEX_W-1:0] word_idx_t;
+
+  // ---------------------------------------------------------------------------
+  // Word view of the working set
+  // ---------------------------------------------------------------------------
+  logic signed [COEF_W-1:0] work_word[COEF_WORDS];
+
+  for (genvar t = 0; t < FIR_TAPS; t++) begin : g_tap
+    assign work_word[BANK_HIN_BASE+2*t]    = i_work.h_in[t].i;
+    assign work_word[BANK_HIN_BASE+2*t+1]  = i_work.h_in[t].q;
+    assign work_word[BANK_HOUT_BASE+2*t]   = i_work.h_out[t].i;
+    assign work_word[BANK_HOUT_BASE+2*t+1] = i_work.h_out[t].q;
+  end
+
+  for (genvar k = 0; k < NUM_KNOTS; k++) begin : g_knot
+    assign work_word[BANK_KNOT_BASE+2*k]   = i_work.knot[k].i;
+    assign work_word[BANK_KNOT_BASE+2*k+1] = i_work.knot[k].q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word stream
+  // ---------------------------------------------------------------------------
+  // The word is selected one cycle ahead of its write, and the write itself is
+  // gated by i_allow in its own cycle, so a mode change or a lock stops the
+  // stream before the next word reaches the bank.
+  logic                        fetching_r;
+  word_idx_t                   fetch_idx_r;
+  logic                        bank_r;
+  logic                        word_valid_r;
+  word_idx_t                   word_idx_r;
+  logic      [COEF_DATA_W-1:0] word_data_r;
+  logic                        done_r;
+  logic                        abandoned_r;
+  logic                        stop;
+
+  assign stop = (fetching_r || word_valid_r) && !i_allow;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetching_r   <= 1'b0;
+      fetch_idx_r  <= '0;
+      bank_r       <= 1'b0;
+      word_valid_r <= 1'b0;
+      word_idx_r   <= '0;
+      word_data_r  <= '0;
+      done_r       <= 1'b0;
+      abandoned_r  <= 1'b0;
+    end else begin
+      done_r      <= 1'b0;
+      abandoned_r <= 1'b0;
+
+      if (stop) begin
+        fetching_r   <= 1'b0;
+        word_valid_r <= 1'b0;
+        abandoned_r  <= 1'b1;
+      end else begin
+        if (i_start && !fetching_r && !word_valid_r) begin
+          fetching_r  <= 1'b1;
+          fetch_idx_r <= '0;
+          bank_r      <= i_bank;
+        end else if (fetching_r && fetch_idx_r == LAST_INDEX) begin
+          fetching_r <= 1'b0;
+        end else if (fetching_r) begin
+          fetch_idx_r <= fetch_idx_r + 1'b1;
+        end
+
+        word_valid_r <= fetching_r;
+        word_idx_r   <= fetch_idx_r;
+        if (fetch_idx_r == LAST_INDEX) begin
+          word_data_r <= COEF_DATA_W'(i_work.knot_scale);
+        end else begin
+          word_data_r <= $unsigned(COEF_DATA_W'(work_word[fetch_idx_r]));
+        end
+
+        done_r <= word_valid_r && word_idx_r == LAST_INDEX;
+      end
+    end
+  end
+
+  assign o_wr_en     = word_valid_r && i_allow;
+  assign o_wr_bank   = bank_r;
+  assign o_wr_index  = word_idx_r;
+  assign o_wr_data   = word_data_r;
+  assign o_done      = done_r;
+  assign o_abandoned = abandoned_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !fetching_r && !word_valid_r);
+  a_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> o_wr_index <= LAST_INDEX);
+  a_bank_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en && $past(
+      o_wr_en
+  ) |-> $stable(
+      o_wr_bank
+  ));
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en && $past(
+      o_wr_en
+  ) |-> o_wr_index == $past(
+      o_wr_index
+  ) + 1'b1);
+  a_end_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && o_abandoned));
+`endif
+
+endmodule
