@@ -65,7 +65,7 @@ build unit_interp tb_tdv_interp "${x_random[@]}" -O2 \
 wait_slot
 build unit_regs tdv_regs_tb --timescale 1ns/1ps "${x_random[@]}" \
   "${common[@]}" -f rtl/regs/regs.f \
-  dv/unit/regs/tdv_apb_master.sv dv/unit/regs/tdv_regs_tb.sv &
+  dv/tb/tdv_tb_pkg.sv dv/tb/tdv_tb_apb_master.sv dv/unit/regs/tdv_regs_tb.sv &
 wait_slot
 build unit_dpd_smoke tdv_dpd_smoke_tb \
   "${common[@]}" -f rtl/dpd/dpd.f \

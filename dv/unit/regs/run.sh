@@ -14,7 +14,7 @@ if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 0 \
   --x-assign unique --x-initial unique \
   --top-module tdv_regs_tb --Mdir "$build/obj" -o tdv_regs_tb \
   rtl/common/tdv_pkg.sv -f rtl/regs/regs.f \
-  dv/unit/regs/tdv_apb_master.sv dv/unit/regs/tdv_regs_tb.sv \
+  dv/tb/tdv_tb_pkg.sv dv/tb/tdv_tb_apb_master.sv dv/unit/regs/tdv_regs_tb.sv \
   >"$build/build.log" 2>&1; then
   echo "FAIL build: see $build/build.log"
   tail -n 20 "$build/build.log"
