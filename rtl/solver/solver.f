@@ -1,0 +1,8 @@
+rtl/solver/tdv_solver_pkg.sv
+rtl/solver/tdv_solver_mult.sv
+rtl/solver/tdv_solver_mac.sv
+rtl/solver/tdv_solver_scale.sv
+rtl/solver/tdv_solver_rsqrt.sv
+rtl/solver/tdv_solver_prep.sv
+rtl/solver/tdv_solver_ctrl.sv
+rtl/solver/tdv_solver.sv

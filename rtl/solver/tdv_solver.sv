@@ -1,0 +1,319 @@
+// =============================================================================
+// tdv_solver.sv : complex Cholesky solver with Tikhonov term
+// =============================================================================
+module tdv_solver
+  import tdv_adapt_pkg::*;
+  import tdv_solver_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Load port
+    input  logic                     i_load_en,
+    input  logic                     i_load_rhs,
+    input  logic [UNKNOWN_IDX_W-1:0] i_load_row,
+    input  logic [UNKNOWN_IDX_W-1:0] i_load_col,
+    input  cgram_t                   i_load_data,
+    // Solve
+    input  logic                     i_start,
+    input  logic [UNKNOWN_CNT_W-1:0] i_size,
+    input  logic [     LAMBDA_W-1:0] i_lambda,
+    input  logic [     LAMBDA_W-1:0] i_epsilon,
+    input  logic [      PIVOT_W-1:0] i_pivot_min,
+    output logic                     o_busy,
+    output logic                     o_done,
+    output logic                     o_reject,
+    // Solution read port
+    input  logic [UNKNOWN_IDX_W-1:0] i_sol_idx,
+    output csolution_t               o_sol
+);
+
+  localparam int M_HIGH_W = 2 * GRAM_W - RAM_W;
+  localparam int L_HIGH_W = 2 * MANT_W - RAM_W;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  logic                            busy;
+  logic                            prep_start;
+  logic                            prep_wr_valid;
+  logic        [UNKNOWN_IDX_W-1:0] prep_wr_index;
+  acc_t                            prep_wr_diag;
+  logic signed [      SCALE_W-1:0] prep_wr_scale;
+  logic                            prep_done;
+  logic                            prep_bad;
+  logic                            m_rd_en;
+  logic        [   RAM_ADDR_W-1:0] m_rd_addr;
+  cgram_t                          m_rd_data;
+  logic                            l_en;
+  logic                            l_wr;
+  logic        [   RAM_ADDR_W-1:0] l_addr;
+  cmant_t                          l_wdata;
+  cmant_t                          l_rdata;
+  logic                            mac_in_valid;
+  cmant_t                          mac_a;
+  cmant_t                          mac_b;
+  cacc_t                           mac_init;
+  term_tag_t                       mac_in_tag;
+  logic                            mac_out_valid;
+  cacc_t                           mac_sum;
+  term_tag_t                       mac_out_tag;
+  logic                            pivot_valid;
+  logic                            pivot_bad;
+  rfloat_t                         pivot_recip;
+  logic        [       NORM_W-1:0] pivot_norm;
+  exp_t                            pivot_norm_exp;
+  logic                            scale_valid;
+  term_tag_t                       scale_tag;
+  cmant_t                          scale_fixed;
+  cfloat_t                         scale_float;
+  logic                            sol_wr;
+  logic        [UNKNOWN_IDX_W-1:0] sol_wr_index;
+  csolution_t                      sol_wr_data;
+
+  tdv_solver_ctrl u_ctrl (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_start),
+      .i_size          (i_size),
+      .i_pivot_min     (i_pivot_min),
+      .o_busy          (busy),
+      .o_done          (o_done),
+      .o_reject        (o_reject),
+      .o_prep_start    (prep_start),
+      .i_prep_wr_valid (prep_wr_valid),
+      .i_prep_wr_index (prep_wr_index),
+      .i_prep_wr_diag  (prep_wr_diag),
+      .i_prep_wr_scale (prep_wr_scale),
+      .i_prep_done     (prep_done),
+      .i_prep_bad      (prep_bad),
+      .o_m_rd_en       (m_rd_en),
+      .o_m_rd_addr     (m_rd_addr),
+      .i_m_rd_data     (m_rd_data),
+      .o_l_en          (l_en),
+      .o_l_wr          (l_wr),
+      .o_l_addr        (l_addr),
+      .o_l_wdata       (l_wdata),
+      .i_l_rdata       (l_rdata),
+      .o_mac_valid     (mac_in_valid),
+      .o_mac_a         (mac_a),
+      .o_mac_b         (mac_b),
+      .o_mac_init      (mac_init),
+      .o_mac_tag       (mac_in_tag),
+      .i_pivot_valid   (pivot_valid),
+      .i_pivot_bad     (pivot_bad),
+      .i_pivot_recip   (pivot_recip),
+      .i_pivot_norm    (pivot_norm),
+      .i_pivot_norm_exp(pivot_norm_exp),
+      .i_scale_valid   (scale_valid),
+      .i_scale_tag     (scale_tag),
+      .i_scale_fixed   (scale_fixed),
+      .i_scale_float   (scale_float),
+      .o_sol_wr        (sol_wr),
+      .o_sol_wr_index  (sol_wr_index),
+      .o_sol_wr_data   (sol_wr_data)
+  );
+
+  assign o_busy = busy;
+
+  // ---------------------------------------------------------------------------
+  // Diagonal copy for the Tikhonov term
+  // ---------------------------------------------------------------------------
+  // The real diagonal is kept in flops as it is loaded, so preparation needs
+  // no store reads. Like the store, it keeps its contents through reset.
+  logic signed [DIAG_W-1:0] diag_r[MAX_UNKNOWNS];
+  logic                     load_ok;
+
+  assign load_ok = i_load_en && !busy;
+
+  always_ff @(posedge i_clk) begin
+    if (load_ok && !i_load_rhs && (i_load_row == i_load_col)) begin
+      diag_r[i_load_row] <= i_load_data.i;
+    end
+  end
+
+  tdv_solver_prep u_prep (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (prep_start),
+      .i_size    (i_size),
+      .i_lambda  (i_lambda),
+      .i_epsilon (i_epsilon),
+      .i_diag    (diag_r),
+      .o_wr_valid(prep_wr_valid),
+      .o_wr_index(prep_wr_index),
+      .o_wr_diag (prep_wr_diag),
+      .o_wr_scale(prep_wr_scale),
+      .o_done    (prep_done),
+      .o_bad     (prep_bad)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Matrix store: upper triangle by columns, then the cross vector
+  // ---------------------------------------------------------------------------
+  logic                  m_en;
+  logic                  m_wr;
+  logic [RAM_ADDR_W-1:0] m_addr;
+  logic [     RAM_W-1:0] m_wdata_low;
+  logic [     RAM_W-1:0] m_wdata_high;
+  logic [     RAM_W-1:0] m_rdata_low;
+  logic [     RAM_W-1:0] m_rdata_high;
+
+  always_comb begin
+    m_en         = m_rd_en;
+    m_wr         = 1'b0;
+    m_addr       = m_rd_addr;
+    m_wdata_low  = {i_load_data.q[RAM_W-GRAM_W-1:0], i_load_data.i};
+    m_wdata_high = RAM_W'(i_load_data.q[GRAM_W-1:RAM_W-GRAM_W]);
+    if (load_ok) begin
+      m_en   = 1'b1;
+      m_wr   = 1'b1;
+      m_addr = i_load_rhs ? RAM_ADDR_W'(RHS_BASE) + RAM_ADDR_W'(i_load_row)
+                          : upper_base(i_load_col) + RAM_ADDR_W'(i_load_row);
+    end
+  end
+
+  tdv_ram_1p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_m_low (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (m_en),
+      .i_wr   (m_wr),
+      .i_addr (m_addr),
+      .i_wdata(m_wdata_low),
+      .i_wmask('1),
+      .o_rdata(m_rdata_low)
+  );
+
+  tdv_ram_1p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_m_high (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (m_en),
+      .i_wr   (m_wr),
+      .i_addr (m_addr),
+      .i_wdata(m_wdata_high),
+      .i_wmask('1),
+      .o_rdata(m_rdata_high)
+  );
+
+  assign m_rd_data.i = m_rdata_low[GRAM_W-1:0];
+  assign m_rd_data.q = {m_rdata_high[M_HIGH_W-1:0], m_rdata_low[RAM_W-1:GRAM_W]};
+
+  // ---------------------------------------------------------------------------
+  // Factor store: strict lower triangle by rows
+  // ---------------------------------------------------------------------------
+  logic [RAM_W-1:0] l_rdata_low;
+  logic [RAM_W-1:0] l_rdata_high;
+
+  tdv_ram_1p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_l_low (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (l_en),
+      .i_wr   (l_wr),
+      .i_addr (l_addr),
+      .i_wdata({l_wdata.q[RAM_W-MANT_W-1:0], l_wdata.i}),
+      .i_wmask('1),
+      .o_rdata(l_rdata_low)
+  );
+
+  tdv_ram_1p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_l_high (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (l_en),
+      .i_wr   (l_wr),
+      .i_addr (l_addr),
+      .i_wdata(RAM_W'(l_wdata.q[MANT_W-1:RAM_W-MANT_W])),
+      .i_wmask('1),
+      .o_rdata(l_rdata_high)
+  );
+
+  assign l_rdata.i = l_rdata_low[MANT_W-1:0];
+  assign l_rdata.q = {l_rdata_high[L_HIGH_W-1:0], l_rdata_low[RAM_W-1:MANT_W]};
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic
+  // ---------------------------------------------------------------------------
+  tdv_solver_mac u_mac (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mac_in_valid),
+      .i_a    (mac_a),
+      .i_b    (mac_b),
+      .i_init (mac_init),
+      .i_tag  (mac_in_tag),
+      .o_valid(mac_out_valid),
+      .o_sum  (mac_sum),
+      .o_tag  (mac_out_tag)
+  );
+
+  tdv_solver_rsqrt u_rsqrt (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (mac_out_valid && mac_out_tag.op == OP_DIAG),
+      .i_value   (mac_sum.i),
+      .o_valid   (pivot_valid),
+      .o_bad     (pivot_bad),
+      .o_recip   (pivot_recip),
+      .o_norm    (pivot_norm),
+      .o_norm_exp(pivot_norm_exp)
+  );
+
+  tdv_solver_scale u_scale (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mac_out_valid && mac_out_tag.op != OP_DIAG),
+      .i_sum  (mac_sum),
+      .i_tag  (mac_out_tag),
+      .o_valid(scale_valid),
+      .o_tag  (scale_tag),
+      .o_fixed(scale_fixed),
+      .o_float(scale_float)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Solution store and read port
+  // ---------------------------------------------------------------------------
+  csolution_t sol_r[MAX_UNKNOWNS];
+  csolution_t sol_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < MAX_UNKNOWNS; index++) sol_r[index] <= '0;
+      sol_out_r <= '0;
+    end else begin
+      if (sol_wr) sol_r[sol_wr_index] <= sol_wr_data;
+      sol_out_r <= sol_r[i_sol_idx];
+    end
+  end
+
+  assign o_sol = sol_out_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_en |-> !busy);
+  a_load_upper :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_load_en && !i_load_rhs) |-> (i_load_row <= i_load_col));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy);
+  a_done_ends_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !busy);
+  a_sol_write_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sol_wr |-> busy);
+  a_no_x_control :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_load_en, i_start, busy, o_done}));
+`endif
+
+endmodule

@@ -1,0 +1,695 @@
+// =============================================================================
+// tdv_solver_ctrl.sv : factor and substitution sequencing, operand gather
+// =============================================================================
+module tdv_solver_ctrl
+  import tdv_adapt_pkg::*;
+  import tdv_solver_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_start,
+    input  logic        [UNKNOWN_CNT_W-1:0] i_size,
+    input  logic        [      PIVOT_W-1:0] i_pivot_min,
+    output logic                            o_busy,
+    output logic                            o_done,
+    output logic                            o_reject,
+    // Tikhonov preparation
+    output logic                            o_prep_start,
+    input  logic                            i_prep_wr_valid,
+    input  logic        [UNKNOWN_IDX_W-1:0] i_prep_wr_index,
+    input  acc_t                            i_prep_wr_diag,
+    input  logic signed [      SCALE_W-1:0] i_prep_wr_scale,
+    input  logic                            i_prep_done,
+    input  logic                            i_prep_bad,
+    // Matrix store, read only while busy
+    output logic                            o_m_rd_en,
+    output logic        [   RAM_ADDR_W-1:0] o_m_rd_addr,
+    input  cgram_t                          i_m_rd_data,
+    // Factor store
+    output logic                            o_l_en,
+    output logic                            o_l_wr,
+    output logic        [   RAM_ADDR_W-1:0] o_l_addr,
+    output cmant_t                          o_l_wdata,
+    input  cmant_t                          i_l_rdata,
+    // Multiply-accumulate pipeline
+    output logic                            o_mac_valid,
+    output cmant_t                          o_mac_a,
+    output cmant_t                          o_mac_b,
+    output cacc_t                           o_mac_init,
+    output term_tag_t                       o_mac_tag,
+    // Pivots
+    input  logic                            i_pivot_valid,
+    input  logic                            i_pivot_bad,
+    input  rfloat_t                         i_pivot_recip,
+    input  logic        [       NORM_W-1:0] i_pivot_norm,
+    input  exp_t                            i_pivot_norm_exp,
+    // Scaled results
+    input  logic                            i_scale_valid,
+    input  term_tag_t                       i_scale_tag,
+    input  cmant_t                          i_scale_fixed,
+    input  cfloat_t                         i_scale_float,
+    // Solution commit
+    output logic                            o_sol_wr,
+    output logic        [UNKNOWN_IDX_W-1:0] o_sol_wr_index,
+    output csolution_t                      o_sol_wr_data
+);
+
+  localparam int OUTSTANDING_W = 7;
+  localparam int CHECK_WAIT = 3;
+  localparam int CHECK_W = 2;
+  localparam int GATHER_DELAY = 2;
+  localparam int SOL_DROP = MANT_W - SOL_MANT_W;
+  localparam int SAT_SHIFT = 127;
+  localparam int INIT_SAT_BITS = ACC_FRAC + 1;
+
+  typedef logic [UNKNOWN_IDX_W-1:0] index_t;
+  typedef logic signed [SCALE_W-1:0] scale_t;
+  typedef logic signed [SOL_MANT_W-1:0] sol_mant_t;
+  typedef logic signed [SOL_EXP_W-1:0] sol_exp_t;
+
+  typedef struct packed {
+    logic       valid;
+    solver_op_e op;
+    index_t     row;
+    index_t     term;
+    logic       first;
+    logic       last;
+    logic       zero;
+  } issue_t;
+
+  localparam rfloat_t UNIT_SCALE = '{exp: '0, mant: RMANT_W'(1) <<< MANT_FRAC};
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  solver_state_e                     state_r;
+  index_t                            last_index_r;
+  index_t                            col_r;
+  index_t                            row_r;
+  index_t                            term_r;
+  logic                              reject_r;
+  logic                              done_r;
+  logic        [OUTSTANDING_W-1:0]   outstanding_r;
+  logic        [      CHECK_W-1:0]   check_count_r;
+  exp_t                              row_exp_r;
+  exp_t                              run_max_r;
+  logic                              commit_valid_r;
+  index_t                            commit_index_r;
+  logic                              commit_live_r;
+  cfloat_t                           commit_value_r;
+  scale_t                            commit_scale_r;
+
+  // ---------------------------------------------------------------------------
+  // Working arrays
+  // ---------------------------------------------------------------------------
+  acc_t                              diag_hat_r [MAX_UNKNOWNS];
+  scale_t                            scale_r    [MAX_UNKNOWNS];
+  cmant_t                            row_buf_r  [MAX_UNKNOWNS];
+  cfloat_t                           vec_r      [MAX_UNKNOWNS];
+  rfloat_t                           recip_r    [MAX_UNKNOWNS];
+  logic        [       NORM_W-1:0]   min_norm_r;
+  exp_t                              min_exp_r;
+  logic        [       NORM_W-1:0]   max_norm_r;
+  exp_t                              max_exp_r;
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  logic   stall;
+  logic   issuing;
+  logic   fire;
+  issue_t issue;
+  index_t term_first;
+  index_t term_final;
+  logic   single_zero;
+
+  assign stall = i_scale_valid && (i_scale_tag.op == OP_COLUMN);
+
+  always_comb begin
+    issuing     = 1'b0;
+    term_first  = '0;
+    term_final  = '0;
+    single_zero = 1'b0;
+    issue       = '0;
+    unique case (state_r)
+      ST_RHS: begin
+        issuing     = 1'b1;
+        single_zero = 1'b1;
+        issue.op    = OP_RHS;
+      end
+      ST_DIAG: begin
+        issuing     = 1'b1;
+        single_zero = (col_r == '0);
+        term_final  = col_r - 1'b1;
+        issue.op    = OP_DIAG;
+      end
+      ST_COLUMN: begin
+        issuing     = 1'b1;
+        single_zero = (col_r == '0);
+        term_final  = col_r - 1'b1;
+        issue.op    = OP_COLUMN;
+      end
+      ST_FWD: begin
+        issuing     = 1'b1;
+        single_zero = (row_r == '0);
+        term_final  = row_r - 1'b1;
+        issue.op    = OP_FWD;
+      end
+      ST_BACK: begin
+        issuing     = 1'b1;
+        single_zero = (row_r == last_index_r);
+        term_first  = row_r + 1'b1;
+        term_final  = last_index_r;
+        issue.op    = OP_BACK;
+      end
+      default: ;
+    endcase
+    if (single_zero) begin
+      term_first = term_r;
+      term_final = term_r;
+    end
+    fire        = issuing && !stall;
+    issue.valid = fire;
+    issue.row   = row_r;
+    issue.term  = term_r;
+    issue.first = (term_r == term_first);
+    issue.last  = (term_r == term_final);
+    issue.zero  = single_zero;
+  end
+
+  // Store addresses for the term being issued
+  always_comb begin
+    o_m_rd_en   = 1'b0;
+    o_m_rd_addr = '0;
+    o_l_en      = 1'b0;
+    o_l_wr      = 1'b0;
+    o_l_addr    = '0;
+    o_l_wdata   = i_scale_fixed;
+    if (stall) begin
+      o_l_en   = 1'b1;
+      o_l_wr   = 1'b1;
+      o_l_addr = lower_base(i_scale_tag.row) + RAM_ADDR_W'(col_r);
+    end else if (fire) begin
+      unique case (issue.op)
+        OP_RHS: begin
+          o_m_rd_en   = 1'b1;
+          o_m_rd_addr = RAM_ADDR_W'(RHS_BASE) + RAM_ADDR_W'(row_r);
+        end
+        OP_DIAG: begin
+          o_l_en   = !single_zero;
+          o_l_addr = lower_base(col_r) + RAM_ADDR_W'(term_r);
+        end
+        OP_COLUMN: begin
+          o_m_rd_en   = issue.first;
+          o_m_rd_addr = upper_base(row_r) + RAM_ADDR_W'(col_r);
+          o_l_en      = !single_zero;
+          o_l_addr    = lower_base(row_r) + RAM_ADDR_W'(term_r);
+        end
+        OP_FWD: begin
+          o_l_en   = !single_zero;
+          o_l_addr = lower_base(row_r) + RAM_ADDR_W'(term_r);
+        end
+        default: begin
+          o_l_en   = !single_zero;
+          o_l_addr = lower_base(term_r) + RAM_ADDR_W'(row_r);
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  logic   check_reject;
+  logic   pipe_empty;
+  logic   size_ok;
+
+  assign pipe_empty = (outstanding_r == '0);
+  assign size_ok    = (i_size != '0) && (i_size <= UNKNOWN_CNT_W'(MAX_UNKNOWNS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_IDLE;
+      last_index_r <= '0;
+      col_r        <= '0;
+      row_r        <= '0;
+      term_r       <= '0;
+      reject_r     <= 1'b0;
+      done_r       <= 1'b0;
+      check_count_r <= '0;
+    end else begin
+      done_r <= 1'b0;
+      unique case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            reject_r     <= !size_ok;
+            state_r      <= size_ok ? ST_PREP : ST_DONE;
+            last_index_r <= index_t'(i_size - 1'b1);
+          end
+        end
+        ST_PREP: begin
+          if (i_prep_done) begin
+            reject_r <= i_prep_bad;
+            state_r  <= i_prep_bad ? ST_DONE : ST_RHS;
+            row_r    <= '0;
+            term_r   <= '0;
+          end
+        end
+        ST_RHS: begin
+          if (fire) begin
+            row_r <= row_r + 1'b1;
+            if (row_r == last_index_r) begin
+              state_r <= ST_DIAG;
+              col_r   <= '0;
+              term_r  <= '0;
+            end
+          end
+        end
+        ST_DIAG: begin
+          if (fire) begin
+            term_r <= term_r + 1'b1;
+            if (issue.last) state_r <= ST_PIVOT;
+          end
+        end
+        ST_PIVOT: begin
+          if (i_pivot_valid) begin
+            if (i_pivot_bad) begin
+              reject_r <= 1'b1;
+              state_r  <= ST_DONE;
+            end else if (col_r == last_index_r) begin
+              state_r <= ST_DRAIN;
+            end else begin
+              state_r <= ST_COLUMN;
+              row_r   <= col_r + 1'b1;
+              term_r  <= '0;
+            end
+          end
+        end
+        ST_COLUMN: begin
+          if (fire) begin
+            if (issue.last) begin
+              term_r <= '0;
+              row_r  <= row_r + 1'b1;
+              if (row_r == last_index_r) state_r <= ST_DRAIN;
+            end else begin
+              term_r <= term_r + 1'b1;
+            end
+          end
+        end
+        ST_DRAIN: begin
+          if (pipe_empty) begin
+            term_r <= '0;
+            if (col_r == last_index_r) begin
+              state_r <= ST_FWD_START;
+              row_r   <= '0;
+            end else begin
+              state_r <= ST_DIAG;
+              col_r   <= col_r + 1'b1;
+            end
+          end
+        end
+        ST_FWD_START: begin
+          state_r <= ST_FWD;
+          term_r  <= '0;
+        end
+        ST_FWD: begin
+          if (fire) begin
+            term_r <= term_r + 1'b1;
+            if (issue.last) state_r <= ST_FWD_WAIT;
+          end
+        end
+        ST_FWD_WAIT: begin
+          if (pipe_empty) begin
+            if (row_r == last_index_r) begin
+              state_r <= ST_BACK_START;
+            end else begin
+              state_r <= ST_FWD_START;
+              row_r   <= row_r + 1'b1;
+            end
+          end
+        end
+        ST_BACK_START: begin
+          state_r <= ST_BACK;
+          term_r  <= (row_r == last_index_r) ? row_r : row_r + 1'b1;
+        end
+        ST_BACK: begin
+          if (fire) begin
+            term_r <= term_r + 1'b1;
+            if (issue.last) state_r <= ST_BACK_WAIT;
+          end
+        end
+        ST_BACK_WAIT: begin
+          if (pipe_empty) begin
+            if (row_r == '0) begin
+              state_r       <= ST_CHECK;
+              check_count_r <= '0;
+            end else begin
+              state_r <= ST_BACK_START;
+              row_r   <= row_r - 1'b1;
+            end
+          end
+        end
+        ST_CHECK: begin
+          check_count_r <= check_count_r + 1'b1;
+          if (check_count_r == CHECK_W'(CHECK_WAIT)) begin
+            reject_r <= check_reject;
+            state_r  <= check_reject ? ST_DONE : ST_COMMIT;
+            row_r    <= '0;
+          end
+        end
+        ST_COMMIT: begin
+          row_r <= row_r + 1'b1;
+          if (row_r == index_t'(MAX_UNKNOWNS - 1)) state_r <= ST_DONE;
+        end
+        ST_DONE: begin
+          if (pipe_empty && !commit_valid_r) begin
+            state_r <= ST_IDLE;
+            done_r  <= 1'b1;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Dot products in flight, from their last term to their result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(fire && issue.last)
+                       - OUTSTANDING_W'(i_scale_valid) - OUTSTANDING_W'(i_pivot_valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row exponent for the substitutions
+  // ---------------------------------------------------------------------------
+  // One above the largest exponent in the row, so the sum of up to 32
+  // products and the initial value stays inside the accumulator.
+  always_ff @(posedge i_clk) begin
+    exp_t largest;
+    largest = (vec_r[row_r].exp > run_max_r) ? vec_r[row_r].exp : run_max_r;
+    if (state_r == ST_FWD_START || state_r == ST_BACK_START) begin
+      row_exp_r <= largest + exp_t'(1);
+    end
+    if (state_r == ST_DRAIN || (state_r == ST_FWD_WAIT && pipe_empty && row_r == last_index_r)) begin
+      run_max_r <= EXP_MIN;
+    end else if (i_scale_valid && (i_scale_tag.op == OP_FWD || i_scale_tag.op == OP_BACK)) begin
+      if (i_scale_float.exp > run_max_r) run_max_r <= i_scale_float.exp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand gather, two cycles after the store reads
+  // ---------------------------------------------------------------------------
+  issue_t issue_r[GATHER_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < GATHER_DELAY; stage++) issue_r[stage] <= '0;
+    end else begin
+      issue_r[0] <= issue;
+      for (int stage = 1; stage < GATHER_DELAY; stage++) issue_r[stage] <= issue_r[stage-1];
+    end
+  end
+
+  // The exponent of a zero element is EXP_MIN, so the difference is taken
+  // wider than the exponents.
+  function automatic logic [SHIFT_W-1:0] saturate_shift(input exp_t high, input exp_t low);
+    logic signed [EXP_W:0] amount;
+    amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);
+    if (amount < 0) return '0;
+    if (amount > (EXP_W + 1)'(SAT_SHIFT)) return SHIFT_W'(SAT_SHIFT);
+    return SHIFT_W'(amount);
+  endfunction
+
+  // m(j, i) as a scaled entry of the lower triangle, saturated at +-2 because
+  // only an indefinite matrix reaches that far
+  function automatic acc_t scale_entry(input logic signed [GRAM_W-1:0] value, input exp_t left);
+    localparam int WIDE_W = GRAM_W + ACC_W + 2;
+    logic signed [WIDE_W-1:0] wide;
+    logic signed [WIDE_W-1:0] limit;
+    limit = WIDE_W'(1) <<< INIT_SAT_BITS;
+    if (value == '0) return '0;
+    if (left > exp_t'(INIT_SAT_BITS)) return value[GRAM_W-1] ? -acc_t'(limit) : acc_t'(limit);
+    wide = WIDE_W'(value) <<< left;
+    if (wide > limit) return acc_t'(limit);
+    if (wide < -limit) return -acc_t'(limit);
+    return acc_t'(wide);
+  endfunction
+
+  function automatic acc_t float_init(input mant_t mant, input logic [SHIFT_W-1:0] right);
+    return (acc_t'(mant) <<< (ACC_FRAC - MANT_FRAC)) >>> right;
+  endfunction
+
+  issue_t    gather;
+  cmant_t    gather_a;
+  cmant_t    gather_b;
+  cacc_t     gather_init;
+  term_tag_t gather_tag;
+
+  assign gather = issue_r[GATHER_DELAY-1];
+
+  always_comb begin
+    exp_t                        entry_left;
+    logic signed [GRAM_W-1:0]    conj_q;
+    entry_left             = exp_t'(ACC_FRAC) - exp_t'(scale_r[gather.row]) - exp_t'(scale_r[col_r]);
+    conj_q                 = -i_m_rd_data.q;
+    gather_a               = gather.zero ? '0 : i_l_rdata;
+    gather_b               = '0;
+    gather_init            = '0;
+    gather_tag             = '0;
+    gather_tag.op          = gather.op;
+    gather_tag.row         = gather.row;
+    gather_tag.zero        = gather.zero;
+    gather_tag.first       = gather.first;
+    gather_tag.last        = gather.last;
+    gather_tag.scale       = UNIT_SCALE;
+    unique case (gather.op)
+      OP_RHS: begin
+        gather_init.i       = acc_t'(i_m_rd_data.i);
+        gather_init.q       = acc_t'(i_m_rd_data.q);
+        gather_tag.exp      = exp_t'(ACC_FRAC);
+        gather_tag.scale.exp = -exp_t'(scale_r[gather.row]);
+      end
+      OP_DIAG: begin
+        gather_b            = i_l_rdata;
+        gather_tag.conj_b   = 1'b1;
+        gather_init.i       = diag_hat_r[col_r];
+        gather_tag.scale    = UNIT_SCALE;
+      end
+      OP_COLUMN: begin
+        gather_b            = row_buf_r[gather.term];
+        gather_tag.conj_b   = 1'b1;
+        gather_init.i       = scale_entry(i_m_rd_data.i, entry_left);
+        gather_init.q       = scale_entry((i_m_rd_data.q == {1'b1, {(GRAM_W - 1) {1'b0}}}) ?
+                                          {1'b0, {(GRAM_W - 1) {1'b1}}} : conj_q, entry_left);
+        gather_tag.scale    = recip_r[col_r];
+      end
+      OP_FWD: begin
+        gather_b            = vec_r[gather.term].mant;
+        gather_tag.shift    = saturate_shift(row_exp_r, vec_r[gather.term].exp);
+        gather_init.i       = float_init(vec_r[gather.row].mant.i, saturate_shift(row_exp_r, vec_r[gather.row].exp));
+        gather_init.q       = float_init(vec_r[gather.row].mant.q, saturate_shift(row_exp_r, vec_r[gather.row].exp));
+        gather_tag.exp      = row_exp_r;
+        gather_tag.scale    = recip_r[gather.row];
+      end
+      default: begin
+        gather_b            = vec_r[gather.term].mant;
+        gather_tag.conj_a   = 1'b1;
+        gather_tag.shift    = saturate_shift(row_exp_r, vec_r[gather.term].exp);
+        gather_init.i       = float_init(vec_r[gather.row].mant.i, saturate_shift(row_exp_r, vec_r[gather.row].exp));
+        gather_init.q       = float_init(vec_r[gather.row].mant.q, saturate_shift(row_exp_r, vec_r[gather.row].exp));
+        gather_tag.exp      = row_exp_r;
+        gather_tag.scale    = recip_r[gather.row];
+      end
+    endcase
+  end
+
+  logic      mac_valid_r;
+  cmant_t    mac_a_r;
+  cmant_t    mac_b_r;
+  cacc_t     mac_init_r;
+  term_tag_t mac_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_valid_r <= 1'b0;
+    end else begin
+      mac_valid_r <= gather.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mac_a_r    <= gather_a;
+    mac_b_r    <= gather_b;
+    mac_init_r <= gather_init;
+    mac_tag_r  <= gather_tag;
+  end
+
+  assign o_mac_valid = mac_valid_r;
+  assign o_mac_a     = mac_a_r;
+  assign o_mac_b     = mac_b_r;
+  assign o_mac_init  = mac_init_r;
+  assign o_mac_tag   = mac_tag_r;
+
+  // ---------------------------------------------------------------------------
+  // Array writes
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (i_prep_wr_valid) begin
+      diag_hat_r[i_prep_wr_index] <= i_prep_wr_diag;
+      scale_r[i_prep_wr_index]    <= i_prep_wr_scale;
+    end
+    if (gather.valid && gather.op == OP_DIAG && !gather.zero) begin
+      row_buf_r[gather.term] <= i_l_rdata;
+    end
+    if (i_scale_valid && i_scale_tag.op != OP_COLUMN) begin
+      vec_r[i_scale_tag.row] <= i_scale_float;
+    end
+    if (state_r == ST_PIVOT && i_pivot_valid) begin
+      recip_r[col_r] <= i_pivot_recip;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pivot ratio
+  // ---------------------------------------------------------------------------
+  // L_jj^2 of the unscaled system is the pivot times 2^(2 e_j). Reject when
+  // min * 2^32 < PIVOT_MIN * max, so a ratio exactly at the threshold passes.
+  logic signed [MULT_OUT_W-1:0] ratio_rhs;
+  logic signed [MULT_OUT_W-1:0] ratio_lhs;
+  exp_t                         ratio_shift;
+
+  always_ff @(posedge i_clk) begin
+    exp_t true_exp;
+    true_exp = i_pivot_norm_exp + (exp_t'(scale_r[col_r]) <<< 1);
+    if (state_r == ST_PIVOT && i_pivot_valid && !i_pivot_bad) begin
+      if (col_r == '0 || true_exp < min_exp_r || (true_exp == min_exp_r && i_pivot_norm < min_norm_r)) begin
+        min_exp_r  <= true_exp;
+        min_norm_r <= i_pivot_norm;
+      end
+      if (col_r == '0 || true_exp > max_exp_r || (true_exp == max_exp_r && i_pivot_norm > max_norm_r)) begin
+        max_exp_r  <= true_exp;
+        max_norm_r <= i_pivot_norm;
+      end
+    end
+  end
+
+  tdv_solver_mult #(
+      .IN_W(MULT_IN_W)
+  ) u_ratio_mult (
+      .i_clk    (i_clk),
+      .i_a      (MULT_IN_W'(i_pivot_min)),
+      .i_b      (MULT_IN_W'(max_norm_r)),
+      .o_product(ratio_rhs)
+  );
+
+  always_comb begin
+    ratio_shift = min_exp_r - max_exp_r + exp_t'(PIVOT_W);
+    if (ratio_shift >= 0) begin
+      ratio_lhs = MULT_OUT_W'(min_norm_r) <<< ratio_shift;
+    end else if (ratio_shift < -exp_t'(NORM_W)) begin
+      ratio_lhs = '0;
+    end else begin
+      ratio_lhs = MULT_OUT_W'(min_norm_r) >>> (-ratio_shift);
+    end
+  end
+
+  assign check_reject = (ratio_lhs < ratio_rhs);
+
+  // ---------------------------------------------------------------------------
+  // Solution commit
+  // ---------------------------------------------------------------------------
+  // x_j = (i + j q) 2^(exp - 38 - e_j), rounded to the 32-bit mantissas of the
+  // solution format. Unknowns past the problem size are cleared.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_valid_r <= 1'b0;
+    end else begin
+      commit_valid_r <= (state_r == ST_COMMIT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    commit_index_r <= row_r;
+    commit_live_r  <= (row_r <= last_index_r);
+    commit_value_r <= vec_r[row_r];
+    commit_scale_r <= scale_r[row_r];
+  end
+
+  typedef logic signed [EXP_W+1:0] wide_exp_t;
+
+  localparam logic signed [MANT_W:0] SOL_LIMIT = (MANT_W + 1)'((64'sd1 <<< (SOL_MANT_W - 1)) - 1);
+
+  function automatic sol_mant_t round_solution(input mant_t mant, input wide_exp_t right);
+    logic signed [MANT_W:0] rounded;
+    if (right > wide_exp_t'(MANT_W)) return '0;
+    rounded = (((MANT_W + 1)'(mant) >>> (wide_exp_t'(SOL_DROP - 1) + right)) + 1) >>> 1;
+    if (rounded > SOL_LIMIT) return SOL_MANT_W'(SOL_LIMIT);
+    return SOL_MANT_W'(rounded);
+  endfunction
+
+  localparam wide_exp_t SOL_EXP_LOW = wide_exp_t'(-(2 ** (SOL_EXP_W - 1)));
+  localparam wide_exp_t SOL_EXP_HIGH = wide_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
+
+  always_comb begin
+    wide_exp_t out_exp;
+    wide_exp_t right;
+    out_exp = wide_exp_t'(commit_value_r.exp) - wide_exp_t'(MANT_FRAC - SOL_DROP)
+              - wide_exp_t'(commit_scale_r);
+    right   = '0;
+    o_sol_wr_data = '0;
+    if (out_exp < SOL_EXP_LOW) begin
+      right   = SOL_EXP_LOW - out_exp;
+      out_exp = SOL_EXP_LOW;
+    end
+    if (!commit_live_r) begin
+      o_sol_wr_data = '0;
+    end else if (out_exp > SOL_EXP_HIGH) begin
+      o_sol_wr_data.exp = sol_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
+      o_sol_wr_data.i   = commit_value_r.mant.i[MANT_W-1] ? {1'b1, {(SOL_MANT_W - 1) {1'b0}}} : {1'b0, {(SOL_MANT_W - 1) {1'b1}}};
+      o_sol_wr_data.q   = commit_value_r.mant.q[MANT_W-1] ? {1'b1, {(SOL_MANT_W - 1) {1'b0}}} : {1'b0, {(SOL_MANT_W - 1) {1'b1}}};
+    end else begin
+      o_sol_wr_data.exp = sol_exp_t'(out_exp);
+      o_sol_wr_data.i   = round_solution(commit_value_r.mant.i, right);
+      o_sol_wr_data.q   = round_solution(commit_value_r.mant.q, right);
+    end
+  end
+
+  assign o_sol_wr       = commit_valid_r;
+  assign o_sol_wr_index = commit_index_r;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  assign o_busy       = (state_r != ST_IDLE);
+  assign o_done       = done_r;
+  assign o_reject     = reject_r;
+  assign o_prep_start = (state_r == ST_IDLE) && i_start && size_ok;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // A factor write and a read never meet on the one-port store.
+  a_no_issue_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> !fire);
+  a_write_in_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> (state_r == ST_COLUMN || state_r == ST_DRAIN));
+  a_outstanding_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUTSTANDING_W'(MAX_UNKNOWNS));
+  a_outstanding_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (outstanding_r == '0) |-> !(i_scale_valid || i_pivot_valid));
+  a_pivot_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pivot_valid |-> (state_r == ST_PIVOT));
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_substitution_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fire && (issue.op == OP_FWD || issue.op == OP_BACK)) |-> (row_exp_r > run_max_r));
+`endif
+
+endmodule

@@ -1,0 +1,252 @@
+// =============================================================================
+// tdv_solver_scale.sv : normalize a dot product and scale by 1/L_jj
+// =============================================================================
+module tdv_solver_scale
+  import tdv_solver_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_valid,
+    input  cacc_t     i_sum,
+    input  term_tag_t i_tag,
+    output logic      o_valid,
+    output term_tag_t o_tag,
+    output cmant_t    o_fixed,
+    output cfloat_t   o_float
+);
+
+  localparam int MULT_LATENCY = 2;
+  localparam int LZ_W = 7;
+  localparam int ROUND_W = MULT_OUT_W + 2;
+
+  typedef logic signed [MULT_OUT_W-1:0] product_t;
+
+  // Redundant sign bits above the leading significant bit
+  function automatic logic [LZ_W-1:0] sign_run(input logic [MULT_OUT_W-1:0] value, input int width);
+    logic [LZ_W-1:0] count;
+    logic            done;
+    count = '0;
+    done  = 1'b0;
+    for (int bit_index = MULT_OUT_W - 2; bit_index >= 0; bit_index--) begin
+      if (bit_index < width - 1 && !done) begin
+        if (value[bit_index] == value[width-1]) count = count + 1'b1;
+        else done = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [LZ_W-1:0] min_run(input logic [LZ_W-1:0] a, input logic [LZ_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Normalize: count
+  // ---------------------------------------------------------------------------
+  logic            count_valid_r;
+  term_tag_t       count_tag_r;
+  cacc_t           count_sum_r;
+  logic [LZ_W-1:0] count_lz_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_valid_r <= 1'b0;
+    end else begin
+      count_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    count_tag_r <= i_tag;
+    count_sum_r <= i_sum;
+    count_lz_r  <= min_run(sign_run(MULT_OUT_W'(i_sum.i), ACC_W), sign_run(MULT_OUT_W'(i_sum.q), ACC_W));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalize: shift
+  // ---------------------------------------------------------------------------
+  logic      norm_valid_r;
+  term_tag_t norm_tag_r;
+  cmant_t    norm_mant_r;
+  exp_t      norm_exp_r;
+  logic      norm_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      norm_valid_r <= 1'b0;
+    end else begin
+      norm_valid_r <= count_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_t shifted_i;
+    acc_t shifted_q;
+    shifted_i = count_sum_r.i <<< count_lz_r;
+    shifted_q = count_sum_r.q <<< count_lz_r;
+    norm_tag_r       <= count_tag_r;
+    norm_mant_r.i    <= shifted_i[ACC_W-1-:MANT_W];
+    norm_mant_r.q    <= shifted_q[ACC_W-1-:MANT_W];
+    norm_exp_r       <= count_tag_r.exp + exp_t'(ACC_W - MANT_W - ACC_FRAC + MANT_FRAC)
+                        - exp_t'(count_lz_r) + count_tag_r.scale.exp;
+    norm_zero_r      <= (count_sum_r.i == '0) && (count_sum_r.q == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scale by the reciprocal pivot
+  // ---------------------------------------------------------------------------
+  product_t prod_i;
+  product_t prod_q;
+
+  tdv_solver_mult #(
+      .IN_W(MULT_IN_W)
+  ) u_mult_i (
+      .i_clk    (i_clk),
+      .i_a      (MULT_IN_W'(norm_mant_r.i)),
+      .i_b      (MULT_IN_W'(norm_tag_r.scale.mant)),
+      .o_product(prod_i)
+  );
+
+  tdv_solver_mult #(
+      .IN_W(MULT_IN_W)
+  ) u_mult_q (
+      .i_clk    (i_clk),
+      .i_a      (MULT_IN_W'(norm_mant_r.q)),
+      .i_b      (MULT_IN_W'(norm_tag_r.scale.mant)),
+      .o_product(prod_q)
+  );
+
+  logic      mult_valid_r[MULT_LATENCY];
+  term_tag_t mult_tag_r  [MULT_LATENCY];
+  exp_t      mult_exp_r  [MULT_LATENCY];
+  logic      mult_zero_r [MULT_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < MULT_LATENCY; stage++) mult_valid_r[stage] <= 1'b0;
+    end else begin
+      mult_valid_r[0] <= norm_valid_r;
+      for (int stage = 1; stage < MULT_LATENCY; stage++) mult_valid_r[stage] <= mult_valid_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mult_tag_r[0]  <= norm_tag_r;
+    mult_exp_r[0]  <= norm_exp_r;
+    mult_zero_r[0] <= norm_zero_r;
+    for (int stage = 1; stage < MULT_LATENCY; stage++) begin
+      mult_tag_r[stage]  <= mult_tag_r[stage-1];
+      mult_exp_r[stage]  <= mult_exp_r[stage-1];
+      mult_zero_r[stage] <= mult_zero_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output: count
+  // ---------------------------------------------------------------------------
+  logic            post_valid_r;
+  term_tag_t       post_tag_r;
+  product_t        post_i_r;
+  product_t        post_q_r;
+  exp_t            post_exp_r;
+  logic            post_zero_r;
+  logic [LZ_W-1:0] post_lz_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      post_valid_r <= 1'b0;
+    end else begin
+      post_valid_r <= mult_valid_r[MULT_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    post_tag_r  <= mult_tag_r[MULT_LATENCY-1];
+    post_i_r    <= prod_i;
+    post_q_r    <= prod_q;
+    post_exp_r  <= mult_exp_r[MULT_LATENCY-1];
+    post_zero_r <= mult_zero_r[MULT_LATENCY-1];
+    post_lz_r   <= min_run(sign_run(prod_i, MULT_OUT_W), sign_run(prod_q, MULT_OUT_W));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output: round to the fixed and floating formats
+  // ---------------------------------------------------------------------------
+  // Fixed: value = product x 2^(exp - 2 MANT_FRAC), kept with MANT_FRAC bits.
+  // Float: the product is renormalized and rounded to MANT_W bits.
+  localparam int FLOAT_DROP = MULT_OUT_W - MANT_W;
+  localparam logic signed [MANT_W-1:0] MANT_POS = {1'b0, {(MANT_W - 1) {1'b1}}};
+  localparam logic signed [MANT_W-1:0] MANT_NEG = {1'b1, {(MANT_W - 1) {1'b0}}};
+
+  function automatic mant_t round_fixed(input product_t value, input exp_t exp);
+    exp_t                      right;
+    logic signed [ROUND_W-1:0] wide;
+    logic signed [ROUND_W-1:0] rounded;
+    right = exp_t'(MANT_FRAC) - exp;
+    wide  = ROUND_W'(value);
+    if (right < 1) begin
+      return value[MULT_OUT_W-1] ? MANT_NEG : MANT_POS;
+    end
+    if (right > exp_t'(MULT_OUT_W)) begin
+      return '0;
+    end
+    rounded = ((wide >>> (right - 1)) + 1) >>> 1;
+    if (rounded > ROUND_W'(MANT_POS)) return MANT_POS;
+    if (rounded < ROUND_W'(MANT_NEG)) return MANT_NEG;
+    return MANT_W'(rounded);
+  endfunction
+
+  function automatic mant_t round_float(input product_t value, input logic [LZ_W-1:0] lz);
+    product_t                  shifted;
+    logic signed [MANT_W+1:0] rounded;
+    shifted = value <<< lz;
+    rounded = ((MANT_W + 2)'(shifted >>> (FLOAT_DROP - 1)) + 1) >>> 1;
+    if (rounded > (MANT_W + 2)'(MANT_POS)) return MANT_POS;
+    return MANT_W'(rounded);
+  endfunction
+
+  logic      out_valid_r;
+  term_tag_t out_tag_r;
+  cmant_t    out_fixed_r;
+  cfloat_t   out_float_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= post_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_tag_r <= post_tag_r;
+    if (post_zero_r) begin
+      out_fixed_r        <= '0;
+      out_float_r.mant   <= '0;
+      out_float_r.exp    <= EXP_MIN;
+    end else begin
+      out_fixed_r.i      <= round_fixed(post_i_r, post_exp_r);
+      out_fixed_r.q      <= round_fixed(post_q_r, post_exp_r);
+      out_float_r.mant.i <= round_float(post_i_r, post_lz_r);
+      out_float_r.mant.q <= round_float(post_q_r, post_lz_r);
+      out_float_r.exp    <= post_exp_r + exp_t'(MULT_OUT_W - MANT_W - 2 * MANT_FRAC + MANT_FRAC)
+                            - exp_t'(post_lz_r);
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_tag   = out_tag_r;
+  assign o_fixed = out_fixed_r;
+  assign o_float = out_float_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_x_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  a_scale_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_tag.scale.mant > 0));
+`endif
+
+endmodule
