@@ -909,15 +909,21 @@ def evaluate_bank(x, coefs, amp_settings, settings, fixed=False, seed=7):
     """E/P of a bank through the model amplifier on the DPD input x.
 
     x is extended cyclically on both sides so that every filter and the
-    observation delay see settled history, then cut to a capture of
-    len(x) pairs and aligned by section 2.
+    observation delay see settled history, and aligned by section 2. The
+    error and power are then summed over the interior only, 64 samples in
+    from each end, because the Farrow filter smears the joins.
     """
     lead = 256
+    edge = 64
     stream = np.concatenate([x[-lead:], x, x[:lead]])
     amp = Amplifier(replace(amp_settings, seed=seed))
     local = replace(settings, cap_len=len(x))
     capture = make_capture(stream, coefs, amp, local, fixed, lead)
-    return align(capture, min(settings.corr_len, len(x)))
+    alignment = align(capture, min(settings.corr_len, len(x)))
+    inner = slice(edge, len(x) - edge)
+    alignment.err = float(np.sum(np.abs(alignment.z[inner] - x[inner]) ** 2))
+    alignment.pwr = float(np.sum(np.abs(x[inner]) ** 2))
+    return alignment
 
 
 # =============================================================================
