@@ -10,7 +10,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth dpd-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth dpd-figures adapt-figures mutants clean
 
 all: ci
 
@@ -30,6 +30,12 @@ test:
 # DPD datapath figures: bit-exact and NMSE against the floating-point model
 dpd-figures:
 	@dv/unit/dpd/run.sh
+
+# Closed-loop figures: eight adaptation rounds against the testbench amplifier
+adapt-figures:
+	@SECONDS=0; dv/tests/run_top.sh loop_8rounds; sim=$$?; \
+	python3 dv/model/check_adapt.py $(BUILD)/tb_top/runs/loop_8rounds; check=$$?; \
+	echo "wall time $$SECONDS s"; [ $$sim -eq 0 ] && [ $$check -eq 0 ]
 
 # Line and branch coverage of rtl/ with the test plan's cover points
 coverage:

@@ -135,6 +135,32 @@ the model.
      - real-time source whose first symbol has TR off
    * - ``tr_reset_mid_traffic``
      - reset during TR and a kernel reload after it
+   * - ``loop_8rounds``
+     - eight rounds against the testbench amplifier with observation noise at
+       -55 dB, run by ``make adapt-figures``. The NMSE is the E/P of a
+       capture of the final bank, aligned by ``check_adapt.py`` in double
+       precision. The floating-point result repeats every round on the same
+       captures in double precision (``tdv_als_model.py``), following the
+       DUT's rollbacks, and runs the resulting bank and the DUT's final bank
+       through the model amplifier on the x of that capture. ACLR compares
+       the observed output of that capture with a bypass capture.
+   * - ``loop_a3_cubic``
+     - cubic amplifier y = u (1 - 0.15 abs(u)^2), limiter at full scale and
+       8 dB above rms, knot range 1.03, NMSE at or below -40 dB
+   * - ``loop_limiter_r2``
+     - limiter at 0.7 of full scale with knot range 1.0, sparse knots held
+       below the highest trained knot and extrapolated above it
+   * - ``loop_rollback_1k``, ``loop_rollback_32k``
+     - a worse bank after an amplifier change, rolled back at 1K and 32K with
+       guard 1/128
+   * - ``loop_check_reject``
+     - a worse bank whose first check capture is rejected by an observation
+       gap, then rolled back without ``CHECK_FAILED``
+   * - ``loop_last_round``
+     - a worse last bank rolled back before ``ADAPT_DONE``
+   * - ``loop_constant_envelope``, ``loop_clipped_capture``
+     - a constant-envelope capture rejected by knot count and a clipped
+       observation capture, both banks unchanged
 
 2.3 Coverage
 ------------
