@@ -178,7 +178,8 @@ coefficients, with the columns phi_j below and the target e.
    * - ``PROB_HIN``
      - 16 real parameters
      - the derivative of p(n) by the real and the imaginary part of each
-       h_in tap, through the gain slope ``G' = (K(s + 1) - K(s)) S``:
+       h_in tap, through the gain slope ``G' = (K(s + 1) - K(s)) S``, which
+       keeps the slope of segment 30 where the magnitude is clamped:
        ``dw = G dv + v G' Re(conj(v) dv) / |v|``
 
 The Gram matrix is ``A(i, j) = sum conj(phi_i) phi_j`` and the cross vector
@@ -253,10 +254,11 @@ use was written by the sequencer and has not yet been judged.
    worse when E_new P_prev 2^15 > E_prev P_new (2^15 + ``NMSE_MARGIN``). Then
    switch back to the previous bank, wait for its switch-done, set
    ``ROLLBACK``, clear the flag and end the round. Otherwise clear the flag.
-4. Copy the bank in use into the working coefficients. Solve the knots, then
-   the output filter, then take one Gauss-Newton step for the input filter,
-   ``ADAPT_ITERS`` times, each solution updating the working coefficients
-   before the next problem. A rejection ends the round with no write.
+4. Copy the bank in use into the working coefficients. Solve the knots
+   ``ADAPT_ITERS`` times, then the output filter ``ADAPT_ITERS`` times, then take
+   ``ADAPT_ITERS`` Gauss-Newton steps for the input filter, each solution
+   updating the working coefficients before the next problem is built. A
+   rejection ends the round with no write.
 5. Damp, so each new coefficient is the coefficient in use plus
    ``ADAPT_DAMPING`` times the change to the working one.
 6. Write the shadow bank, request a switch, wait for switch-done, record the old
