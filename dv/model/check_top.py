@@ -23,6 +23,7 @@ import sys
 
 import numpy as np
 
+import tdv_align_model as align_model
 import tdv_model as model
 
 # =============================================================================
@@ -47,6 +48,20 @@ STATUS_BITS = {
     "TR_DEADLINE": 8, "KERNEL_REFUSED": 9,
 }
 ADAPT_STATUS_MASK = 0x00FF0000
+REACTIVE_KINDS = ("wait_status", "dump_capture", "dump_banks", "obs_gap", "dac_stall", "idle")
+CAPTURE_START = 1 << 2
+ADAPT_START = 1 << 0
+
+# DPD history that a segment model needs ahead of its first sample
+DPD_REACH = 16
+
+# Cycles from the CAPTURE write to c0, the specification's minimum and the
+# testbench's search span
+CAPTURE_LEAD = 4
+CAPTURE_SEARCH = 64
+
+# Cycles from the pair on the capture taps to its DAC transfer searched
+TAP_LATENCY_SEARCH = 256
 
 # TR figures of the requirements, applied to cases that ask for them
 TARGET_DATA_ERROR_DB = -55.0
@@ -98,38 +113,75 @@ def read_beats(run_dir):
 
 
 def read_dac(run_dir):
-    """DAC transfers split at reset lines, and whether any reset line was seen."""
+    """DAC transfers split at reset lines, and whether any reset line was seen.
+
+    A transfer is (word, marker, cycle), the cycle -1 where the line has none.
+    """
     segments = [[]]
     for fields in read_lines(os.path.join(run_dir, "dac.txt")):
         if fields[0] == "reset":
             segments.append([])
         else:
-            segments[-1].append((int(fields[0], 16), int(fields[1])))
+            cycle = int(fields[2]) if len(fields) > 2 else -1
+            segments[-1].append((int(fields[0], 16), int(fields[1]), cycle))
     return segments, len(segments) > 1
 
 
 def read_events(run_dir):
-    """Events split at resets, each segment a dict of lists."""
+    """Events split at resets, each segment a dict of lists.
+
+    Transfers made inside a reactive operation go to ``reactive`` with the
+    operation's index, the others to ``apb`` in the order they completed.
+    """
     segments = [_event_segment(None)]
+    inside = None
     for fields in read_lines(os.path.join(run_dir, "events.txt")):
         kind = fields[0]
+        segment = segments[-1]
         if kind == "reset":
             segments.append(_event_segment(int(fields[1])))
         elif kind in ("inlast", "marker"):
-            segments[-1][kind].append((int(fields[1]), int(fields[2])))
+            segment[kind].append((int(fields[1]), int(fields[2])))
         elif kind == "apb":
-            segments[-1]["apb"].append({
+            transfer = {
                 "cycle": int(fields[1]),
                 "write": fields[2] == "W",
                 "addr": int(fields[3], 16),
                 "data": int(fields[4], 16),
                 "pslverr": int(fields[5]),
-            })
+            }
+            if inside is None:
+                segment["apb"].append(transfer)
+            else:
+                transfer["op"] = inside
+                segment["reactive"].append(transfer)
+        elif kind == "op":
+            index = int(fields[2])
+            if fields[3] == "begin":
+                inside = index
+                segment["op_begin"][index] = int(fields[1])
+            else:
+                inside = None
+                segment["op_end"][index] = int(fields[1])
+        elif kind == "status":
+            entry = {"cycle": int(fields[1]), "op": int(fields[2])}
+            if fields[3] == "timeout":
+                entry.update(timeout=True, value=None, seen=0)
+            else:
+                entry.update(timeout=False, value=int(fields[3], 16), seen=int(fields[4], 16))
+            segment["status"].append(entry)
+        elif kind in ("obs_gap", "dac_stall"):
+            segment[kind].append((int(fields[1]), int(fields[2])))
     return segments
 
 
 def _event_segment(cycle):
-    return {"reset": cycle, "inlast": [], "marker": [], "apb": []}
+    return {"reset": cycle, "inlast": [], "marker": [], "apb": [], "reactive": [], "status": [],
+            "op_begin": {}, "op_end": {}, "obs_gap": [], "dac_stall": []}
+
+
+def is_transfer(operation):
+    return operation.get("kind") not in REACTIVE_KINDS
 
 
 # =============================================================================
@@ -163,6 +215,13 @@ class TopChecker:
         self.ready_pct = max(1, int(self.expected["config"]["dac_ready_pct"]))
         latency = self.constants["L_TX"] or LATENCY_BOUND
         self.ambiguity = 4 * latency * 100 // self.ready_pct + 64
+        self.operations_by_index = {operation["index"]: operation for operation in self.expected["apb"]
+                                    if "index" in operation}
+        self.obs = read_obs(run_dir)
+        self.tap_latency = {}
+
+    def expected_obs_gap_pct(self):
+        return int(self.expected.get("observation", {}).get("gap_pct", 0))
 
     # Epochs
     def epochs(self):
@@ -179,12 +238,12 @@ class TopChecker:
             self.report.error(f"{len(dac_segments) - 1} resets recorded, {wanted - 1} mid-traffic reset expected")
             return []
         for dac, events in zip(dac_segments[:-wanted], event_segments[:-wanted]):
-            if events["marker"] or any(marker for _, marker in dac):
+            if events["marker"] or any(marker for _, marker, _ in dac):
                 self.report.error("markers before the reset that starts the test")
         return list(zip(dac_segments[-wanted:], event_segments[-wanted:]))
 
     def _split_dac(self, lines, event_segments):
-        markers = [index for index, (_, marker) in enumerate(lines) if marker]
+        markers = [index for index, (_, marker, _) in enumerate(lines) if marker]
         bounds = []
         seen = len(event_segments[0]["marker"])
         for events in event_segments[1:]:
@@ -201,7 +260,7 @@ class TopChecker:
         if not epochs:
             return self.report
         symbols = self.expected["symbols"]
-        operations = list(self.expected["apb"])
+        operations = [operation for operation in self.expected["apb"] if is_transfer(operation)]
         observed_apb = [transfer for _, events in epochs for transfer in events["apb"]]
         leading = sum(len(events["apb"]) for events in read_events(self.run_dir)[:-len(epochs)])
         if leading:
@@ -217,14 +276,405 @@ class TopChecker:
                           operations[start:start + count])
             start += count
             epoch.check()
+        if len(self.tap_latency) > 1:
+            self.report.error(f"capture tap to DAC latency differs between captures: {self.tap_latency}")
         return self.report
+
+
+# =============================================================================
+# Adaptation
+# =============================================================================
+
+def read_bank_dump(path):
+    """Bank dump as begin and end cycles, registers and two lists of 97 words."""
+    dump = {"begin": -1, "end": -1, "regs": {}, "banks": [[None] * model.BANK_WORDS for _ in range(2)]}
+    for fields in read_lines(path):
+        if fields[0] in ("begin", "end"):
+            dump[fields[0]] = int(fields[1])
+        elif fields[0] == "reg":
+            dump["regs"][fields[1]] = None if fields[2] == "err" else int(fields[2], 16)
+        elif fields[0] == "bank":
+            dump["banks"][int(fields[1])][int(fields[2])] = None if fields[3] == "err" else int(fields[3], 16)
+    return dump
+
+
+def bank_key(bank):
+    return tuple(bank.read_word(index) for index in range(model.BANK_WORDS))
+
+
+def bank_from_words(words):
+    bank = model.DpdBank.identity()
+    for index, word in enumerate(words):
+        bank.write_word(index, word)
+    return bank
+
+
+def read_obs(run_dir):
+    """Recorded observation stream as sorted cycle, valid and word arrays, or None."""
+    path = os.path.join(run_dir, "obs.txt")
+    if not os.path.exists(path):
+        return None
+    data = np.loadtxt(path, dtype=str, ndmin=2)
+    if not len(data):
+        return None
+    return (data[:, 0].astype(np.int64), data[:, 1].astype(np.int64),
+            np.array([int(word, 16) for word in data[:, 2]], dtype=np.int64))
+
+
+def word_of(value):
+    return (int(value.real) & 0xFFFF) | ((int(value.imag) & 0xFFFF) << 16)
+
+
+class AdaptChecks:
+    """Reactive operations of an epoch: bank dumps, captures and sequencer switches."""
+
+    def sequencer_started(self):
+        for operation, transfer in self.transfers:
+            if (operation["write"] and operation["addr"] == ADAPT_CTRL and operation["data"] & ADAPT_START
+                    and not transfer["pslverr"]):
+                return True
+        return False
+
+    def operation(self, index):
+        return self.checker.operations_by_index.get(index)
+
+    def load_dumps(self):
+        for index in sorted(self.events["op_begin"]):
+            operation = self.operation(index)
+            if operation is None or operation.get("kind") not in ("dump_banks", "dump_capture"):
+                continue
+            if index not in self.events["op_end"]:
+                self.report.error(f"{self.tag}: dump {operation['tag']} did not finish")
+                continue
+            if operation["kind"] == "dump_banks":
+                path = os.path.join(self.checker.run_dir, f"banks_{operation['tag']}.txt")
+                if not os.path.exists(path):
+                    self.report.error(f"{self.tag}: banks_{operation['tag']}.txt missing")
+                    continue
+                dump = read_bank_dump(path)
+                dump["tag"] = operation["tag"]
+                self.bank_dumps.append(dump)
+            else:
+                path = os.path.join(self.checker.run_dir, f"capture_{operation['tag']}.txt")
+                if not os.path.exists(path):
+                    self.report.error(f"{self.tag}: capture_{operation['tag']}.txt missing")
+                    continue
+                self.capture_dumps.append(align_model.read_capture(path, operation["tag"]))
+
+    # Sequencer switches, found marker by marker
+    def sequencer_dpd(self, plan, controls, lim_i, lim_q, interp_marker, window, compare, observed_i,
+                      observed_q):
+        """DPD output with the sequencer's switches placed at markers.
+
+        At each marker the bank in use either stays or is replaced by a
+        content that some bank dump read back. The first candidate that
+        reproduces the whole segment to the next marker exactly is taken,
+        and a segment that none reproduces keeps the bank in use, so its
+        samples show up as mismatches.
+        """
+        contents = list(plan["banks"])
+        keys = {bank_key(bank): index for index, bank in enumerate(contents)}
+        for dump in self.bank_dumps:
+            for words in dump["banks"]:
+                if any(word is None for word in words):
+                    continue
+                bank = bank_from_words(words)
+                if bank_key(bank) not in keys:
+                    keys[bank_key(bank)] = len(contents)
+                    contents.append(bank)
+
+        selection = np.array(controls["bank"], dtype=np.int64)
+        bypass = controls["dpd_bypass"]
+        start, stop = window.start, window.start + compare
+        marks = [int(mark) for mark in np.nonzero(interp_marker)[0] if start < mark < stop]
+        edges = [start] + marks + [stop]
+        flips = np.zeros(len(selection), dtype=np.int64)
+        switches = []
+        override = None
+        for first, last in zip(edges[:-1], edges[1:]):
+            planned = int(selection[first])
+            if first > start and planned != int(selection[first - 1]):
+                override = None
+            current = planned if override is None else override
+            low = max(0, first - DPD_REACH)
+            wanted_i = observed_i[first - start:last - start]
+            wanted_q = observed_q[first - start:last - start]
+            order = [current] + [index for index in range(len(contents)) if index != current]
+            chosen = current
+            for candidate in order:
+                trial = selection[low:last].copy()
+                trial[first - low:] = candidate
+                u_i, u_q = model.dpd(lim_i[low:last], lim_q[low:last], trial, bypass[low:last], contents)
+                if np.array_equal(u_i[first - low:], wanted_i) and np.array_equal(u_q[first - low:], wanted_q):
+                    chosen = candidate
+                    break
+            if chosen != current:
+                switches.append(first)
+                override = chosen
+                flips[first:] += 1
+            selection[first:last] = chosen
+        if stop < len(selection) and override is not None:
+            selection[stop:] = override
+
+        plan["switches"] += len(switches)
+        plan["active"] ^= len(switches) & 1
+        plan["sequencer_switches"] = switches
+        self.report.note(f"{self.tag}: {len(switches)} sequencer switches found at interpolated samples "
+                         f"{switches[:12]}{' ...' if len(switches) > 12 else ''}")
+        u_i, u_q = model.dpd(lim_i, lim_q, selection, bypass, contents)
+        active = (np.asarray(controls["active"], dtype=np.int64) + flips) & 1
+        return u_i, u_q, active
+
+    # Bank dumps
+    def check_bank_dumps(self):
+        written = []
+        for operation, transfer in self.transfers:
+            name = model.register_name(operation["addr"]) if operation["write"] else None
+            if name and name.startswith("BANK") and not transfer["pslverr"]:
+                written.append((transfer["cycle"], int(name[4]), int(name[6:-1]), operation["data"]))
+        previous = None
+        for dump in self.bank_dumps:
+            label = f"{self.tag}: bank dump {dump['tag']}"
+            failed = sum(word is None for words in dump["banks"] for word in words)
+            if failed:
+                self.report.error(f"{label}: {failed} bank reads answered PSLVERR")
+                continue
+            start_switch = dump["regs"].get("DPD_SWITCH")
+            end_switch = dump["regs"].get("DPD_SWITCH_END")
+            if not self.sequencer:
+                banks = [model.DpdBank.identity(), model.DpdBank.identity()]
+                for cycle, bank, index, data in written:
+                    if cycle < dump["begin"]:
+                        banks[bank].write_word(index, data)
+                for bank in range(2):
+                    expected = bank_key(banks[bank])
+                    for index, word in enumerate(dump["banks"][bank]):
+                        if word != expected[index]:
+                            self.report.error(f"{label}: BANK{bank}[{index}] read {word:08x}, "
+                                              f"written {expected[index]:08x}")
+                            break
+            active = self.active_at(dump["begin"])
+            if active is not None and start_switch is not None and (start_switch >> 8) & 1 != active:
+                self.report.error(f"{label}: DPD_SWITCH.ACTIVE {(start_switch >> 8) & 1}, the DAC stream "
+                                  f"shows bank {active} in use")
+
+            # A bank in use is never written: the active bank is unchanged between
+            # two dumps with no switch between them
+            count = dump["regs"].get("CNT_SWITCH")
+            if previous is not None and start_switch is not None and count is not None:
+                before, before_count = previous
+                bank = (start_switch >> 8) & 1
+                if before_count == count and before["regs"].get("DPD_SWITCH_END") is not None and \
+                        (before["regs"]["DPD_SWITCH_END"] >> 8) & 1 == bank and \
+                        before["banks"][bank] != dump["banks"][bank]:
+                    self.report.error(f"{label}: bank {bank} in use changed since dump {before['tag']} "
+                                      f"with no switch between")
+            if end_switch is not None and start_switch is not None and \
+                    (end_switch >> 8) & 1 == (start_switch >> 8) & 1:
+                previous = (dump, count)
+            else:
+                previous = None
+            self.report.note(f"{label}: {'compared with the written words, ' if not self.sequencer else ''}"
+                             f"DPD_SWITCH {start_switch if start_switch is None else f'{start_switch:08x}'}, "
+                             f"CNT_SWITCH {count}")
+
+    def active_at(self, cycle):
+        """Bank in use at the DPD output for the DAC sample of a cycle, if settled."""
+        if self.sample_bank is None or not len(self.dac_cycles):
+            return None
+        index = int(np.searchsorted(self.dac_cycles, cycle))
+        low, high = max(0, index - 512), min(len(self.sample_bank), index + 512)
+        if low >= high:
+            return None
+        window = self.sample_bank[low:high]
+        return int(window[0]) if np.all(window == window[0]) else None
+
+    # Captures
+    def capture_start(self, before):
+        """Completing cycle of the last CAPTURE command before a cycle, or None."""
+        start = None
+        for operation, transfer in self.transfers:
+            if (operation["write"] and operation["addr"] == ADAPT_CTRL and operation["data"] & CAPTURE_START
+                    and not transfer["pslverr"] and transfer["cycle"] < before):
+                start = transfer["cycle"]
+        return start
+
+    def dac_match(self, capture):
+        """DAC index of u(0) where u is a run of consecutive DAC samples, or None."""
+        words = self.words
+        length = capture.length
+        if length == 0 or len(words) < length:
+            return None
+        u_words = np.array([word_of(value) for value in capture.u], dtype=np.int64)
+        head = min(length, 32)
+        candidates = np.nonzero(words[:len(words) - length + 1] == u_words[0])[0]
+        for index in candidates:
+            if np.array_equal(words[index:index + head], u_words[:head]) and \
+                    np.array_equal(words[index:index + length], u_words):
+                return int(index)
+        return None
+
+    def obs_match(self, capture, coarse, low, high):
+        """c0 in [low, high] at which the recorded observation gives every y_c, or None."""
+        if self.checker.obs is None:
+            return None
+        cycles, _, words = self.checker.obs
+        y_words = np.array([word_of(value) for value in capture.y], dtype=np.int64)
+        for c0 in range(low, high + 1):
+            first = c0 + coarse - align_model.Y_LEAD
+            index = int(np.searchsorted(cycles, first))
+            if index + len(y_words) > len(cycles) or cycles[index] != first:
+                continue
+            if cycles[index + len(y_words) - 1] != first + len(y_words) - 1:
+                continue
+            if np.array_equal(words[index:index + len(y_words)], y_words):
+                return c0
+        return None
+
+    def expected_causes(self, capture, c0_low, c0_high, coarse, dac_index, reference):
+        """Cause bits as (known mask, value) from the recorded streams."""
+        known = align_model.CAUSE_CLIP
+        value = align_model.CAUSE_CLIP if reference["clip_cause"] else 0
+        length = capture.length
+        window_end = coarse + length + 67
+
+        # Observation gaps over the y_c cycles
+        gaps = None
+        if self.checker.obs is not None:
+            cycles, valid, _ = self.checker.obs
+            gaps = cycles[valid == 0]
+        elif not self.checker.expected_obs_gap_pct():
+            gaps = np.array([first + k for first, span in self.events["obs_gap"] for k in range(span)],
+                            dtype=np.int64)
+        if gaps is not None:
+            hits = [np.any((gaps >= c0 + coarse - 4) & (gaps <= c0 + window_end)) for c0 in (c0_low, c0_high)]
+            if hits[0] == hits[1]:
+                known |= align_model.CAUSE_GAP
+                value |= align_model.CAUSE_GAP if hits[0] else 0
+
+        # DAC cycles with no transfer over the capture window
+        if len(self.dac_cycles) and self.dac_cycles[0] >= 0:
+            present = set(self.dac_cycles.tolist())
+            stalls = []
+            for c0 in (c0_low, c0_high):
+                stalls.append(any(cycle not in present for cycle in range(c0, c0 + window_end + 1)))
+            if stalls[0] == stalls[1]:
+                known |= align_model.CAUSE_STALL
+                value |= align_model.CAUSE_STALL if stalls[0] else 0
+
+        # Bank carried by the first and last pair
+        if dac_index is not None and self.sample_bank is not None and \
+                dac_index + length <= len(self.sample_bank):
+            known |= align_model.CAUSE_BANK
+            if self.sample_bank[dac_index] != self.sample_bank[dac_index + length - 1]:
+                value |= align_model.CAUSE_BANK
+        return known, value
+
+    def check_captures(self):
+        last_accepted = None
+        for capture in self.capture_dumps:
+            label = f"{self.tag}: capture {capture.tag}"
+            observed = align_model.decode(capture)
+            regs = capture.registers
+            if capture.length == 0 or capture.read_errors or capture.addr_error:
+                self.report.error(f"{label}: incomplete dump (CAP_LEN {regs.get('CAP_LEN')}, "
+                                  f"{capture.read_errors} reads with PSLVERR)")
+                continue
+            if observed.get("busy"):
+                self.report.error(f"{label}: CAP_STATUS.BUSY set while the memories were read")
+            coarse = regs.get("COARSE_DELAY")
+            corr_len = regs.get("CORR_LEN")
+            clip_limit = regs.get("CLIP_LIMIT")
+            if None in (coarse, corr_len, clip_limit):
+                self.report.error(f"{label}: capture settings not readable")
+                continue
+            reference = align_model.align(capture, corr_len, clip_limit)
+
+            # Place the capture in the recorded streams
+            start = self.capture_start(capture.begin)
+            dac_index = self.dac_match(capture)
+            x_note = ""
+            if dac_index is not None and self.expected_lim is not None:
+                lim_i, lim_q = self.expected_lim
+                span = slice(dac_index, dac_index + capture.length)
+                if span.stop <= len(lim_i):
+                    wrong = np.nonzero((lim_i[span] != capture.x.real.astype(np.int64))
+                                       | (lim_q[span] != capture.x.imag.astype(np.int64)))[0]
+                    if len(wrong):
+                        n = int(wrong[0])
+                        self.report.error(f"{label}: x({n}) is {capture.x[n]}, the DPD input of DAC sample "
+                                          f"{dac_index + n} is ({int(lim_i[dac_index + n])}, "
+                                          f"{int(lim_q[dac_index + n])}); {len(wrong)} pairs differ")
+                    x_note = ", x matches the DPD input"
+            if start is not None:
+                c0_low, c0_high = start + CAPTURE_LEAD, start + CAPTURE_LEAD + CAPTURE_SEARCH
+            elif dac_index is not None:
+                dac_cycle = int(self.dac_cycles[dac_index])
+                c0_low, c0_high = dac_cycle - TAP_LATENCY_SEARCH, dac_cycle
+            else:
+                c0_low = c0_high = None
+            c0 = None
+            if c0_low is not None:
+                c0 = self.obs_match(capture, coarse, c0_low, c0_high)
+                if c0 is not None:
+                    c0_low = c0_high = c0
+                elif self.checker.obs is not None:
+                    self.report.error(f"{label}: y_c is not the observation stream at c0 + COARSE_DELAY + k "
+                                      f"for any c0 from {c0_low} to {c0_high}")
+            timing = []
+            if c0 is not None and start is not None:
+                timing.append(f"c0 = start + {c0 - start}")
+                if c0 - start < CAPTURE_LEAD:
+                    self.report.error(f"{label}: c0 is {c0 - start} cycles after the CAPTURE write")
+            if c0 is not None and dac_index is not None:
+                latency = int(self.dac_cycles[dac_index]) - c0
+                timing.append(f"u(0) at the DAC {latency} cycles after c0")
+                self.checker.tap_latency.setdefault(latency, []).append(capture.tag)
+            if start is not None and c0 is None:
+                c0_high = c0_low + CAPTURE_SEARCH // 8
+
+            # Rejection causes
+            causes = observed.get("causes")
+            if c0_low is not None:
+                known, value = self.expected_causes(capture, c0_low, c0_high, coarse, dac_index, reference)
+            else:
+                known, value = align_model.CAUSE_CLIP, align_model.CAUSE_CLIP if reference["clip_cause"] else 0
+            if causes is not None and (causes ^ value) & known:
+                self.report.error(f"{label}: causes {align_model.cause_text(causes)}, expected "
+                                  f"{align_model.cause_text(value)} (checked {align_model.cause_text(known)})")
+            if observed.get("clip_count") != reference["clip_count"]:
+                self.report.error(f"{label}: clip count {observed.get('clip_count')}, expected "
+                                  f"{reference['clip_count']}")
+            if dac_index is not None and self.sample_bank is not None and "bank" in observed and \
+                    observed["bank"] != int(self.sample_bank[dac_index]):
+                self.report.error(f"{label}: bank {observed['bank']} recorded, x(0) carries bank "
+                                  f"{int(self.sample_bank[dac_index])}")
+
+            accepted = causes == 0
+            if accepted:
+                for line in align_model.compare_results(reference, observed):
+                    self.report.error(f"{label}: {line}")
+                last_accepted = observed
+            elif last_accepted is not None:
+                for name in ("err", "pwr", "gain"):
+                    if observed.get(name) != last_accepted.get(name):
+                        self.report.error(f"{label}: rejected capture changed {name.upper()} from the last "
+                                          f"accepted capture")
+            self.report.note(f"{label}: {'accepted' if accepted else 'rejected ' + align_model.cause_text(causes or 0)}"
+                             f", d0 {reference['d0']} ({observed.get('d0')}), delta {reference['delta']:+.5f} "
+                             f"({observed.get('delta', float('nan')):+.5f}), G {reference['gain']:.5f} "
+                             f"({observed.get('gain', complex('nan')):.5f}), E/P {reference['nmse_db']:.2f} dB, "
+                             f"clips {reference['clip_count']}{x_note}"
+                             f"{', ' + ', '.join(timing) if timing else ''}")
+            self.report.metrics.append(f"capture {capture.tag} d0 {reference['d0']} delta "
+                                       f"{reference['delta']:+.5f} nmse_db {reference['nmse_db']:.2f}")
 
 
 # =============================================================================
 # One reset epoch
 # =============================================================================
 
-class Epoch:
+class Epoch(AdaptChecks):
 
     def __init__(self, checker, number, last, dac, events, symbols, operations):
         self.checker = checker
@@ -237,8 +687,9 @@ class Epoch:
         self.symbols = symbols
         self.operations = operations
         self.tag = f"epoch {number}"
-        self.words = np.array([word for word, _ in dac], dtype=np.int64)
-        self.marker_flags = np.array([marker for _, marker in dac], dtype=bool)
+        self.words = np.array([word for word, _, _ in dac], dtype=np.int64)
+        self.marker_flags = np.array([marker for _, marker, _ in dac], dtype=bool)
+        self.dac_cycles = np.array([cycle for _, _, cycle in dac], dtype=np.int64)
         self.marker_pos = np.nonzero(self.marker_flags)[0]
         self.sent = []
         self.underflows = 0
@@ -250,14 +701,23 @@ class Epoch:
         self.kernel_exact = bool(self.kernels)
         self.deadline_hit = False
         self.symbol_start = {}
+        self.bank_dumps = []
+        self.capture_dumps = []
+        self.sample_bank = None
+        self.expected_lim = None
+        self.sequencer = False
 
     def check(self):
         self.match_apb()
+        self.sequencer = self.sequencer_started()
+        self.load_dumps()
         self.check_markers()
         self.check_schedule()
         self.check_stream()
         self.check_tone_reservation()
         self.check_apb()
+        self.check_bank_dumps()
+        self.check_captures()
 
     # APB transfers against the operations
     def match_apb(self):
@@ -506,15 +966,21 @@ class Epoch:
         for plan in self.hypotheses():
             controls = self.sample_controls(plan, interp_marker, marker_at)
             lim_i, lim_q = model.limiter(interp_i, interp_q, controls["clip"], controls["lim_bypass"])
-            u_i, u_q = model.dpd(lim_i, lim_q, controls["bank"], controls["dpd_bypass"], plan["banks"])
+            if self.sequencer:
+                u_i, u_q, active = self.sequencer_dpd(plan, controls, lim_i, lim_q, interp_marker, window,
+                                                      compare, observed_i, observed_q)
+            else:
+                u_i, u_q = model.dpd(lim_i, lim_q, controls["bank"], controls["dpd_bypass"], plan["banks"])
+                active = controls["active"]
             wrong = np.nonzero((u_i[window][:compare] != observed_i[:compare])
                                | (u_q[window][:compare] != observed_q[:compare]))[0]
             if best is None or len(wrong) < len(best[1]):
-                best = (plan, wrong, u_i[window], u_q[window])
+                best = (plan, wrong, u_i[window], u_q[window], active[window], lim_i[window], lim_q[window])
             if not len(wrong):
                 break
 
-        plan, wrong, expected_i, expected_q = best
+        plan, wrong, expected_i, expected_q, self.sample_bank, lim_i, lim_q = best
+        self.expected_lim = (lim_i, lim_q)
         self.plan = plan
         self.expected_dac = (expected_i, expected_q, observed_i, observed_q, compare)
         if plan["ambiguous"]:
@@ -720,7 +1186,7 @@ class Epoch:
         banks = [model.DpdBank.identity(), model.DpdBank.identity()]
         contents = [model.DpdBank.identity(), model.DpdBank.identity()]
         version = [0, 1]
-        per_marker = {"clip": [], "lim_bypass": [], "bank": [], "dpd_bypass": []}
+        per_marker = {"clip": [], "lim_bypass": [], "bank": [], "dpd_bypass": [], "active": []}
         switches = []
         timeouts = 0
 
@@ -763,6 +1229,7 @@ class Epoch:
             per_marker["lim_bypass"].append(lim_bypass)
             per_marker["bank"].append(version[active])
             per_marker["dpd_bypass"].append(mode == 0)
+            per_marker["active"].append(active)
         pending = any(k is not None and k >= count for _, k in assigned if _["key"] == "switch")
         return {"per_marker": per_marker, "banks": banks, "switches": len(switches),
                 "timeouts": timeouts, "active": active, "mode": mode, "pending": pending,
@@ -770,7 +1237,8 @@ class Epoch:
 
     def sample_controls(self, plan, interp_marker, marker_at):
         per_marker = plan["per_marker"]
-        reset = {"clip": model.REGISTERS["LIM_CLIP"][2], "lim_bypass": False, "bank": 0, "dpd_bypass": True}
+        reset = {"clip": model.REGISTERS["LIM_CLIP"][2], "lim_bypass": False, "bank": 0, "dpd_bypass": True,
+                 "active": 0}
         controls = {}
         for key, initial in reset.items():
             values = per_marker[key] + [per_marker[key][-1] if per_marker[key] else initial] * (
@@ -787,6 +1255,9 @@ class Epoch:
         slots = [0] * model.NUM_SLOTS
         touched = set()
         end_line = self.checker.expected["lines"]
+        for transfer in self.events["reactive"]:
+            if transfer["write"] and transfer["addr"] == STATUS and not transfer["pslverr"]:
+                cleared |= transfer["data"]
         for operation, transfer in self.transfers:
             addr, cycle = operation["addr"], transfer["cycle"]
             name = model.register_name(addr & ~3)
@@ -795,10 +1266,14 @@ class Epoch:
 
             if operation["write"]:
                 expect = operation["expect_err"]
-                if expect is None:
+                if expect == "any":
+                    expect = None
+                elif name == "ADAPT_CTRL" and expect is None and operation["data"] & 1:
+                    expect = (registers["CTRL"] & 3) != 2
+                elif expect is None:
                     expect = model.static_write_error(addr, operation["data"])
-                if expect is None:
-                    expect = self.dynamic_write_error(name, cycle, registers)
+                    if expect is None:
+                        expect = self.dynamic_write_error(name, cycle, registers)
                 if expect is not None and expect != observed_err:
                     self.report.error(f"{label}: pslverr {int(observed_err)}, expected {int(expect)}")
                 if observed_err:
@@ -819,7 +1294,7 @@ class Epoch:
 
             # Reads
             expect_err = not (name is not None and (addr & 3) == 0)
-            if name in ("CAP_X", "CAP_U", "CAP_Y"):
+            if name in ("CAP_X", "CAP_U", "CAP_Y") or operation["expect_err"] == "any":
                 expect_err = None
             if expect_err is not None and observed_err != expect_err:
                 self.report.error(f"{label}: pslverr {int(observed_err)}, expected {int(expect_err)}")
@@ -909,6 +1384,8 @@ class Epoch:
             if "ADAPT_CTRL" in touched:
                 mask &= ~ADAPT_STATUS_MASK
             return value, mask
+        if name == "DPD_SWITCH" and plan and self.sequencer:
+            return (plan["active"] << 8) | (plan["mode"] << 16), 0x00030100
         if name == "DPD_SWITCH" and plan:
             active = plan["active"]
             locked = 3 if plan["pending"] else 1 << active

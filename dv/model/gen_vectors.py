@@ -29,13 +29,53 @@ Test case (dv/tests/cases/NAME.json)
     idle cycles before the first beat). Each may also be given at the top of
     the case as the default for every symbol.
 ``apb``
-    List of operations with ``at_beat`` (a beat index as numbered in
-    beats.txt, or ``"end"``), ``op`` (``write``, ``read`` or ``bank``),
-    ``addr`` (number or register name such as ``CTRL``, ``SLOT[3]``,
-    ``BANK1[16]``), ``data`` (value to write, or the expected read value) and
-    ``expect_err`` (0, 1 or null for "decided by the checker"). A ``bank``
-    operation writes all 97 words of bank ``bank`` with ``coef`` set to
-    ``"identity"``, ``"random"`` (optional ``spread``) or a list of 97 words.
+    List of operations, run in list order by the one APB master. Each starts
+    once beat ``at_beat`` is due (a beat index as numbered in beats.txt, or
+    ``"end"``) and, if given, once the cycle count reaches ``at_cycle``.
+    ``op`` is one of the following.
+
+    * ``write``, ``read``: ``addr`` (number or register name such as
+      ``CTRL``, ``SLOT[3]``, ``BANK1[16]``), ``data`` (value to write, or
+      the expected read value) and ``expect_err`` (0, 1, null for "decided
+      by the checker" or ``"any"`` for unchecked). A ``STATUS`` write may
+      give ``data`` as a list of bit names.
+    * ``bank``: writes all 97 words of bank ``bank`` with ``coef`` set to
+      ``"identity"``, ``"random"`` (optional ``spread``) or a list of 97
+      words.
+    * ``kernel``: a kernel load as under ``kernels``.
+    * ``wait_status``: polls ``STATUS`` every ``poll`` cycles (default 200)
+      until ``STATUS & mask`` is non-zero, then writes the bits seen to clear
+      them. ``mask`` is a number or a list of bit names (``ROUND_DONE``,
+      ``CAPTURE_DONE`` and so on). No bit within ``timeout`` cycles (default
+      4,000,000) fails the test.
+    * ``dump_capture``: reads the capture results and memories into
+      ``capture_<tag>.txt``.
+    * ``dump_banks``: reads both banks, ``DPD_SWITCH``, ``ADAPT_STATUS`` and
+      ``CNT_SWITCH`` into ``banks_<tag>.txt``.
+    * ``obs_gap``, ``dac_stall``: hold ``i_obs_tvalid`` or ``i_dac_tready``
+      low for ``length`` cycles, starting ``delay`` cycles (at least 2) after
+      the operation runs. The APB master goes on at once.
+    * ``idle``: the APB master waits ``cycles`` cycles.
+    * ``repeat``: runs the operations in ``ops`` ``count`` times. A tag in
+      round r gets the suffix ``_r``.
+
+    Reads, writes, bank writes and kernel loads ahead of the first reactive
+    or ``at_cycle`` operation are synchronous. The source presents beat k
+    only after every synchronous operation due at beat k has completed, so
+    they may set fields that symbols sample. Every later operation runs
+    while the source streams on, and must leave those fields (``CTRL``
+    bits 2 and 3, ``FRAME``, ``TR_CFG``, ``TR_CLIP``, the kernel registers)
+    unchanged.
+``amplifier``
+    Settings of the testbench amplifier: ``saturation``, ``smoothness``
+    (or ``knee``), ``am_pm_deg``, ``delay`` (cycles from the DAC to the
+    output, with a fraction), ``gain``, ``phase_deg``, ``noise_db``
+    (observation noise relative to ``reference_rms``), ``reference_rms``,
+    ``seed``, and ``in_taps`` and ``out_taps`` (three [re, im] pairs each).
+``observation``
+    Observation receiver: ``gap_pct`` (random valid-low cycles in percent),
+    ``full_scale`` (the amplifier amplitude that maps to code 32768) and
+    ``record`` (write obs.txt).
 ``kernels``
     Kernel loads, each with ``slot``, ``base`` (units of 1024 samples),
     ``size`` (size code), ``reserved`` (``"random1pct"``, ``"random"`` with
@@ -56,11 +96,13 @@ Test case (dv/tests/cases/NAME.json)
 ``tr_targets``
     When true, the checker also holds the TR results to the accuracy and
     PAPR targets of the requirements.
-``dac_ready_pct``, ``run_after_last``, ``reset_at_beat``, ``end_reads``
+``dac_ready_pct``, ``run_after_last``, ``reset_at_beat``, ``reset_cycles``, ``end_reads``
     DAC ready probability in percent, cycles to run after the last beat, an
     optional reset before that beat (a symbol that it cuts is abandoned and
-    the next symbol starts at that beat), and whether the standard end-of-run
-    reads of counters and status are appended (default true).
+    the next symbol starts at that beat, and the operations of that beat
+    start in the first cycle after the reset), the reset length, and whether
+    the standard end-of-run reads of counters and status are appended
+    (default true). A reset waits for the APB transfer in flight.
 
 Run folder, written here
 ------------------------
@@ -71,28 +113,55 @@ Run folder, written here
     ends discarded beats). Drive ``i_in_tlast`` with bit 0 of the field and
     log ``inlast`` for fields 1 and 2.
 ``apb.txt``
-    ``at_beat W|R addr_hex data_hex8 expect_err``. Operations of beat k run
-    after beat k - 1 has transferred and before beat k is presented, in file
-    order, after a reset at that beat. Operations with at_beat equal to the
-    number of beats run after ``run_after_last`` cycles.
+    ``index at_beat at_cycle sync KIND fields``, with at_cycle -1 for none
+    and sync 1 for an operation the source waits for. KIND and fields are
+    ``W|R addr_hex data_hex8 expect_err strobe_hex`` (expect_err 0, 1 or
+    ``-``), ``WAIT mask_hex8 timeout poll``, ``DUMPCAP tag``,
+    ``DUMPBANKS tag``, ``OBSGAP delay length``, ``DACSTALL delay length``
+    and ``IDLE cycles 0``. Operations with at_beat equal to the number of
+    beats run after ``run_after_last`` cycles.
 ``config.txt``
     ``key value`` lines: seed, dac_ready_pct, run_after_last,
-    watchdog_cycles, reset_at_beat (-1 for none).
+    watchdog_cycles, reset_at_beat (-1 for none), reset_cycles, and the
+    amplifier (``amp_*``, ``obs_noise_db``, ``obs_reference_rms``) and
+    observation (``obs_gap_pct``, ``obs_full_scale``, ``record_obs``)
+    settings that the case gives.
 ``expected.json``
     Symbol and APB digest for the checker.
 
 Run folder, written by the testbench
 ------------------------------------
 ``dac.txt``
-    ``tdata_hex8 marker`` per DAC transfer, and a line ``reset`` at each
-    reset.
+    ``tdata_hex8 marker cycle`` per DAC transfer, and a line ``reset`` at
+    each reset. The line number within a reset segment is the timestamp.
+``obs.txt``
+    ``cycle valid tdata_hex8`` for every cycle in which ``o_obs_tready`` is
+    high, when the case records the observation stream.
 ``events.txt``
     ``inlast <cycle> <timestamp>`` per accepted closing beat,
     ``marker <cycle> <timestamp>`` per DAC marker transfer,
     ``apb <cycle> R|W addr_hex data_hex8 pslverr`` per completed transfer
-    (data is the read data for reads) and ``reset <cycle>`` at each reset.
-    The cycle counts clocks from the start and the timestamp counts DAC
-    transfers since the last reset.
+    (data is the read data for reads), ``reset <cycle>`` at each reset,
+    ``op <cycle> <index> begin|end`` around every reactive operation (the
+    transfers between belong to it), ``status <cycle> <index> <status_hex8>
+    <seen_hex8>`` or ``status <cycle> <index> timeout <mask_hex8>`` per
+    wait, and ``obs_gap <first_cycle> <length>`` and
+    ``dac_stall <first_cycle> <length>`` per scheduled gap or stall.
+    The cycle counts clocks from the start and is the same count in every
+    file. The timestamp counts DAC transfers since the last reset.
+``capture_<tag>.txt``
+    ``begin <cycle>``, then ``reg NAME value`` for ``CAP_STATUS``,
+    ``ALIGN``, ``GAIN``, ``ERR_LO``, ``ERR_HI``, ``PWR_LO``, ``PWR_HI``,
+    ``CAP_LEN``, ``CORR_LEN``, ``COARSE_DELAY``, ``CLIP_LIMIT`` and
+    ``DPD_SWITCH``, the line ``write CAP_ADDR 00000000 pslverr``, then
+    ``row k x u y`` for k from 0 to ``CAP_LEN`` + 71 and ``end <cycle>``.
+    x and u are the ``CAP_X`` and ``CAP_U`` words at index k (``-`` from
+    ``CAP_LEN`` on) and y the ``CAP_Y`` word, which is y_c(k - 4). A value
+    is a hex word or ``err`` for a read with PSLVERR.
+``banks_<tag>.txt``
+    ``begin <cycle>``, ``reg DPD_SWITCH value``, ``bank b i value`` for the
+    97 words of each bank, ``reg DPD_SWITCH_END``, ``reg ADAPT_STATUS`` and
+    ``reg CNT_SWITCH`` values, and ``end <cycle>``.
 
 The testbench records and does not judge. check_top.py compares.
 """
@@ -147,6 +216,67 @@ SLOT_SETTLE_READS = 48
 # Sort keys of generated operations within a beat
 KERNEL_ORDER_BASE = -(1 << 20)
 TR_ORDER_BASE = 1 << 30
+REPEAT_ORDER_STEP = 1e-4
+
+STATUS_BITS = {
+    "IN_EARLY_LAST": 0, "IN_LATE_LAST": 1, "IN_BAD_CODE": 2, "UNDERFLOW": 3,
+    "SIZE_CHANGE": 4, "SWITCH_DONE": 5, "SWITCH_TIMEOUT": 6, "KERNEL_INVALID": 7,
+    "TR_DEADLINE": 8, "KERNEL_REFUSED": 9, "CAPTURE_DONE": 16, "CAPTURE_REJECT": 17,
+    "KNOT_REJECT": 18, "SOLVER_REJECT": 19, "ROUND_DONE": 20, "ROLLBACK": 21,
+    "ADAPT_DONE": 22, "CHECK_FAILED": 23,
+}
+
+# Reactive operations and their apb.txt keywords
+REACTIVE_OPS = {
+    "wait_status": "WAIT",
+    "dump_capture": "DUMPCAP",
+    "dump_banks": "DUMPBANKS",
+    "obs_gap": "OBSGAP",
+    "dac_stall": "DACSTALL",
+    "idle": "IDLE",
+}
+WAIT_TIMEOUT = 4_000_000
+WAIT_POLL = 200
+SCHEDULE_DELAY_MIN = 2
+
+# Cycles of one dump, used for the watchdog (full capture, five cycles a read)
+DUMP_CAPTURE_CYCLES = 5 * (3 * 16384 + 72) + 200
+DUMP_BANKS_CYCLES = 4 * 200
+
+# Amplifier and observation settings and their config keys
+AMPLIFIER_KEYS = {
+    "saturation": "amp_saturation",
+    "smoothness": "amp_smoothness",
+    "knee": "amp_smoothness",
+    "am_pm_deg": "amp_am_pm_deg",
+    "delay": "amp_delay",
+    "gain": "amp_gain",
+    "phase_deg": "amp_phase_deg",
+    "noise_db": "obs_noise_db",
+    "reference_rms": "obs_reference_rms",
+    "seed": "amp_seed",
+    "in_taps": "amp_in_taps",
+    "out_taps": "amp_out_taps",
+}
+OBSERVATION_KEYS = {
+    "gap_pct": "obs_gap_pct",
+    "full_scale": "obs_full_scale",
+    "record": "record_obs",
+}
+
+# Fields sampled by symbols, which a write must not change once the
+# operations no longer hold the stream
+SYMBOL_FIELDS = {"CTRL": CTRL_TR_EN | CTRL_SB_OVERRIDE, "FRAME": 0x77, "TR_CFG": 0xFFFF1F3F,
+                 "TR_CLIP": 0xFFFF}
+
+
+def status_mask(value):
+    """STATUS mask from a number or a list of bit names."""
+    if isinstance(value, (list, tuple)):
+        return sum(1 << STATUS_BITS[name.upper()] for name in value)
+    if isinstance(value, str) and value.upper() in STATUS_BITS:
+        return 1 << STATUS_BITS[value.upper()]
+    return parse_int(value)
 
 
 def fft_points(size_code):
@@ -172,7 +302,7 @@ def parse_int(value):
 # =============================================================================
 
 def expand_apb(case, rng, kernels):
-    """Normalize the case's operations into single transfers.
+    """Normalize the case's operations into single transfers and reactive steps.
 
     Kernel loads are appended to ``kernels`` as they are found.
     """
@@ -181,28 +311,68 @@ def expand_apb(case, rng, kernels):
         at_beat = int(entry.get("at_beat", 0))
         operations.extend(_kernel_ops(entry, at_beat, KERNEL_ORDER_BASE + index, kernels))
     for order, entry in enumerate(case.get("apb", [])):
-        at_beat = entry.get("at_beat", "end")
-        at_beat = at_beat if at_beat == "end" else int(at_beat)
-        op = entry["op"].lower()
-        if op == "bank":
-            operations.extend(_bank_writes(entry, at_beat, rng, order))
-            continue
-        if op == "kernel":
-            operations.extend(_kernel_ops(entry, at_beat, order, kernels))
-            continue
-        addr = entry["addr"]
-        addr = model.register_address(addr) if isinstance(addr, str) and not addr[:1].isdigit() else parse_int(addr)
-        data = entry.get("data")
-        expect_err = entry.get("expect_err")
-        operations.append({
-            "at_beat": at_beat,
-            "write": op == "write",
-            "addr": addr,
-            "data": None if data is None else parse_int(data) & 0xFFFFFFFF,
-            "expect_err": None if expect_err is None else bool(expect_err),
-            "order": order,
-        })
+        operations.extend(_expand_entry(entry, order, rng, kernels, None, ""))
     return operations
+
+
+def _expand_entry(entry, order, rng, kernels, inherited_beat, suffix):
+    at_cycle = entry.get("at_cycle")
+    default_beat = 0 if at_cycle is not None else "end"
+    at_beat = entry.get("at_beat", default_beat if inherited_beat is None else inherited_beat)
+    at_beat = at_beat if at_beat == "end" else int(at_beat)
+    op = entry["op"].lower()
+    if op == "repeat":
+        operations = []
+        step = 0
+        for round_index in range(int(entry.get("count", 1))):
+            for inner in entry["ops"]:
+                step += 1
+                operations.extend(_expand_entry(inner, order + step * REPEAT_ORDER_STEP, rng, kernels,
+                                                at_beat, f"{suffix}_{round_index}"))
+        return operations
+    if op == "bank":
+        return _bank_writes(entry, at_beat, rng, order)
+    if op == "kernel":
+        return _kernel_ops(entry, at_beat, order, kernels)
+    if op in REACTIVE_OPS:
+        operation = {
+            "at_beat": at_beat,
+            "at_cycle": None if at_cycle is None else int(at_cycle),
+            "kind": op,
+            "write": None,
+            "addr": None,
+            "data": None,
+            "expect_err": None,
+            "order": order,
+        }
+        if op == "wait_status":
+            operation["mask"] = status_mask(entry["mask"])
+            operation["timeout"] = int(entry.get("timeout", WAIT_TIMEOUT))
+            operation["poll"] = int(entry.get("poll", WAIT_POLL))
+        elif op in ("dump_capture", "dump_banks"):
+            operation["tag"] = str(entry.get("tag", "dump")) + suffix
+        elif op in ("obs_gap", "dac_stall"):
+            operation["delay"] = max(SCHEDULE_DELAY_MIN, int(entry.get("delay", SCHEDULE_DELAY_MIN)))
+            operation["length"] = int(entry.get("length", 1))
+        else:
+            operation["cycles"] = int(entry["cycles"])
+        return [operation]
+    addr = entry["addr"]
+    addr = model.register_address(addr) if isinstance(addr, str) and not addr[:1].isdigit() else parse_int(addr)
+    data = entry.get("data")
+    expect_err = entry.get("expect_err")
+    if op == "write" and model.register_name(addr) == "STATUS" and isinstance(data, (list, str)):
+        data = status_mask(data)
+    return [{
+        "at_beat": at_beat,
+        "at_cycle": None if at_cycle is None else int(at_cycle),
+        "kind": op,
+        "write": op == "write",
+        "addr": addr,
+        "data": None if data is None else parse_int(data) & 0xFFFFFFFF,
+        "expect_err": "any" if expect_err == "any" else None if expect_err is None else bool(expect_err),
+        "order": order,
+    }]
 
 
 def _bank_writes(entry, at_beat, rng, order):
@@ -444,6 +614,8 @@ class Generator:
             self.next_operation += 1
 
     def _apply_write(self, operation):
+        if operation.get("kind") in REACTIVE_OPS:
+            return
         name = model.register_name(operation["addr"]) or ""
         if name in ("KADDR", "KDATA") or name.startswith("SLOT["):
             self._kernel_write(operation, name)
@@ -506,6 +678,36 @@ class Generator:
                     "order": len(self.operations),
                 })
         self.operations.sort(key=lambda operation: (operation["at_beat"], operation["order"]))
+        self._mark_sync()
+
+    def _mark_sync(self):
+        """Mark the operations that hold the stream until they complete.
+
+        Once a reactive or cycle-timed operation is reached, every later
+        operation runs at a time the generator cannot know, so it must leave
+        the fields that symbols sample as they are.
+        """
+        held = True
+        registers = self._reset_registers()
+        for index, operation in enumerate(self.operations):
+            operation["index"] = index
+            if operation.get("kind") in REACTIVE_OPS or operation.get("at_cycle") is not None:
+                held = False
+            operation["sync"] = held
+            if not operation["write"]:
+                continue
+            name = model.register_name(operation["addr"]) or ""
+            if name in SYMBOL_FIELDS:
+                mask = SYMBOL_FIELDS[name]
+                if not held and operation["expect_err"] is not True and \
+                        (operation["data"] ^ registers[name]) & mask:
+                    raise ValueError(f"{name} write at beat {operation['at_beat']} changes fields that "
+                                     f"symbols sample, after a reactive operation")
+                if operation["expect_err"] is not True and \
+                        not model.static_write_error(operation["addr"], operation["data"]):
+                    registers[name] = operation["data"] & model.REGISTERS[name][3]
+            elif not held and (name in ("KADDR", "KDATA") or name.startswith("SLOT[")):
+                raise ValueError(f"{name} write at beat {operation['at_beat']} after a reactive operation")
 
     def _tr_settings(self, spec, first):
         """Write the symbol's TR settings where they differ from the registers."""
@@ -663,6 +865,18 @@ class Generator:
             if symbol["valid"]:
                 cycles += 16 * (symbol["n_points"] + symbol["g_points"])
         cycles += 12 * len(self.operations)
+        for operation in self.operations:
+            kind = operation.get("kind")
+            if kind == "wait_status":
+                cycles += operation["timeout"]
+            elif kind == "dump_capture":
+                cycles += DUMP_CAPTURE_CYCLES
+            elif kind == "dump_banks":
+                cycles += DUMP_BANKS_CYCLES
+            elif kind == "idle":
+                cycles += operation["cycles"]
+            elif operation.get("at_cycle") is not None:
+                cycles = max(cycles, operation["at_cycle"])
         cycles += int(self.case.get("run_after_last", 10000))
         ready = max(5, int(self.case.get("dac_ready_pct", 100))) / 100.0
         return int(cycles / ready * 1.5) + 200000
@@ -675,13 +889,7 @@ class Generator:
 
         with open(os.path.join(run_dir, "apb.txt"), "w") as handle:
             for operation in self.operations:
-                data = operation["data"] if operation["data"] is not None else 0
-                err = operation["expect_err"]
-                if err is None and operation["write"]:
-                    err = model.static_write_error(operation["addr"], data)
-                letter = "W" if operation["write"] else "R"
-                handle.write(f"{operation['at_beat']} {letter} {operation['addr']:03x} "
-                             f"{data:08x} {int(bool(err))}\n")
+                handle.write(apb_line(operation) + "\n")
 
         config = {
             "seed": self.seed,
@@ -690,6 +898,9 @@ class Generator:
             "watchdog_cycles": self.watchdog(),
             "reset_at_beat": self.reset_line,
         }
+        if "reset_cycles" in self.case:
+            config["reset_cycles"] = int(self.case["reset_cycles"])
+        config.update(analog_settings(self.case))
         with open(os.path.join(run_dir, "config.txt"), "w") as handle:
             for key, value in config.items():
                 handle.write(f"{key} {value}\n")
@@ -701,10 +912,60 @@ class Generator:
             "symbols": self.symbols,
             "kernels": self.kernels,
             "tr_targets": bool(self.case.get("tr_targets", False)),
+            "observation": self.case.get("observation", {}),
+            "amplifier": self.case.get("amplifier", {}),
             "apb": self.operations,
         }
         with open(os.path.join(run_dir, "expected.json"), "w") as handle:
             json.dump(expected, handle, indent=1)
+
+
+def apb_line(operation):
+    """One apb.txt line: index at_beat at_cycle sync KIND fields."""
+    at_cycle = operation.get("at_cycle")
+    head = (f"{operation['index']} {operation['at_beat']} {-1 if at_cycle is None else at_cycle} "
+            f"{int(operation['sync'])}")
+    kind = operation.get("kind")
+    if kind in REACTIVE_OPS:
+        keyword = REACTIVE_OPS[kind]
+        if kind == "wait_status":
+            fields = f"{operation['mask']:08x} {operation['timeout']} {operation['poll']}"
+        elif kind in ("dump_capture", "dump_banks"):
+            fields = operation["tag"]
+        elif kind in ("obs_gap", "dac_stall"):
+            fields = f"{operation['delay']} {operation['length']}"
+        else:
+            fields = f"{operation['cycles']} 0"
+        return f"{head} {keyword} {fields}"
+    data = operation["data"] if operation["data"] is not None else 0
+    err = operation["expect_err"]
+    if err is None and operation["write"]:
+        err = model.static_write_error(operation["addr"], data)
+    name = model.register_name(operation["addr"] & ~3) or ""
+    if err == "any" or (err is None and not operation["write"] and name in ("CAP_X", "CAP_U", "CAP_Y")):
+        err_text = "-"
+    else:
+        err_text = str(int(bool(err)))
+    letter = "W" if operation["write"] else "R"
+    strobe = operation.get("strb", 0xF)
+    return f"{head} {letter} {operation['addr']:03x} {data:08x} {err_text} {strobe:x}"
+
+
+def analog_settings(case):
+    """Config lines of the amplifier and the observation receiver."""
+    config = {}
+    for section, keys in (("amplifier", AMPLIFIER_KEYS), ("observation", OBSERVATION_KEYS)):
+        for key, value in case.get(section, {}).items():
+            if key not in keys:
+                raise ValueError(f"unknown {section} setting {key}")
+            if key.endswith("taps"):
+                if len(value) != 3:
+                    raise ValueError(f"{section} {key} needs three complex taps")
+                value = ",".join(f"{float(part):.9g}" for tap in value for part in tap)
+            elif isinstance(value, bool):
+                value = int(value)
+            config[keys[key]] = value
+    return config
 
 
 def main(argv):

@@ -6,7 +6,7 @@ module tdv_tb_amplifier
 #(
     parameter int DATA_W = 32,
     parameter int FILTER_TAPS = 3,
-    parameter int DELAY_LINE = 128,
+    parameter int DELAY_LINE = 256,
     parameter int LAGRANGE_TAPS = 4
 ) (
     input logic i_clk,
@@ -92,6 +92,7 @@ module tdv_tb_amplifier
   real z_q[FILTER_TAPS];
   real w_i[ DELAY_LINE];
   real w_q[ DELAY_LINE];
+  int  w_head = 0;
 
   initial begin
     for (int k = 0; k < FILTER_TAPS; k++) begin
@@ -150,12 +151,10 @@ module tdv_tb_amplifier
       acc_i += out_tap_i[k] * z_i[k] - out_tap_q[k] * z_q[k];
       acc_q += out_tap_i[k] * z_q[k] + out_tap_q[k] * z_i[k];
     end
-    for (int k = DELAY_LINE - 1; k > 0; k--) begin
-      w_i[k] = w_i[k-1];
-      w_q[k] = w_q[k-1];
-    end
-    w_i[0] = acc_i;
-    w_q[0] = acc_q;
+    // Circular delay line, element k is w_head - k
+    w_head = (w_head + 1) % DELAY_LINE;
+    w_i[w_head] = acc_i;
+    w_q[w_head] = acc_q;
 
     // Fractional delay, taps at whole - 1 to whole + 2
     whole  = int'($floor(delay));
@@ -165,9 +164,10 @@ module tdv_tb_amplifier
     y_i = 0.0;
     y_q = 0.0;
     for (int k = 0; k < LAGRANGE_TAPS; k++) begin
+      int slot = (w_head - (whole - 1 + k) + DELAY_LINE) % DELAY_LINE;
       coef = lagrange(k, frac);
-      y_i += coef * w_i[whole-1+k];
-      y_q += coef * w_q[whole-1+k];
+      y_i += coef * w_i[slot];
+      y_q += coef * w_q[slot];
     end
 
     // Gain and phase offset, then observation noise

@@ -40,6 +40,24 @@ module tdv_tb_dac_sink
     stall_cycles = stall_length;
   endtask
 
+  // Forced stalls, as [first, last] cycles in which ready is low
+  longint stall_first[$];
+  longint stall_last[$];
+
+  task automatic schedule_stall(input longint first, input int length);
+    if (length <= 0) return;
+    stall_first.push_back(first);
+    stall_last.push_back(first + longint'(length) - 1);
+    log_event($sformatf("dac_stall %0d %0d", first, length));
+  endtask
+
+  function automatic bit forced_stall(input longint at);
+    for (int k = 0; k < stall_first.size(); k++) begin
+      if (at >= stall_first[k] && at <= stall_last[k]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Back-pressure
   // ---------------------------------------------------------------------------
@@ -59,7 +77,7 @@ module tdv_tb_dac_sink
     end
 
     random_ready = ready_pct >= 100 || int'(next_random(ready_state) % 100) < ready_pct;
-    o_tready <= random_ready && stall_left == 0;
+    o_tready <= random_ready && stall_left == 0 && !forced_stall(tdv_tb_top.cycle + 1);
   end
 
   // ---------------------------------------------------------------------------
@@ -69,7 +87,7 @@ module tdv_tb_dac_sink
     if (!i_rst_n) begin
       o_transfers <= 0;
     end else if (i_tvalid && o_tready) begin
-      if (dac_fd != 0) $fdisplay(dac_fd, "%08h %0d", i_tdata, i_tuser);
+      if (dac_fd != 0) $fdisplay(dac_fd, "%08h %0d %0d", i_tdata, i_tuser, tdv_tb_top.cycle);
       if (i_tuser) begin
         log_event($sformatf("marker %0d %0d", tdv_tb_top.cycle, o_transfers));
         markers++;

@@ -10,8 +10,36 @@ package tdv_tb_pkg;
   localparam logic [11:0] REG_FRAME = 12'h008;
   localparam logic [11:0] REG_IRQ_MASK = 12'h024;
   localparam logic [11:0] REG_KDATA = 12'h084;
+  localparam logic [11:0] REG_DPD_SWITCH = 12'h018;
+  localparam logic [11:0] REG_STATUS = 12'h020;
+  localparam logic [11:0] REG_CNT_SWITCH = 12'h058;
   localparam logic [11:0] REG_BANK_FIRST = 12'h400;
   localparam logic [11:0] REG_BANK_LAST = 12'h780;
+  localparam logic [11:0] REG_BANK_STRIDE = 12'h200;
+  localparam int BANK_WORDS = 97;
+
+  // Adaptation registers
+  localparam logic [11:0] REG_ADAPT_STATUS = 12'h204;
+  localparam logic [11:0] REG_CAP_LEN = 12'h224;
+  localparam logic [11:0] REG_CORR_LEN = 12'h228;
+  localparam logic [11:0] REG_COARSE_DELAY = 12'h22C;
+  localparam logic [11:0] REG_CLIP_LIMIT = 12'h230;
+  localparam logic [11:0] REG_ERR_LO = 12'h244;
+  localparam logic [11:0] REG_ERR_HI = 12'h248;
+  localparam logic [11:0] REG_PWR_LO = 12'h24C;
+  localparam logic [11:0] REG_PWR_HI = 12'h250;
+  localparam logic [11:0] REG_ALIGN = 12'h254;
+  localparam logic [11:0] REG_GAIN = 12'h258;
+  localparam logic [11:0] REG_CAP_STATUS = 12'h25C;
+  localparam logic [11:0] REG_CAP_ADDR = 12'h260;
+  localparam logic [11:0] REG_CAP_X = 12'h264;
+  localparam logic [11:0] REG_CAP_U = 12'h268;
+  localparam logic [11:0] REG_CAP_Y = 12'h26C;
+
+  // Capture geometry
+  localparam int CAP_MAX = 16384;
+  localparam int CAP_Y_EXTRA = 72;
+  localparam int CAP_READ_WAITS = 3;
 
   // Reset values of the fields the testbench tracks
   localparam logic [2:0] FRAME_SIZE_RESET = 3'd3;
@@ -82,6 +110,8 @@ package tdv_tb_pkg;
   // Allowed wait states of an APB access in the register interface
   function automatic int apb_max_waits(input bit write, input logic [11:0] addr);
     if (addr == REG_KDATA) return 8;
+    if (!write && (addr == REG_CAP_X || addr == REG_CAP_U || addr == REG_CAP_Y))
+      return CAP_READ_WAITS;
     if (!write && addr[1:0] == 2'b00 && addr >= REG_BANK_FIRST && addr <= REG_BANK_LAST) begin
       if ((addr & 12'h1FF) <= 12'h180) return 1;
     end

@@ -156,14 +156,30 @@ module tdv_tb_top;
   // ---------------------------------------------------------------------------
   // Run folder
   // ---------------------------------------------------------------------------
+  typedef enum int {
+    OP_READ,
+    OP_WRITE,
+    OP_WAIT_STATUS,
+    OP_DUMP_CAPTURE,
+    OP_DUMP_BANKS,
+    OP_OBS_GAP,
+    OP_DAC_STALL,
+    OP_IDLE
+  } op_kind_e;
+
   typedef struct {
+    int          index;
     int          at_beat;
-    bit          write;
+    longint      at_cycle;
+    bit          sync;
+    op_kind_e    kind;
     logic [11:0] addr;
     logic [31:0] data;
     bit          check_err;
     bit          expect_err;
     logic [3:0]  strb;
+    longint      amount;
+    int          length;
   } apb_op_t;
 
   string                run_dir = ".";
@@ -173,8 +189,9 @@ module tdv_tb_top;
   int                   beat_last        [$];
   logic    [USER_W-1:0] beat_user        [$];
   apb_op_t              apb_ops          [$];
+  string                op_tag           [$];
   int                   dac_fd = 0;
-  int                   next_op = 0;
+  int                   obs_fd = 0;
   int                   current_beat = 0;
   bit                   finished = 1'b0;
 
@@ -262,10 +279,12 @@ module tdv_tb_top;
     $fclose(fd);
   endtask
 
-  // at_beat W|R addr data expect_err [strobe], expect_err 0, 1 or - (unchecked)
+  // index at_beat at_cycle sync KIND fields
   task automatic load_apb();
-    string line, kind, expect_err;
-    int at_beat, fields;
+    string line, kind, expect_err, tag;
+    int index, at_beat, sync, fields;
+    longint at_cycle, amount;
+    int length;
     logic [31:0] addr, data, strb;
     apb_op_t op;
     int fd = open_input("apb.txt");
@@ -274,21 +293,67 @@ module tdv_tb_top;
         line, fd
     ) != 0) begin
       if (blank_line(line)) continue;
-      fields = $sscanf(line, "%d %s %h %h %s %h", at_beat, kind, addr, data, expect_err, strb);
-      if (fields != 6)
-        fields = $sscanf(line, "%d %s %h %h %s", at_beat, kind, addr, data, expect_err);
-      if (fields < 5 || (kind != "W" && kind != "R")) begin
+      if ($sscanf(line, "%d %d %d %d %s", index, at_beat, at_cycle, sync, kind) != 5) begin
         tb_error($sformatf("apb.txt: bad line '%s'", line));
         continue;
       end
+      op = '{
+          index: apb_ops.size(),
+          kind: OP_IDLE,
+          addr: '0,
+          data: '0,
+          strb: 4'b1111,
+          default: 0
+      };
       op.at_beat = at_beat;
-      op.write = kind == "W";
-      op.addr = addr[11:0];
-      op.data = data;
-      op.check_err = expect_err == "0" || expect_err == "1";
-      op.expect_err = expect_err == "1";
-      op.strb = fields == 6 ? strb[3:0] : 4'b1111;
+      op.at_cycle = at_cycle;
+      op.sync = sync != 0;
+      tag = "";
+      case (kind)
+        "R", "W": begin
+          fields = $sscanf(
+              line, "%d %d %d %d %s %h %h %s %h", index, at_beat, at_cycle, sync, kind, addr, data,
+              expect_err, strb);
+          if (fields != 9) begin
+            tb_error($sformatf("apb.txt: bad transfer '%s'", line));
+            continue;
+          end
+          fields = 8;
+          op.kind = kind == "W" ? OP_WRITE : OP_READ;
+          op.addr = addr[11:0];
+          op.data = data;
+          op.check_err = expect_err == "0" || expect_err == "1";
+          op.expect_err = expect_err == "1";
+          op.strb = strb[3:0];
+        end
+        "WAIT": begin
+          fields = $sscanf(
+              line, "%d %d %d %d %s %h %d %d", index, at_beat, at_cycle, sync, kind, data, amount,
+              length);
+          op.kind = OP_WAIT_STATUS;
+          op.data = data;
+          op.amount = amount;
+          op.length = length;
+        end
+        "DUMPCAP", "DUMPBANKS": begin
+          fields = $sscanf(line, "%d %d %d %d %s %s", index, at_beat, at_cycle, sync, kind, tag) + 2;
+          op.kind = kind == "DUMPCAP" ? OP_DUMP_CAPTURE : OP_DUMP_BANKS;
+        end
+        "OBSGAP", "DACSTALL", "IDLE": begin
+          fields = $sscanf(
+              line, "%d %d %d %d %s %d %d", index, at_beat, at_cycle, sync, kind, amount, length) + 1;
+          op.kind = kind == "OBSGAP" ? OP_OBS_GAP : kind == "DACSTALL" ? OP_DAC_STALL : OP_IDLE;
+          op.amount = amount;
+          op.length = length;
+        end
+        default: fields = 0;
+      endcase
+      if (fields != 8) begin
+        tb_error($sformatf("apb.txt: bad line '%s'", line));
+        continue;
+      end
       apb_ops.push_back(op);
+      op_tag.push_back(tag);
     end
     $fclose(fd);
   endtask
@@ -296,14 +361,23 @@ module tdv_tb_top;
   // ---------------------------------------------------------------------------
   // Register traffic
   // ---------------------------------------------------------------------------
+  // The APB thread runs the operations in file order. The source waits before
+  // a beat only for the synchronous operations due at or before it, so
+  // reactive operations never hold the stream.
   logic [31:0] irq_mask = '0;
   bit          frame_override = 1'b0;
   logic [ 2:0] frame_size = FRAME_SIZE_RESET;
   logic [ 2:0] frame_guard = FRAME_GUARD_RESET;
+  int          released_beat = -1;
+  int          ops_done = 0;
+  bit          reset_hold = 1'b0;
+  bit          apb_active = 1'b0;
+  int          sync_scan = 0;
+  int          last_sync = -1;
 
   // An unchecked write is tracked by its observed response
   task automatic track_write(input apb_op_t op, input bit slverr);
-    if (!op.write || (op.check_err ? op.expect_err : slverr)) return;
+    if (op.kind != OP_WRITE || (op.check_err ? op.expect_err : slverr)) return;
     if (op.addr == REG_IRQ_MASK) irq_mask = op.data;
     if (op.addr == REG_CTRL) frame_override = op.data[CTRL_SB_OVERRIDE_BIT];
     if (op.addr == REG_FRAME) begin
@@ -313,26 +387,214 @@ module tdv_tb_top;
     u_source.set_frame(frame_override, frame_size, frame_guard);
   endtask
 
+  // One transfer, held back while a reset is applied
+  task automatic bus(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, input bit check_err, input bit expect_err,
+                     output logic [31:0] rdata, output bit slverr, output int waits);
+    longint start_cycle;
+    wait (!reset_hold);
+    apb_active = 1'b1;
+    start_cycle = cycle;
+    if (check_err) u_apb.checked(write, addr, wdata, strb, expect_err, rdata, slverr);
+    else u_apb.access(write, addr, wdata, strb, rdata, slverr);
+    waits = int'(cycle - start_cycle) - 2;
+    apb_active = 1'b0;
+  endtask
+
+  task automatic bus_read(input logic [11:0] addr, output logic [31:0] rdata, output bit slverr,
+                          output int waits);
+    bus(1'b0, addr, '0, 4'b0000, 1'b0, 1'b0, rdata, slverr, waits);
+  endtask
+
+  task automatic bus_write(input logic [11:0] addr, input logic [31:0] wdata, output bit slverr);
+    logic [31:0] rdata;
+    int waits;
+    bus(1'b1, addr, wdata, 4'b1111, 1'b0, 1'b0, rdata, slverr, waits);
+  endtask
+
+  function automatic string word_text(input logic [31:0] value, input bit slverr);
+    return slverr ? "err" : $sformatf("%08h", value);
+  endfunction
+
+  // Poll STATUS until a masked bit is set, then clear the bits seen
+  task automatic wait_status(input apb_op_t op);
+    logic [31:0] rdata;
+    logic [31:0] seen = '0;
+    bit slverr;
+    int waits;
+    longint deadline = cycle + op.amount;
+    forever begin
+      bus_read(REG_STATUS, rdata, slverr, waits);
+      if (!slverr) seen = rdata & op.data;
+      if (seen != '0 || cycle >= deadline) break;
+      repeat (op.length) tick();
+    end
+    if (seen == '0) begin
+      log_event($sformatf("status %0d %0d timeout %08h", cycle, op.index, op.data));
+      tb_error($sformatf(
+               "wait_status %0d: no STATUS bit of %08h within %0d cycles", op.index, op.data, op.amount
+               ));
+      return;
+    end
+    log_event($sformatf("status %0d %0d %08h %08h", cycle, op.index, rdata, seen));
+    bus_write(REG_STATUS, seen, slverr);
+  endtask
+
+  // Capture readback into capture_<tag>.txt
+  localparam int CAPTURE_REGS = 12;
+  localparam logic [11:0] CAPTURE_REG_ADDR[CAPTURE_REGS] = '{
+      REG_CAP_STATUS,
+      REG_ALIGN,
+      REG_GAIN,
+      REG_ERR_LO,
+      REG_ERR_HI,
+      REG_PWR_LO,
+      REG_PWR_HI,
+      REG_CAP_LEN,
+      REG_CORR_LEN,
+      REG_COARSE_DELAY,
+      REG_CLIP_LIMIT,
+      REG_DPD_SWITCH
+  };
+  string capture_reg_name[CAPTURE_REGS] = '{
+      "CAP_STATUS",
+      "ALIGN",
+      "GAIN",
+      "ERR_LO",
+      "ERR_HI",
+      "PWR_LO",
+      "PWR_HI",
+      "CAP_LEN",
+      "CORR_LEN",
+      "COARSE_DELAY",
+      "CLIP_LIMIT",
+      "DPD_SWITCH"
+  };
+
+  task automatic capture_read(input logic [11:0] addr, input int fd, output string text);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    bus_read(addr, rdata, slverr, waits);
+    text = word_text(rdata, slverr);
+    if (!slverr && waits != CAP_READ_WAITS)
+      tb_error($sformatf(
+               "APB R 0x%03h: %0d wait states, expected exactly %0d", addr, waits, CAP_READ_WAITS));
+  endtask
+
+  task automatic dump_capture(input apb_op_t op);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits, length;
+    string x_text, u_text, y_text;
+    int fd = $fopen({run_dir, "/capture_", op_tag[op.index], ".txt"}, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write capture_%s.txt", op_tag[op.index]));
+      return;
+    end
+    $fdisplay(fd, "begin %0d", cycle);
+    length = 0;
+    for (int k = 0; k < CAPTURE_REGS; k++) begin
+      bus_read(CAPTURE_REG_ADDR[k], rdata, slverr, waits);
+      $fdisplay(fd, "reg %s %s", capture_reg_name[k], word_text(rdata, slverr));
+      if (CAPTURE_REG_ADDR[k] == REG_CAP_LEN && !slverr) length = int'(rdata);
+    end
+    if (length < 0 || length > CAP_MAX) length = 0;
+    bus_write(REG_CAP_ADDR, '0, slverr);
+    $fdisplay(fd, "write CAP_ADDR 00000000 %0d", slverr);
+
+    // CAP_Y reads advance CAP_ADDR, so x and u are read first at each index
+    for (int k = 0; k < length + CAP_Y_EXTRA; k++) begin
+      x_text = "-";
+      u_text = "-";
+      if (k < length) begin
+        capture_read(REG_CAP_X, fd, x_text);
+        capture_read(REG_CAP_U, fd, u_text);
+      end
+      capture_read(REG_CAP_Y, fd, y_text);
+      $fdisplay(fd, "row %0d %s %s %s", k, x_text, u_text, y_text);
+    end
+    $fdisplay(fd, "end %0d", cycle);
+    $fclose(fd);
+  endtask
+
+  // Both banks and the switch state into banks_<tag>.txt
+  task automatic dump_banks(input apb_op_t op);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    int fd = $fopen({run_dir, "/banks_", op_tag[op.index], ".txt"}, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write banks_%s.txt", op_tag[op.index]));
+      return;
+    end
+    $fdisplay(fd, "begin %0d", cycle);
+    bus_read(REG_DPD_SWITCH, rdata, slverr, waits);
+    $fdisplay(fd, "reg DPD_SWITCH %s", word_text(rdata, slverr));
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int word = 0; word < BANK_WORDS; word++) begin
+        bus_read(REG_BANK_FIRST + 12'(bank) * REG_BANK_STRIDE + 12'(4 * word), rdata, slverr, waits);
+        $fdisplay(fd, "bank %0d %0d %s", bank, word, word_text(rdata, slverr));
+      end
+    end
+    bus_read(REG_DPD_SWITCH, rdata, slverr, waits);
+    $fdisplay(fd, "reg DPD_SWITCH_END %s", word_text(rdata, slverr));
+    bus_read(REG_ADAPT_STATUS, rdata, slverr, waits);
+    $fdisplay(fd, "reg ADAPT_STATUS %s", word_text(rdata, slverr));
+    bus_read(REG_CNT_SWITCH, rdata, slverr, waits);
+    $fdisplay(fd, "reg CNT_SWITCH %s", word_text(rdata, slverr));
+    $fdisplay(fd, "end %0d", cycle);
+    $fclose(fd);
+  endtask
+
   task automatic run_op(input apb_op_t op);
     logic [31:0] rdata;
     bit slverr;
-    if (op.check_err)
-      u_apb.checked(op.write, op.addr, op.data, op.strb, op.expect_err, rdata, slverr);
-    else u_apb.access(op.write, op.addr, op.data, op.strb, rdata, slverr);
-    track_write(op, slverr);
+    int waits;
+    case (op.kind)
+      OP_READ, OP_WRITE: begin
+        bus(op.kind == OP_WRITE, op.addr, op.data, op.strb, op.check_err, op.expect_err, rdata,
+            slverr, waits);
+        track_write(op, slverr);
+        return;
+      end
+      default: ;
+    endcase
+
+    log_event($sformatf("op %0d %0d begin", cycle, op.index));
+    case (op.kind)
+      OP_WAIT_STATUS:  wait_status(op);
+      OP_DUMP_CAPTURE: dump_capture(op);
+      OP_DUMP_BANKS:   dump_banks(op);
+      OP_OBS_GAP:      u_obs.schedule_gap(cycle + op.amount, op.length);
+      OP_DAC_STALL:    u_sink.schedule_stall(cycle + op.amount, op.length);
+      OP_IDLE:         repeat (op.amount) tick();
+      default:         ;
+    endcase
+    log_event($sformatf("op %0d %0d end", cycle, op.index));
   endtask
 
-  // Every operation due before the given beat, in file order
-  task automatic run_ops_before(input int beat);
-    while (next_op < apb_ops.size() && apb_ops[next_op].at_beat <= beat) begin
-      run_op(apb_ops[next_op]);
-      next_op++;
+  task automatic apb_thread();
+    for (int k = 0; k < apb_ops.size(); k++) begin
+      wait (released_beat >= apb_ops[k].at_beat);
+      while (apb_ops[k].at_cycle >= 0 && cycle < apb_ops[k].at_cycle) tick();
+      run_op(apb_ops[k]);
+      ops_done = k + 1;
     end
   endtask
 
+  // Waits for every synchronous operation due at or before the beat
+  task automatic wait_sync(input int beat);
+    while (sync_scan < apb_ops.size() && apb_ops[sync_scan].at_beat <= beat) begin
+      if (apb_ops[sync_scan].sync) last_sync = sync_scan;
+      sync_scan++;
+    end
+    wait (ops_done > last_sync);
+  endtask
+
   function automatic bit only_reads_at(input int beat);
-    for (int k = next_op; k < apb_ops.size() && apb_ops[k].at_beat <= beat; k++) begin
-      if (apb_ops[k].write) return 1'b0;
+    for (int k = ops_done; k < apb_ops.size() && apb_ops[k].at_beat <= beat; k++) begin
+      if (apb_ops[k].sync && apb_ops[k].kind != OP_READ) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -371,6 +633,16 @@ module tdv_tb_top;
     u_source.set_frame(frame_override, frame_size, frame_guard);
   endtask
 
+  // A reset waits for the transfer in flight, and the APB thread resumes in
+  // the first cycle after it
+  task automatic reset_in_traffic(input int cycles, input int release_beat);
+    reset_hold = 1'b1;
+    wait (!apb_active);
+    apply_reset(cycles, 1'b1);
+    released_beat = release_beat;
+    reset_hold = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
@@ -384,8 +656,11 @@ module tdv_tb_top;
              u_obs.accepted, u_obs.clipped, u_obs.power_db(), u_apb.transfers);
     if (events_fd != 0) $fclose(events_fd);
     if (dac_fd != 0) $fclose(dac_fd);
+    if (obs_fd != 0) $fclose(obs_fd);
     events_fd = 0;
     dac_fd = 0;
+    obs_fd = 0;
+    u_obs.record_fd = 0;
     if (reason != "") tb_error(reason);
     if (error_count == 0) $display("TB_RESULT PASS");
     else $display("TB_RESULT FAIL %s (%0d errors)", first_error, error_count);
@@ -417,6 +692,10 @@ module tdv_tb_top;
     events_fd = $fopen({run_dir, "/events.txt"}, "w");
     dac_fd = $fopen({run_dir, "/dac.txt"}, "w");
     if (events_fd == 0 || dac_fd == 0) tb_error($sformatf("cannot write to %s", run_dir));
+    if (setting_int("record_obs", 0) != 0) begin
+      obs_fd = $fopen({run_dir, "/obs.txt"}, "w");
+      if (obs_fd == 0) tb_error($sformatf("cannot write to %s", run_dir));
+    end
 
     // Models
     u_source.set_seed(seed);
@@ -434,36 +713,34 @@ module tdv_tb_top;
                           setting_real("amp_am_pm_deg", 10.0), setting_real("amp_delay", 9.3),
                           setting_real("amp_gain", 0.8), setting_real("amp_phase_deg", 25.0),
                           setting_real("obs_noise_db", -55.0), setting_real("obs_reference_rms", 0.2
-                          ), seed);
-    u_obs.configure(int'(setting_int("obs_gap_pct", 0)), seed);
+                          ), int'(setting_int("amp_seed", seed)));
+    u_obs.configure(int'(setting_int("obs_gap_pct", 0)), setting_real("obs_full_scale", 1.0),
+                    obs_fd, seed);
     started = 1'b1;
 
     // Power-on reset from random state
     rst_n   = 1'b0;
     u_source.idle(0);
     apply_reset(reset_cycles, 1'b0);
+    fork
+      apb_thread();
+    join_none
 
-    // Beats with their register traffic
+    // Beats, with the synchronous register traffic ahead of each
     for (int beat = 0; beat < beat_data.size(); beat++) begin
       current_beat = beat;
       if (beat == reset_at_beat) begin
-        apply_reset(reset_cycles, 1'b1);
+        reset_in_traffic(reset_cycles, beat);
 
         // Reads go out with the beat in the first cycle after reset, writes
         // ahead of it because the beat samples their fields.
-        if (only_reads_at(beat)) begin
-          fork
-            run_ops_before(beat);
-            send_beat(beat);
-          join
-          continue;
-        end
-        run_ops_before(beat);
+        if (!only_reads_at(beat)) wait_sync(beat);
         send_beat(beat);
         continue;
       end
+      released_beat = beat;
       fork
-        run_ops_before(beat);
+        wait_sync(beat);
         u_source.idle(beat_gap[beat]);
       join
       send_beat(beat);
@@ -473,8 +750,9 @@ module tdv_tb_top;
     // Drain, then the closing operations
     u_source.idle(0);
     repeat (run_after_last) tick();
-    if (reset_at_beat == beat_data.size()) apply_reset(reset_cycles, 1'b1);
-    run_ops_before(32'h7FFF_FFFF);
+    if (reset_at_beat == beat_data.size()) reset_in_traffic(reset_cycles, beat_data.size());
+    released_beat = beat_data.size();
+    wait (ops_done == apb_ops.size());
     tick();
     finish_test("");
   end
@@ -488,7 +766,7 @@ module tdv_tb_top;
                 watchdog_cycles,
                 current_beat,
                 beat_data.size(),
-                next_op,
+                ops_done,
                 apb_ops.size()
                 ));
   end

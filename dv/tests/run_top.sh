@@ -6,7 +6,7 @@ set -u
 cd "$(dirname "$0")/../.."
 export TMPDIR=${TMPDIR:-/tmp}
 
-build=build/tb_top
+build=${TOP_BUILD:-build/tb_top}
 cases_dir=dv/tests/cases
 known_list=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}

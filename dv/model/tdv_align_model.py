@@ -1,0 +1,296 @@
+#!/usr/bin/env python3
+# =============================================================================
+# tdv_align_model.py : capture alignment reference in double precision
+# =============================================================================
+"""Alignment of a dumped capture, evaluated from the adaptation specification.
+
+Usage: tdv_align_model.py CAPTURE.txt
+
+Reads a ``capture_<tag>.txt`` file written by the testbench, computes the
+integer delay, fractional delay, complex gain, error and power sums and the
+clip count in double precision, and compares them with the registers read in
+the same dump.
+"""
+
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# =============================================================================
+# Formats
+# =============================================================================
+
+Y_LEAD = 4
+Y_EXTRA = 72
+NUM_LAGS = 64
+CORR_SHIFT = 16
+DELTA_FRAC = 16
+DELTA_MIN = -0.5
+DELTA_MAX = 0.5 - 2.0 ** -DELTA_FRAC
+GAIN_FRAC = 12
+DIFF_MIN = -(1 << 16)
+DIFF_MAX = (1 << 16) - 1
+CODE_MIN = -32768
+CODE_MAX = 32767
+
+CAUSE_NAMES = ("GAP", "STALL", "CLIP", "BANK")
+CAUSE_GAP = 1
+CAUSE_STALL = 2
+CAUSE_CLIP = 4
+CAUSE_BANK = 8
+CAP_STATUS_BUSY = 1 << 7
+CAP_STATUS_BANK_SHIFT = 8
+CAP_STATUS_CLIP_SHIFT = 16
+CAP_STATUS_CLIP_MASK = 0x7FFF
+
+# Bounds of the accuracy table
+DELTA_BOUND = 2.0 ** -10
+GAIN_BOUND = 2.0 ** -12
+ERR_RELATIVE = 0.02
+ERR_POWER = 2.0 ** -22
+
+# Half a register step on each part of G
+GAIN_REGISTER_STEP = 2.0 ** -(GAIN_FRAC + 1) * np.sqrt(2.0)
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def unpack(word):
+    return signed(word, 16), signed(word >> 16, 16)
+
+
+# =============================================================================
+# Capture file
+# =============================================================================
+
+@dataclass
+class Capture:
+    tag: str = ""
+    begin: int = -1
+    end: int = -1
+    registers: dict = field(default_factory=dict)
+    addr_error: bool = False
+    length: int = 0
+    x: np.ndarray = None
+    u: np.ndarray = None
+    y: np.ndarray = None
+    read_errors: int = 0
+
+    def register(self, name):
+        return self.registers.get(name)
+
+
+def read_capture(path, tag=""):
+    """Capture dump as complex integer arrays; y index k holds y_c(k - 4)."""
+    capture = Capture(tag=tag)
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "begin":
+                capture.begin = int(fields[1])
+            elif fields[0] == "end":
+                capture.end = int(fields[1])
+            elif fields[0] == "reg":
+                capture.registers[fields[1]] = None if fields[2] == "err" else int(fields[2], 16)
+            elif fields[0] == "write":
+                capture.addr_error = fields[3] != "0"
+            elif fields[0] == "row":
+                rows.append(fields[2:5])
+    length = capture.registers.get("CAP_LEN") or 0
+    capture.length = length if len(rows) == length + Y_EXTRA else 0
+    x = np.zeros(capture.length, dtype=np.complex128)
+    u = np.zeros(capture.length, dtype=np.complex128)
+    y = np.zeros(len(rows), dtype=np.complex128)
+    for k, (x_text, u_text, y_text) in enumerate(rows):
+        for array, text, limit in ((x, x_text, capture.length), (u, u_text, capture.length),
+                                   (y, y_text, len(rows))):
+            if k >= limit or text == "-":
+                continue
+            if text == "err":
+                capture.read_errors += 1
+                continue
+            i, q = unpack(int(text, 16))
+            array[k] = complex(i, q)
+    capture.x, capture.u, capture.y = x, u, y
+    return capture
+
+
+def integer_parts(values):
+    return values.real.astype(np.int64), values.imag.astype(np.int64)
+
+
+# =============================================================================
+# Alignment
+# =============================================================================
+
+def correlation(u, y, corr_len, lags):
+    """Exact R(d) for each lag, as integer I and Q parts."""
+    u_i, u_q = integer_parts(u[:corr_len])
+    y_i, y_q = integer_parts(y)
+    r_i = np.zeros(len(lags), dtype=np.int64)
+    r_q = np.zeros(len(lags), dtype=np.int64)
+    for index, lag in enumerate(lags):
+        start = lag + Y_LEAD
+        seg_i = y_i[start:start + corr_len]
+        seg_q = y_q[start:start + corr_len]
+        r_i[index] = int(np.sum(seg_i * u_i + seg_q * u_q))
+        r_q[index] = int(np.sum(seg_q * u_i - seg_i * u_q))
+    return r_i, r_q
+
+
+def farrow_taps(mu):
+    """Cubic Lagrange taps h_-1 to h_2."""
+    return np.array([
+        -mu * (mu - 1.0) * (mu - 2.0) / 6.0,
+        (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0,
+        -(mu + 1.0) * mu * (mu - 2.0) / 2.0,
+        (mu + 1.0) * mu * (mu - 1.0) / 6.0,
+    ])
+
+
+def clip_count(y):
+    y_i, y_q = integer_parts(y)
+    clipped = (y_i == CODE_MIN) | (y_i == CODE_MAX) | (y_q == CODE_MIN) | (y_q == CODE_MAX)
+    return int(np.count_nonzero(clipped))
+
+
+def align(capture, corr_len, clip_limit):
+    """Expected results of a capture, in the units of the registers."""
+    length = capture.length
+    x, u, y = capture.x, capture.u, capture.y
+    lags = list(range(-1, NUM_LAGS + 1))
+    r_i, r_q = correlation(u, y, corr_len, lags)
+
+    # Integer delay on the truncated correlation, lowest lag wins a tie
+    t_i = r_i >> CORR_SHIFT
+    t_q = r_q >> CORR_SHIFT
+    power = t_i * t_i + t_q * t_q
+    d0 = int(np.argmax(power[1:NUM_LAGS + 1]))
+
+    # Parabolic fit on the magnitudes
+    magnitude = np.sqrt(power.astype(np.float64))
+    a, b, c = magnitude[d0], magnitude[d0 + 1], magnitude[d0 + 2]
+    denominator = a - 2.0 * b + c
+    delta = 0.0 if denominator >= 0.0 else (a - c) / (2.0 * denominator)
+    delta = min(max(delta, DELTA_MIN), DELTA_MAX)
+    total = d0 + delta
+    m = int(np.floor(total))
+    mu = total - m
+
+    # Farrow resampling of y_c(n + m + k)
+    taps = farrow_taps(mu)
+    base = np.arange(length) + m + Y_LEAD
+    resampled = np.zeros(length, dtype=np.complex128)
+    for k, tap in zip(range(-1, 3), taps):
+        resampled += tap * y[base + k]
+
+    # Gain, normalized observation, error and power
+    x_power = float(np.sum(np.abs(x) ** 2))
+    gain = complex(np.sum(resampled * np.conj(x)) / x_power) if x_power > 0 else complex(0.0)
+    z = resampled / gain if gain != 0 else np.zeros(length, dtype=np.complex128)
+    diff_i = np.clip(z.real - x.real, DIFF_MIN, DIFF_MAX)
+    diff_q = np.clip(z.imag - x.imag, DIFF_MIN, DIFF_MAX)
+    error = float(np.sum(diff_i ** 2 + diff_q ** 2))
+    x_i, x_q = integer_parts(x)
+    power_sum = int(np.sum(x_i * x_i + x_q * x_q))
+    clips = clip_count(y)
+    return {
+        "d0": d0,
+        "delta": delta,
+        "mu": mu,
+        "m": m,
+        "gain": gain,
+        "err": error,
+        "pwr": power_sum,
+        "clip_count": clips,
+        "clip_cause": clips > clip_limit,
+        "nmse_db": 10.0 * np.log10(error / power_sum) if error > 0 and power_sum > 0 else float("-inf"),
+        "correlation_db": 10.0 * np.log10(power[1:NUM_LAGS + 1].max() + 1.0),
+    }
+
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+def decode(capture):
+    """Results as read back in the dump, None where a read failed."""
+    regs = capture.registers
+    result = {}
+    status = regs.get("CAP_STATUS")
+    if status is not None:
+        result["causes"] = status & 0xF
+        result["busy"] = bool(status & CAP_STATUS_BUSY)
+        result["bank"] = (status >> CAP_STATUS_BANK_SHIFT) & 1
+        result["clip_count"] = (status >> CAP_STATUS_CLIP_SHIFT) & CAP_STATUS_CLIP_MASK
+    align_word = regs.get("ALIGN")
+    if align_word is not None:
+        result["d0"] = align_word & 0x3F
+        result["delta"] = signed(align_word >> 16, 16) / float(1 << DELTA_FRAC)
+    gain_word = regs.get("GAIN")
+    if gain_word is not None:
+        gain_i, gain_q = unpack(gain_word)
+        result["gain"] = complex(gain_i, gain_q) / float(1 << GAIN_FRAC)
+    for name, low, high in (("err", "ERR_LO", "ERR_HI"), ("pwr", "PWR_LO", "PWR_HI")):
+        if regs.get(low) is not None and regs.get(high) is not None:
+            result[name] = regs[low] | ((regs[high] & 0xFFFF) << 32)
+    return result
+
+
+def cause_text(causes):
+    names = [name for bit, name in enumerate(CAUSE_NAMES) if causes >> bit & 1]
+    return "+".join(names) if names else "none"
+
+
+def compare_results(reference, observed):
+    """Differences beyond the accuracy table, as text lines."""
+    errors = []
+    if observed.get("d0") != reference["d0"]:
+        errors.append(f"d0 {observed.get('d0')}, expected {reference['d0']}")
+    if "delta" in observed and abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
+        errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
+                      f"within 2^-10")
+    if "gain" in observed:
+        bound = GAIN_BOUND * abs(reference["gain"]) + GAIN_REGISTER_STEP
+        if abs(observed["gain"] - reference["gain"]) > bound:
+            errors.append(f"G {observed['gain']:.5f}, expected {reference['gain']:.5f} within "
+                          f"{bound:.2e}")
+    if observed.get("pwr") != reference["pwr"]:
+        errors.append(f"P {observed.get('pwr')}, expected {reference['pwr']}")
+    if "err" in observed:
+        bound = ERR_RELATIVE * reference["err"] + ERR_POWER * reference["pwr"]
+        if abs(observed["err"] - reference["err"]) > bound:
+            errors.append(f"E {observed['err']}, expected {reference['err']:.0f} within {bound:.0f}")
+    return errors
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: tdv_align_model.py CAPTURE.txt", file=sys.stderr)
+        return 2
+    capture = read_capture(argv[1])
+    if not capture.length:
+        print(f"{argv[1]}: no complete capture (CAP_LEN {capture.register('CAP_LEN')})")
+        return 1
+    corr_len = capture.register("CORR_LEN") or 4096
+    reference = align(capture, corr_len, capture.register("CLIP_LIMIT") or 0)
+    observed = decode(capture)
+    print(f"reference: d0 {reference['d0']} delta {reference['delta']:+.6f} G {reference['gain']:.5f} "
+          f"E {reference['err']:.0f} P {reference['pwr']} NMSE {reference['nmse_db']:.2f} dB "
+          f"clips {reference['clip_count']}")
+    print(f"observed:  {observed}")
+    errors = compare_results(reference, observed)
+    for line in errors:
+        print(f"  error: {line}")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
