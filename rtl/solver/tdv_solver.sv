@@ -56,14 +56,14 @@ module tdv_solver
   term_tag_t                       mac_in_tag;
   logic                            mac_out_valid;
   cacc_t                           mac_sum;
-  term_tag_t                       mac_out_tag;
+  result_tag_t                     mac_out_tag;
   logic                            pivot_valid;
   logic                            pivot_bad;
   rfloat_t                         pivot_recip;
   logic        [       NORM_W-1:0] pivot_norm;
   exp_t                            pivot_norm_exp;
   logic                            scale_valid;
-  term_tag_t                       scale_tag;
+  dest_t                           scale_dest;
   cmant_t                          scale_fixed;
   cfloat_t                         scale_float;
   logic                            sol_wr;
@@ -105,7 +105,8 @@ module tdv_solver
       .i_pivot_norm    (pivot_norm),
       .i_pivot_norm_exp(pivot_norm_exp),
       .i_scale_valid   (scale_valid),
-      .i_scale_tag     (scale_tag),
+      .i_scale_op      (scale_dest.op),
+      .i_scale_row     (scale_dest.row),
       .i_scale_fixed   (scale_fixed),
       .i_scale_float   (scale_float),
       .o_sol_wr        (sol_wr),
@@ -156,7 +157,10 @@ module tdv_solver
   logic [     RAM_W-1:0] m_wdata_low;
   logic [     RAM_W-1:0] m_wdata_high;
   logic [     RAM_W-1:0] m_rdata_low;
+  // The upper bits of the second word are padding.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [     RAM_W-1:0] m_rdata_high;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     m_en         = m_rd_en;
@@ -200,14 +204,16 @@ module tdv_solver
       .o_rdata(m_rdata_high)
   );
 
-  assign m_rd_data.i = m_rdata_low[GRAM_W-1:0];
-  assign m_rd_data.q = {m_rdata_high[M_HIGH_W-1:0], m_rdata_low[RAM_W-1:GRAM_W]};
+  assign m_rd_data.i = $signed(m_rdata_low[GRAM_W-1:0]);
+  assign m_rd_data.q = $signed({m_rdata_high[M_HIGH_W-1:0], m_rdata_low[RAM_W-1:GRAM_W]});
 
   // ---------------------------------------------------------------------------
   // Factor store: strict lower triangle by rows
   // ---------------------------------------------------------------------------
   logic [RAM_W-1:0] l_rdata_low;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [RAM_W-1:0] l_rdata_high;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tdv_ram_1p #(
       .DEPTH(RAM_DEPTH),
@@ -232,13 +238,13 @@ module tdv_solver
       .i_en   (l_en),
       .i_wr   (l_wr),
       .i_addr (l_addr),
-      .i_wdata(RAM_W'(l_wdata.q[MANT_W-1:RAM_W-MANT_W])),
+      .i_wdata({{(RAM_W - L_HIGH_W) {1'b0}}, l_wdata.q[MANT_W-1:RAM_W-MANT_W]}),
       .i_wmask('1),
       .o_rdata(l_rdata_high)
   );
 
-  assign l_rdata.i = l_rdata_low[MANT_W-1:0];
-  assign l_rdata.q = {l_rdata_high[L_HIGH_W-1:0], l_rdata_low[RAM_W-1:MANT_W]};
+  assign l_rdata.i = $signed(l_rdata_low[MANT_W-1:0]);
+  assign l_rdata.q = $signed({l_rdata_high[L_HIGH_W-1:0], l_rdata_low[RAM_W-1:MANT_W]});
 
   // ---------------------------------------------------------------------------
   // Arithmetic
@@ -268,14 +274,21 @@ module tdv_solver
       .o_norm_exp(pivot_norm_exp)
   );
 
+  dest_t mac_dest;
+
+  assign mac_dest.op  = mac_out_tag.op;
+  assign mac_dest.row = mac_out_tag.row;
+
   tdv_solver_scale u_scale (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(mac_out_valid && mac_out_tag.op != OP_DIAG),
       .i_sum  (mac_sum),
-      .i_tag  (mac_out_tag),
+      .i_exp  (mac_out_tag.exp),
+      .i_scale(mac_out_tag.scale),
+      .i_dest (mac_dest),
       .o_valid(scale_valid),
-      .o_tag  (scale_tag),
+      .o_dest (scale_dest),
       .o_fixed(scale_fixed),
       .o_float(scale_float)
   );

@@ -45,7 +45,8 @@ module tdv_solver_ctrl
     input  exp_t                            i_pivot_norm_exp,
     // Scaled results
     input  logic                            i_scale_valid,
-    input  term_tag_t                       i_scale_tag,
+    input  solver_op_e                      i_scale_op,
+    input  logic        [UNKNOWN_IDX_W-1:0] i_scale_row,
     input  cmant_t                          i_scale_fixed,
     input  cfloat_t                         i_scale_float,
     // Solution commit
@@ -61,6 +62,10 @@ module tdv_solver_ctrl
   localparam int SOL_DROP = MANT_W - SOL_MANT_W;
   localparam int SAT_SHIFT = 127;
   localparam int INIT_SAT_BITS = ACC_FRAC + 1;
+  localparam logic signed [GRAM_W-1:0] GRAM_MIN = -(2 ** (GRAM_W - 1));
+  localparam logic signed [GRAM_W-1:0] GRAM_MAX = 2 ** (GRAM_W - 1) - 1;
+  localparam logic signed [SOL_MANT_W-1:0] SOL_MANT_MIN = -(2 ** (SOL_MANT_W - 1));
+  localparam logic signed [SOL_MANT_W-1:0] SOL_MANT_MAX = 2 ** (SOL_MANT_W - 1) - 1;
 
   typedef logic [UNKNOWN_IDX_W-1:0] index_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
@@ -123,7 +128,7 @@ module tdv_solver_ctrl
   index_t term_final;
   logic   single_zero;
 
-  assign stall = i_scale_valid && (i_scale_tag.op == OP_COLUMN);
+  assign stall = i_scale_valid && (i_scale_op == OP_COLUMN);
 
   always_comb begin
     issuing     = 1'b0;
@@ -131,7 +136,7 @@ module tdv_solver_ctrl
     term_final  = '0;
     single_zero = 1'b0;
     issue       = '0;
-    unique case (state_r)
+    case (state_r)
       ST_RHS: begin
         issuing     = 1'b1;
         single_zero = 1'b1;
@@ -188,9 +193,9 @@ module tdv_solver_ctrl
     if (stall) begin
       o_l_en   = 1'b1;
       o_l_wr   = 1'b1;
-      o_l_addr = lower_base(i_scale_tag.row) + RAM_ADDR_W'(col_r);
+      o_l_addr = lower_base(i_scale_row) + RAM_ADDR_W'(col_r);
     end else if (fire) begin
-      unique case (issue.op)
+      case (issue.op)
         OP_RHS: begin
           o_m_rd_en   = 1'b1;
           o_m_rd_addr = RAM_ADDR_W'(RHS_BASE) + RAM_ADDR_W'(row_r);
@@ -239,7 +244,7 @@ module tdv_solver_ctrl
       check_count_r <= '0;
     end else begin
       done_r <= 1'b0;
-      unique case (state_r)
+      case (state_r)
         ST_IDLE: begin
           if (i_start) begin
             reject_r     <= !size_ok;
@@ -395,7 +400,7 @@ module tdv_solver_ctrl
     end
     if (state_r == ST_DRAIN || (state_r == ST_FWD_WAIT && pipe_empty && row_r == last_index_r)) begin
       run_max_r <= EXP_MIN;
-    end else if (i_scale_valid && (i_scale_tag.op == OP_FWD || i_scale_tag.op == OP_BACK)) begin
+    end else if (i_scale_valid && (i_scale_op == OP_FWD || i_scale_op == OP_BACK)) begin
       if (i_scale_float.exp > run_max_r) run_max_r <= i_scale_float.exp;
     end
   end
@@ -421,7 +426,7 @@ module tdv_solver_ctrl
     amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);
     if (amount < 0) return '0;
     if (amount > (EXP_W + 1)'(SAT_SHIFT)) return SHIFT_W'(SAT_SHIFT);
-    return SHIFT_W'(amount);
+    return SHIFT_W'(unsigned'(amount));
   endfunction
 
   // m(j, i) as a scaled entry of the lower triangle, saturated at +-2 because
@@ -455,7 +460,8 @@ module tdv_solver_ctrl
     exp_t                        entry_left;
     logic signed [GRAM_W-1:0]    conj_q;
     entry_left             = exp_t'(ACC_FRAC) - exp_t'(scale_r[gather.row]) - exp_t'(scale_r[col_r]);
-    conj_q                 = -i_m_rd_data.q;
+    // Negating the most negative mantissa wraps, so it is held one step in.
+    conj_q                 = (i_m_rd_data.q == GRAM_MIN) ? GRAM_MAX : -i_m_rd_data.q;
     gather_a               = gather.zero ? '0 : i_l_rdata;
     gather_b               = '0;
     gather_init            = '0;
@@ -466,7 +472,7 @@ module tdv_solver_ctrl
     gather_tag.first       = gather.first;
     gather_tag.last        = gather.last;
     gather_tag.scale       = UNIT_SCALE;
-    unique case (gather.op)
+    case (gather.op)
       OP_RHS: begin
         gather_init.i       = acc_t'(i_m_rd_data.i);
         gather_init.q       = acc_t'(i_m_rd_data.q);
@@ -483,8 +489,7 @@ module tdv_solver_ctrl
         gather_b            = row_buf_r[gather.term];
         gather_tag.conj_b   = 1'b1;
         gather_init.i       = scale_entry(i_m_rd_data.i, entry_left);
-        gather_init.q       = scale_entry((i_m_rd_data.q == {1'b1, {(GRAM_W - 1) {1'b0}}}) ?
-                                          {1'b0, {(GRAM_W - 1) {1'b1}}} : conj_q, entry_left);
+        gather_init.q       = scale_entry(conj_q, entry_left);
         gather_tag.scale    = recip_r[col_r];
       end
       OP_FWD: begin
@@ -545,8 +550,8 @@ module tdv_solver_ctrl
     if (gather.valid && gather.op == OP_DIAG && !gather.zero) begin
       row_buf_r[gather.term] <= i_l_rdata;
     end
-    if (i_scale_valid && i_scale_tag.op != OP_COLUMN) begin
-      vec_r[i_scale_tag.row] <= i_scale_float;
+    if (i_scale_valid && i_scale_op != OP_COLUMN) begin
+      vec_r[i_scale_row] <= i_scale_float;
     end
     if (state_r == ST_PIVOT && i_pivot_valid) begin
       recip_r[col_r] <= i_pivot_recip;
@@ -581,19 +586,19 @@ module tdv_solver_ctrl
       .IN_W(MULT_IN_W)
   ) u_ratio_mult (
       .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(i_pivot_min)),
-      .i_b      (MULT_IN_W'(max_norm_r)),
+      .i_a      ($signed(MULT_IN_W'(i_pivot_min))),
+      .i_b      ($signed(MULT_IN_W'(max_norm_r))),
       .o_product(ratio_rhs)
   );
 
   always_comb begin
     ratio_shift = min_exp_r - max_exp_r + exp_t'(PIVOT_W);
     if (ratio_shift >= 0) begin
-      ratio_lhs = MULT_OUT_W'(min_norm_r) <<< ratio_shift;
+      ratio_lhs = $signed(MULT_OUT_W'(min_norm_r) << ratio_shift);
     end else if (ratio_shift < -exp_t'(NORM_W)) begin
       ratio_lhs = '0;
     end else begin
-      ratio_lhs = MULT_OUT_W'(min_norm_r) >>> (-ratio_shift);
+      ratio_lhs = $signed(MULT_OUT_W'(min_norm_r) >> (-ratio_shift));
     end
   end
 
@@ -649,8 +654,8 @@ module tdv_solver_ctrl
       o_sol_wr_data = '0;
     end else if (out_exp > SOL_EXP_HIGH) begin
       o_sol_wr_data.exp = sol_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
-      o_sol_wr_data.i   = commit_value_r.mant.i[MANT_W-1] ? {1'b1, {(SOL_MANT_W - 1) {1'b0}}} : {1'b0, {(SOL_MANT_W - 1) {1'b1}}};
-      o_sol_wr_data.q   = commit_value_r.mant.q[MANT_W-1] ? {1'b1, {(SOL_MANT_W - 1) {1'b0}}} : {1'b0, {(SOL_MANT_W - 1) {1'b1}}};
+      o_sol_wr_data.i   = commit_value_r.mant.i[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
+      o_sol_wr_data.q   = commit_value_r.mant.q[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
     end else begin
       o_sol_wr_data.exp = sol_exp_t'(out_exp);
       o_sol_wr_data.i   = round_solution(commit_value_r.mant.i, right);

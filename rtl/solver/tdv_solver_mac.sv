@@ -13,7 +13,7 @@ module tdv_solver_mac
     input  term_tag_t i_tag,
     output logic      o_valid,
     output cacc_t     o_sum,
-    output term_tag_t o_tag
+    output result_tag_t o_tag
 );
 
   localparam int MULT_LATENCY = 2;
@@ -95,19 +95,28 @@ module tdv_solver_mac
   // ---------------------------------------------------------------------------
   // Conjugates are taken here by the signs of the cross products, so no
   // operand is ever negated.
-  logic      comb_valid_r;
-  term_tag_t comb_tag_r;
+  logic               comb_valid_r;
+  logic [SHIFT_W-1:0] comb_shift_r;
+  logic               comb_first_r;
+  logic               comb_last_r;
+  result_tag_t        comb_result_r;
   cacc_t     comb_init_r;
   product_t  comb_i_r;
   product_t  comb_q_r;
   product_t  comb_i_nxt;
   product_t  comb_q_nxt;
 
+  logic conj_a;
+  logic conj_b;
+  logic zero;
+
+  assign conj_a = tag_r[MULT_LATENCY-1].conj_a;
+  assign conj_b = tag_r[MULT_LATENCY-1].conj_b;
+  assign zero   = tag_r[MULT_LATENCY-1].zero;
+
   always_comb begin
-    term_tag_t tag;
-    tag = tag_r[MULT_LATENCY-1];
-    unique case ({
-      tag.conj_a, tag.conj_b
+    case ({
+      conj_a, conj_b
     })
       2'b00: begin
         comb_i_nxt = prod_rr - prod_ii;
@@ -126,7 +135,7 @@ module tdv_solver_mac
         comb_q_nxt = -(prod_ri + prod_ir);
       end
     endcase
-    if (tag.zero) begin
+    if (zero) begin
       comb_i_nxt = '0;
       comb_q_nxt = '0;
     end
@@ -141,7 +150,13 @@ module tdv_solver_mac
   end
 
   always_ff @(posedge i_clk) begin
-    comb_tag_r  <= tag_r[MULT_LATENCY-1];
+    comb_shift_r        <= tag_r[MULT_LATENCY-1].shift;
+    comb_first_r        <= tag_r[MULT_LATENCY-1].first;
+    comb_last_r         <= tag_r[MULT_LATENCY-1].last;
+    comb_result_r.op    <= tag_r[MULT_LATENCY-1].op;
+    comb_result_r.row   <= tag_r[MULT_LATENCY-1].row;
+    comb_result_r.exp   <= tag_r[MULT_LATENCY-1].exp;
+    comb_result_r.scale <= tag_r[MULT_LATENCY-1].scale;
     comb_init_r <= init_r[MULT_LATENCY-1];
     comb_i_r    <= comb_i_nxt;
     comb_q_r    <= comb_q_nxt;
@@ -150,15 +165,17 @@ module tdv_solver_mac
   // ---------------------------------------------------------------------------
   // Alignment to the accumulator exponent
   // ---------------------------------------------------------------------------
-  logic      align_valid_r;
-  term_tag_t align_tag_r;
+  logic        align_valid_r;
+  logic        align_first_r;
+  logic        align_last_r;
+  result_tag_t align_result_r;
   cacc_t     align_init_r;
   cacc_t     align_r;
   cacc_t     align_nxt;
 
   always_comb begin
     logic [SHIFT_W:0] amount;
-    amount      = {1'b0, comb_tag_r.shift} + (SHIFT_W + 1)'(DROP);
+    amount      = {1'b0, comb_shift_r} + (SHIFT_W + 1)'(DROP);
     align_nxt.i = ACC_W'(comb_i_r >>> amount);
     align_nxt.q = ACC_W'(comb_q_r >>> amount);
   end
@@ -172,7 +189,9 @@ module tdv_solver_mac
   end
 
   always_ff @(posedge i_clk) begin
-    align_tag_r  <= comb_tag_r;
+    align_first_r  <= comb_first_r;
+    align_last_r   <= comb_last_r;
+    align_result_r <= comb_result_r;
     align_init_r <= comb_init_r;
     align_r      <= align_nxt;
   end
@@ -182,12 +201,12 @@ module tdv_solver_mac
   // ---------------------------------------------------------------------------
   cacc_t     acc_r;
   cacc_t     acc_nxt;
-  logic      out_valid_r;
-  term_tag_t out_tag_r;
+  logic        out_valid_r;
+  result_tag_t out_tag_r;
 
   always_comb begin
     cacc_t base;
-    base      = align_tag_r.first ? align_init_r : acc_r;
+    base      = align_first_r ? align_init_r : acc_r;
     acc_nxt.i = base.i - align_r.i;
     acc_nxt.q = base.q - align_r.q;
   end
@@ -196,14 +215,14 @@ module tdv_solver_mac
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= align_valid_r & align_tag_r.last;
+      out_valid_r <= align_valid_r & align_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (align_valid_r) begin
       acc_r     <= acc_nxt;
-      out_tag_r <= align_tag_r;
+      out_tag_r <= align_result_r;
     end
   end
 

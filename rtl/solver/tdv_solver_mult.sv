@@ -28,11 +28,11 @@ module tdv_solver_mult #(
   // Lower pieces are unsigned and the top piece carries the sign.
   for (genvar index = 0; index < PIECES; index++) begin : g_piece
     if (index == PIECES - 1) begin : g_top
-      assign piece_a[index] = {i_a[IN_W-1], i_a[index*PIECE_W+:PIECE_W]};
-      assign piece_b[index] = {i_b[IN_W-1], i_b[index*PIECE_W+:PIECE_W]};
+      assign piece_a[index] = $signed({i_a[IN_W-1], i_a[index*PIECE_W+:PIECE_W]});
+      assign piece_b[index] = $signed({i_b[IN_W-1], i_b[index*PIECE_W+:PIECE_W]});
     end else begin : g_low
-      assign piece_a[index] = {1'b0, i_a[index*PIECE_W+:PIECE_W]};
-      assign piece_b[index] = {1'b0, i_b[index*PIECE_W+:PIECE_W]};
+      assign piece_a[index] = $signed({1'b0, i_a[index*PIECE_W+:PIECE_W]});
+      assign piece_b[index] = $signed({1'b0, i_b[index*PIECE_W+:PIECE_W]});
     end
   end
 

@@ -12,7 +12,6 @@ package tdv_solver_pkg;
   localparam int MANT_FRAC = 38;
   localparam int ACC_W = 64;  // accumulator, 56 fraction bits
   localparam int ACC_FRAC = 56;
-  localparam int PROD_W = 2 * MANT_W + 1;  // aligned complex product part
   localparam int PROD_FRAC = 2 * MANT_FRAC;
   localparam int EXP_W = 12;  // vector and pivot exponents, signed
   localparam int RMANT_W = 41;  // reciprocal square root, 38 fraction bits
@@ -32,15 +31,12 @@ package tdv_solver_pkg;
   localparam int BOOST_W = LAMBDA_W + 1;  // 1 + lambda, 16 fraction bits
   localparam int XDIAG_W = DIAG_W + BOOST_W;  // (1 + lambda) m_jj, 16 fraction bits
   localparam int NUM_ENTRIES = MAX_UNKNOWNS * (MAX_UNKNOWNS + 1) / 2;
-  localparam int NUM_LOWER = MAX_UNKNOWNS * (MAX_UNKNOWNS - 1) / 2;
   localparam int RAM_DEPTH = 1024;
   localparam int RAM_ADDR_W = 10;
   localparam int RAM_W = 64;
   localparam int RHS_BASE = NUM_ENTRIES;  // cross vector follows the upper triangle
-  localparam int CYCLE_W = 20;
 
-  localparam logic signed [EXP_W-1:0] EXP_MIN = {1'b1, {(EXP_W - 1) {1'b0}}};
-  localparam logic signed [EXP_W-1:0] EXP_MAX = {1'b0, {(EXP_W - 1) {1'b1}}};
+  localparam logic signed [EXP_W-1:0] EXP_MIN = -(2 ** (EXP_W - 1));
 
   typedef logic signed [MANT_W-1:0] mant_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -93,6 +89,20 @@ package tdv_solver_pkg;
     rfloat_t                    scale;
   } term_tag_t;
 
+  // A finished dot product
+  typedef struct packed {
+    solver_op_e               op;
+    logic [UNKNOWN_IDX_W-1:0] row;
+    exp_t                     exp;
+    rfloat_t                  scale;
+  } result_tag_t;
+
+  // Where a scaled result goes
+  typedef struct packed {
+    solver_op_e               op;
+    logic [UNKNOWN_IDX_W-1:0] row;
+  } dest_t;
+
   // ---------------------------------------------------------------------------
   // Control states
   // ---------------------------------------------------------------------------
@@ -140,7 +150,7 @@ package tdv_solver_pkg;
     logic [RAM_ADDR_W-1:0] base;
     base = '0;
     for (int index = 1; index < MAX_UNKNOWNS; index++) begin
-      if (int'(row) == index) base = RAM_ADDR_W'(index * (index - 1) / 2);
+      if (int'(row) == index) base = RAM_ADDR_W'(unsigned'(index * (index - 1) / 2));
     end
     return base;
   endfunction
@@ -150,7 +160,7 @@ package tdv_solver_pkg;
     logic [RAM_ADDR_W-1:0] base;
     base = '0;
     for (int index = 1; index < MAX_UNKNOWNS; index++) begin
-      if (int'(col) == index) base = RAM_ADDR_W'(index * (index + 1) / 2);
+      if (int'(col) == index) base = RAM_ADDR_W'(unsigned'(index * (index + 1) / 2));
     end
     return base;
   endfunction
@@ -161,7 +171,7 @@ package tdv_solver_pkg;
     value = '0;
     for (int count = 1; count <= MAX_UNKNOWNS; count++) begin
       if (int'(size) == count) begin
-        value = RECIP_W'(((64'd1 << (RECIP_FRAC + 1)) / 64'(count) + 64'd1) >> 1);
+        value = RECIP_W'(((64'd1 << (RECIP_FRAC + 1)) / 64'(unsigned'(count)) + 64'd1) >> 1);
       end
     end
     return value;

@@ -32,7 +32,7 @@ module tdv_solver_prep
     logic [POS_W-1:0] pos;
     pos = '0;
     for (int bit_index = 0; bit_index < FLOOR_W; bit_index++) begin
-      if (value[bit_index]) pos = POS_W'(bit_index);
+      if (value[bit_index]) pos = POS_W'(unsigned'(bit_index));
     end
     return pos;
   endfunction
@@ -72,7 +72,7 @@ module tdv_solver_prep
       done_r  <= 1'b0;
     end else begin
       done_r <= 1'b0;
-      unique case (state_r)
+      case (state_r)
         PR_IDLE: begin
           if (i_start) begin
             state_r <= PR_SUM;
@@ -143,7 +143,7 @@ module tdv_solver_prep
       product_r <= '0;
     end else if (state_r == PR_RATIO && serial_last) begin
       mcand_r   <= (mplier_r[0] ? product_r + mcand_r : product_r);
-      mplier_r  <= sum_r[SUM_W-1] ? '0 : sum_r;
+      mplier_r  <= sum_r[SUM_W-1] ? '0 : unsigned'(sum_r);
       product_r <= '0;
     end else if (state_r == PR_RATIO || state_r == PR_FLOOR) begin
       mcand_r   <= mcand_r << 1;
@@ -208,7 +208,7 @@ module tdv_solver_prep
   always_ff @(posedge i_clk) begin
     logic signed [XDIAG_W:0] xdiag;
     xdiag        = ((XDIAG_W + 1)'(part_high_r) <<< PIECE_W) + (XDIAG_W + 1)'(part_low_r);
-    xdiag_r      <= XDIAG_W'(xdiag);
+    xdiag_r      <= unsigned'(XDIAG_W'(xdiag));
     xdiag_neg_r  <= xdiag[XDIAG_W];
     xdiag_zero_r <= (xdiag == '0);
   end
@@ -226,7 +226,8 @@ module tdv_solver_prep
     else if (floor_zero_r) pos = pos_x;
     else pos = (pos_x > pos_f) ? pos_x : pos_f;
     bad_stage_r <= xdiag_neg_r || (xdiag_zero_r && floor_zero_r);
-    scale_r     <= xdiag_neg_r ? '0 : SCALE_W'((pos + wide_exp_t'(3)) >>> 1);
+    if (xdiag_neg_r) scale_r <= '0;
+    else scale_r <= SCALE_W'((pos + wide_exp_t'(3)) >>> 1);
     xdiag2_r    <= xdiag_r;
   end
 
@@ -236,16 +237,16 @@ module tdv_solver_prep
     wide_exp_t f_right;
     x_left  = wide_exp_t'(ACC_FRAC - BOOST_FRAC) - (wide_exp_t'(scale_r) <<< 1);
     f_right = wide_exp_t'(FLOOR_FRAC - ACC_FRAC) + (wide_exp_t'(scale_r) <<< 1);
-    if (x_left >= 0) xpart_r <= ACC_W'(xdiag2_r << x_left);
-    else xpart_r <= ACC_W'(xdiag2_r >> (-x_left));
-    if (f_right >= 0) fpart_r <= ACC_W'(floor_r >> f_right);
-    else fpart_r <= ACC_W'(floor_r << (-f_right));
+    if (x_left >= 0) xpart_r <= $signed(ACC_W'(xdiag2_r << x_left));
+    else xpart_r <= $signed(ACC_W'(xdiag2_r >> (-x_left)));
+    if (f_right >= 0) fpart_r <= $signed(ACC_W'(floor_r >> f_right));
+    else fpart_r <= $signed(ACC_W'(floor_r << (-f_right)));
     scale2_r     <= scale_r;
     bad_stage2_r <= bad_stage_r;
   end
 
   always_ff @(posedge i_clk) begin
-    diag_hat_r <= bad_stage2_r ? '0 : xpart_r + fpart_r;
+    diag_hat_r <= bad_stage2_r ? acc_t'(0) : xpart_r + fpart_r;
     scale3_r   <= scale2_r;
   end
 

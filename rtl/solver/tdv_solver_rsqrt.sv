@@ -35,7 +35,7 @@ module tdv_solver_rsqrt
   // ---------------------------------------------------------------------------
   function automatic work_t seed_of(input logic [SEED_INDEX_W-1:0] index);
     logic [SEED_W-1:0] seed;
-    unique case (index)
+    case (index)
       6'd16: seed = 12'd2017;
       6'd17: seed = 12'd1958;
       6'd18: seed = 12'd1905;
@@ -119,14 +119,14 @@ module tdv_solver_rsqrt
     logic [POS_W-1:0] pos;
     pos = '0;
     for (int bit_index = 0; bit_index < ACC_W - 1; bit_index++) begin
-      if (value[bit_index]) pos = POS_W'(bit_index);
+      if (value[bit_index]) pos = POS_W'(unsigned'(bit_index));
     end
     return pos;
   endfunction
 
   always_comb begin
     state_nxt = state_r;
-    unique case (state_r)
+    case (state_r)
       RS_IDLE:  if (i_valid) state_nxt = RS_COUNT;
       RS_COUNT: state_nxt = RS_NORM;
       RS_NORM:  state_nxt = bad_r ? RS_DONE : RS_STEP;
@@ -188,7 +188,7 @@ module tdv_solver_rsqrt
     end
     if (state_r == RS_NORM) begin
       logic [ACC_W-1:0] magnitude;
-      magnitude   = value_r;
+      magnitude   = unsigned'(value_r);
       m_r         <= m_nxt;
       recip_exp_r <= -half_nxt;
       if (pos_r >= POS_W'(NORM_W - 1)) begin
@@ -214,10 +214,10 @@ module tdv_solver_rsqrt
 
   always_ff @(posedge i_clk) begin
     if (state_r == RS_NORM) begin
-      y_r <= seed_of(m_nxt[NORM_W-1-:SEED_INDEX_W]);
+      y_r <= seed_of(unsigned'(m_nxt[NORM_W-1-:SEED_INDEX_W]));
     end
     if (state_r == RS_STEP && phase_r == '0) begin
-      unique case (kind_r)
+      case (kind_r)
         2'd0: begin
           op_a_r <= y_r;
           op_b_r <= y_r;
@@ -233,7 +233,7 @@ module tdv_solver_rsqrt
       endcase
     end
     if (state_r == RS_STEP && phase_r == PHASE_W'(LAST_PHASE)) begin
-      unique case (kind_r)
+      case (kind_r)
         2'd0:    square_r <= WORK_W'(product >>> MANT_FRAC);
         2'd1:    prod_r <= WORK_W'(product >>> NORM_W);
         default: y_r <= WORK_W'(product >>> (MANT_FRAC + 1));

@@ -8,9 +8,11 @@ module tdv_solver_scale
     input  logic      i_rst_n,
     input  logic      i_valid,
     input  cacc_t     i_sum,
-    input  term_tag_t i_tag,
+    input  exp_t      i_exp,
+    input  rfloat_t   i_scale,
+    input  dest_t     i_dest,
     output logic      o_valid,
-    output term_tag_t o_tag,
+    output dest_t     o_dest,
     output cmant_t    o_fixed,
     output cfloat_t   o_float
 );
@@ -22,7 +24,7 @@ module tdv_solver_scale
   typedef logic signed [MULT_OUT_W-1:0] product_t;
 
   // Redundant sign bits above the leading significant bit
-  function automatic logic [LZ_W-1:0] sign_run(input logic [MULT_OUT_W-1:0] value, input int width);
+  function automatic logic [LZ_W-1:0] sign_run(input logic signed [MULT_OUT_W-1:0] value, input int width);
     logic [LZ_W-1:0] count;
     logic            done;
     count = '0;
@@ -44,7 +46,9 @@ module tdv_solver_scale
   // Normalize: count
   // ---------------------------------------------------------------------------
   logic            count_valid_r;
-  term_tag_t       count_tag_r;
+  dest_t           count_dest_r;
+  exp_t            count_exp_r;
+  rfloat_t         count_scale_r;
   cacc_t           count_sum_r;
   logic [LZ_W-1:0] count_lz_r;
 
@@ -57,7 +61,9 @@ module tdv_solver_scale
   end
 
   always_ff @(posedge i_clk) begin
-    count_tag_r <= i_tag;
+    count_dest_r  <= i_dest;
+    count_exp_r   <= i_exp;
+    count_scale_r <= i_scale;
     count_sum_r <= i_sum;
     count_lz_r  <= min_run(sign_run(MULT_OUT_W'(i_sum.i), ACC_W), sign_run(MULT_OUT_W'(i_sum.q), ACC_W));
   end
@@ -66,7 +72,8 @@ module tdv_solver_scale
   // Normalize: shift
   // ---------------------------------------------------------------------------
   logic      norm_valid_r;
-  term_tag_t norm_tag_r;
+  dest_t     norm_dest_r;
+  logic signed [RMANT_W-1:0] norm_rmant_r;
   cmant_t    norm_mant_r;
   exp_t      norm_exp_r;
   logic      norm_zero_r;
@@ -80,15 +87,12 @@ module tdv_solver_scale
   end
 
   always_ff @(posedge i_clk) begin
-    acc_t shifted_i;
-    acc_t shifted_q;
-    shifted_i = count_sum_r.i <<< count_lz_r;
-    shifted_q = count_sum_r.q <<< count_lz_r;
-    norm_tag_r       <= count_tag_r;
-    norm_mant_r.i    <= shifted_i[ACC_W-1-:MANT_W];
-    norm_mant_r.q    <= shifted_q[ACC_W-1-:MANT_W];
-    norm_exp_r       <= count_tag_r.exp + exp_t'(ACC_W - MANT_W - ACC_FRAC + MANT_FRAC)
-                        - exp_t'(count_lz_r) + count_tag_r.scale.exp;
+    norm_dest_r      <= count_dest_r;
+    norm_rmant_r     <= count_scale_r.mant;
+    norm_mant_r.i    <= MANT_W'((count_sum_r.i <<< count_lz_r) >>> (ACC_W - MANT_W));
+    norm_mant_r.q    <= MANT_W'((count_sum_r.q <<< count_lz_r) >>> (ACC_W - MANT_W));
+    norm_exp_r       <= count_exp_r + exp_t'(ACC_W - MANT_W - ACC_FRAC + MANT_FRAC)
+                        - exp_t'(count_lz_r) + count_scale_r.exp;
     norm_zero_r      <= (count_sum_r.i == '0) && (count_sum_r.q == '0);
   end
 
@@ -103,7 +107,7 @@ module tdv_solver_scale
   ) u_mult_i (
       .i_clk    (i_clk),
       .i_a      (MULT_IN_W'(norm_mant_r.i)),
-      .i_b      (MULT_IN_W'(norm_tag_r.scale.mant)),
+      .i_b      (MULT_IN_W'(norm_rmant_r)),
       .o_product(prod_i)
   );
 
@@ -112,12 +116,12 @@ module tdv_solver_scale
   ) u_mult_q (
       .i_clk    (i_clk),
       .i_a      (MULT_IN_W'(norm_mant_r.q)),
-      .i_b      (MULT_IN_W'(norm_tag_r.scale.mant)),
+      .i_b      (MULT_IN_W'(norm_rmant_r)),
       .o_product(prod_q)
   );
 
   logic      mult_valid_r[MULT_LATENCY];
-  term_tag_t mult_tag_r  [MULT_LATENCY];
+  dest_t     mult_tag_r  [MULT_LATENCY];
   exp_t      mult_exp_r  [MULT_LATENCY];
   logic      mult_zero_r [MULT_LATENCY];
 
@@ -131,7 +135,7 @@ module tdv_solver_scale
   end
 
   always_ff @(posedge i_clk) begin
-    mult_tag_r[0]  <= norm_tag_r;
+    mult_tag_r[0]  <= norm_dest_r;
     mult_exp_r[0]  <= norm_exp_r;
     mult_zero_r[0] <= norm_zero_r;
     for (int stage = 1; stage < MULT_LATENCY; stage++) begin
@@ -145,7 +149,7 @@ module tdv_solver_scale
   // Output: count
   // ---------------------------------------------------------------------------
   logic            post_valid_r;
-  term_tag_t       post_tag_r;
+  dest_t           post_tag_r;
   product_t        post_i_r;
   product_t        post_q_r;
   exp_t            post_exp_r;
@@ -176,7 +180,7 @@ module tdv_solver_scale
   // Float: the product is renormalized and rounded to MANT_W bits.
   localparam int FLOAT_DROP = MULT_OUT_W - MANT_W;
   localparam logic signed [MANT_W-1:0] MANT_POS = {1'b0, {(MANT_W - 1) {1'b1}}};
-  localparam logic signed [MANT_W-1:0] MANT_NEG = {1'b1, {(MANT_W - 1) {1'b0}}};
+  localparam logic signed [MANT_W-1:0] MANT_NEG = -(2 ** (MANT_W - 1));
 
   function automatic mant_t round_fixed(input product_t value, input exp_t exp);
     exp_t                      right;
@@ -206,7 +210,7 @@ module tdv_solver_scale
   endfunction
 
   logic      out_valid_r;
-  term_tag_t out_tag_r;
+  dest_t     out_tag_r;
   cmant_t    out_fixed_r;
   cfloat_t   out_float_r;
 
@@ -235,7 +239,7 @@ module tdv_solver_scale
   end
 
   assign o_valid = out_valid_r;
-  assign o_tag   = out_tag_r;
+  assign o_dest  = out_tag_r;
   assign o_fixed = out_fixed_r;
   assign o_float = out_float_r;
 
@@ -246,7 +250,7 @@ module tdv_solver_scale
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
   a_scale_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_tag.scale.mant > 0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_scale.mant > 0));
 `endif
 
 endmodule
