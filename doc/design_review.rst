@@ -32,31 +32,39 @@ below with the test or run that covers each fix.
      - high
      - Fixed drain schedule from fill-done plus the TR reserve, deadline at the
        symbol's own scheduled start (interface specification, section 10.1).
-     - Schedule part: top case ``realtime_underflow``. Passes per symbol: not
-       yet written (TR engine not built).
+     - Top case ``tr_review_realtime_8k``: one 8K symbol per period, the
+       first without TR. Every later symbol shows 16 passes with exit 0 in
+       ``TR_STAT0`` and a budget of exactly half the period. Also
+       ``tr_realtime_first_off`` at 1K and ``realtime_underflow``.
    * - R4
      - 8K traffic on slot (0, 8K) while software reloads the same kernel. A
        write lands before a queued symbol's TR.
      - high
      - Per-slot busy count over FILL, WAIT_TR and TR, refusal of writes into a
        valid or busy slot, VALID set only after the queue drains.
-     - Refusal rule: ``unit_regs``. Data carriers under reload: not yet
-       written (TR engine not built).
+     - Top case ``tr_review_kernel_reload_8k``: writes refused while the slot
+       is valid and while busy, reload while another slot's symbol runs TR,
+       every symbol bit-exact. Known failing, because a ``KDATA`` write waits
+       up to 505 cycles during a sweep. Also ``tr_kernel_reload`` and
+       ``unit_regs``.
    * - R5
      - A 32K size change, or two 32K symbol types, needs two 32K kernels in an
        eight-bank store of 32K samples.
      - medium
      - Sixteen banks of 4096 samples (64K samples).
-     - Not yet written (TR engine not built). Size change with three buffers
-       busy: top case ``size_change_busy``.
+     - Top case ``tr_review_two_32k``: 16K to 32K with three buffers busy,
+       then two 32K kernels that fill the store, TR on every symbol. Also
+       ``tr_size_change`` and ``size_change_busy``.
    * - R6
      - 32 passes of an eight-sample sweep need L <= G/8, one cycle at 1K with
        guard 1/128.
      - high
-     - Two words per cycle (sixteen lanes), four row banks per buffer, L at
-       most 32, so L <= N/16 + G/8 holds at every size and guard.
-     - Store geometry and pair port: ``unit_intake``. Pass timing run: not
-       yet written (TR engine not built).
+     - Two words per cycle (sixteen lanes), four row banks per buffer. A pass
+       takes N/16 + 41 cycles, and 41 <= N/16 + G/8 holds at every size and
+       guard.
+     - Top case ``tr_review_passes_half_period``: 32 passes with exit 0 at
+       every size with guard 1/128, each within a budget measured at half the
+       period plus at most seven cycles. Store geometry: ``unit_intake``.
    * - R8
      - A 32-bit significand gives about 2^-15 forward error at condition 1e4.
      - high

@@ -135,6 +135,20 @@ the model.
      - real-time source whose first symbol has TR off
    * - ``tr_reset_mid_traffic``
      - reset during TR and a kernel reload after it
+   * - ``tr_review_realtime_8k``
+     - one 8K symbol per period with guard 1/8, the first with TR off, 16
+       passes with exit 0 read from ``TR_STAT0`` after every symbol
+   * - ``tr_review_kernel_reload_8k``
+     - 8K traffic on two slots, ``KDATA`` refused while a slot is valid and
+       while it is busy, reload of that slot while the other slot's symbol
+       runs TR, with at most 8 wait states per write
+   * - ``tr_review_two_32k``
+     - 16K to 32K with three buffers busy, then two 32K kernels that fill the
+       store, TR on every symbol
+   * - ``tr_review_passes_half_period``
+     - 32 passes with exit 0 at every size from 32K to 1K with guard 1/128,
+       each symbol started after an underflow so that its budget is its
+       reserve
    * - ``loop_8rounds``
      - eight rounds against the testbench amplifier with observation noise at
        -55 dB, run by ``make adapt-figures``. The NMSE is the E/P of a
@@ -161,6 +175,52 @@ the model.
    * - ``loop_constant_envelope``, ``loop_clipped_capture``
      - a constant-envelope capture rejected by knot count and a clipped
        observation capture, both banks unchanged
+
+``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
+``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol
+it follows and measures each symbol's TR budget from the logged events. The
+budget runs from the closing beat plus D_F to the DAC marker less L_TX. The
+last run gave the budgets below, in cycles, for
+``tr_review_passes_half_period``, where every symbol ran 32 passes with exit 0.
+
+.. list-table:: Measured TR budgets with 32 passes and guard 1/128
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - N
+     - Budget
+     - Half period
+     - Predicted 32 passes, 32 (N/16 + 41)
+   * - 32768
+     - 132103
+     - 132096
+     - 66848
+   * - 16384
+     - 66053
+     - 66048
+     - 34080
+   * - 8192
+     - 33027
+     - 33024
+     - 17696
+   * - 4096
+     - 16513
+     - 16512
+     - 9504
+   * - 2048
+     - 8263
+     - 8256
+     - 5408
+   * - 1024
+     - 4133
+     - 4128
+     - 3360
+
+In ``tr_review_realtime_8k`` every reduced symbol had a budget of exactly half
+the period (36,864 cycles) and ran all 16 passes. ``tr_review_kernel_reload_8k``
+compares every symbol bit-exact but fails on the wait-state rule, because a
+``KDATA`` write that finds the queue full waits until the sweep in progress
+ends (505 cycles at 8K). It is listed in ``dv/tests/known_failing.txt``.
 
 2.3 Coverage
 ------------
