@@ -112,7 +112,7 @@ module tdv_tb_amplifier
   always @(posedge i_clk) begin
     real u_i, u_q, magnitude, ratio, compress, turn, c_i, c_q;
     real acc_i, acc_q, y_i, y_q, frac, coef, radius, angle;
-    int whole;
+    int whole, slot;
 
     // DAC output, held through a stall and zero while invalid
     for (int k = FILTER_TAPS - 1; k > 0; k--) begin
@@ -164,7 +164,7 @@ module tdv_tb_amplifier
     y_i = 0.0;
     y_q = 0.0;
     for (int k = 0; k < LAGRANGE_TAPS; k++) begin
-      int slot = (w_head - (whole - 1 + k) + DELAY_LINE) % DELAY_LINE;
+      slot = (w_head - (whole - 1 + k) + DELAY_LINE) % DELAY_LINE;
       coef = lagrange(k, frac);
       y_i += coef * w_i[slot];
       y_q += coef * w_q[slot];
