@@ -10,7 +10,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth dpd-figures adapt-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth dpd-figures adapt-figures solver-figures mutants clean
 
 all: ci
 
@@ -36,6 +36,10 @@ adapt-figures:
 	@SECONDS=0; dv/tests/run_top.sh loop_8rounds; sim=$$?; \
 	python3 dv/model/check_adapt.py $(BUILD)/tb_top/runs/loop_8rounds; check=$$?; \
 	echo "wall time $$SECONDS s"; [ $$sim -eq 0 ] && [ $$check -eq 0 ]
+
+# Solver figures: worst relative error against SciPy and worst cycle count
+solver-figures:
+	@set -o pipefail; dv/unit/solver/run.sh | grep -E '^(FAIL|PASS (sweep_error|cycles))|^worst'
 
 # Line and branch coverage of rtl/ with the test plan's cover points
 coverage:

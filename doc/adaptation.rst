@@ -213,22 +213,186 @@ back into coefficient units by ``delta_j = x_j 2^(c_t - c_j)``.
 4 Solver
 ========
 
+4.1 Problem
+-----------
+
 The sequencer poses each problem for the change from the working
 coefficients, so the Tikhonov term pulls toward the coefficients in use. On
 the mantissa system the solver factors
 
-``M + lambda (D + epsilon mean(D) I) = L L^H``
+``A = M + lambda (D + epsilon mean(D) I) = L L^H``
 
 for n of 1 to 32 unknowns, where D is the diagonal of M, lambda is
-``ADAPT_LAMBDA`` and epsilon is ``ADAPT_EPSILON``, and then solves by forward and
-back substitution. The problem is rejected with ``SOLVER_REJECT`` when the
-smallest ``L_jj^2`` over the largest is below ``PIVOT_MIN`` x 2^-32, and a
-rejected solution is never used. The solution x_j, complex, is given as a
-32-bit signed mantissa per part with a shared exponent per unknown
-(``csolution_t``). Its relative error against a double-precision solve of the
-same regularized system, ``|x - x_ref| / |x_ref|`` in the 2-norm, is at most
-2^-18 for condition numbers up to 1e4. A 32-unknown solve finishes within
-50,000 cycles.
+``ADAPT_LAMBDA`` and epsilon is ``ADAPT_EPSILON`` (each with 16 fraction bits),
+and then solves ``A x = m`` by forward and back substitution. The problem is
+rejected with ``SOLVER_REJECT`` when the smallest ``L_jj^2`` over the largest
+is below ``PIVOT_MIN`` x 2^-32, and a rejected solution is never used. The
+solution x_j, complex, is given as a 32-bit signed mantissa per part with a
+shared exponent per unknown (``csolution_t``). Its relative error against a
+double-precision solve of the same regularized system,
+``|x - x_ref| / |x_ref|`` in the 2-norm, is at most 2^-18 for condition numbers
+up to 1e4. A 32-unknown solve finishes within 50,000 cycles.
+
+4.2 Regularized diagonal and scaling
+------------------------------------
+
+The regularized diagonal is formed from the loaded mantissas as
+
+``a_jj = (1 + lambda) m_jj + lambda epsilon (sum of m_kk) / n``
+
+The second term is an exact integer product apart from 1/n, which comes from a
+constant table of round(2^45 / n), so its relative error is below 2^-41. The
+sum of the diagonal is taken as zero when it is not positive.
+
+The matrix is then scaled by powers of two, ``A' = S A S`` with
+``S = diag(2^-e_j)``. The exponent e_j is chosen from the leading bits of the
+two diagonal terms so that ``a'_jj`` lies in [1/8, 1), and every off-diagonal
+entry of a positive definite matrix then lies within (-1, 1). Because the
+scaling is exact, it adds no error, and the mantissas may lie anywhere in the
+48-bit range. The unscaled solution is ``x_j = x'_j 2^-e_j``. An off-diagonal
+entry whose scaled value would exceed 2 in magnitude is held at 2, which keeps
+an indefinite matrix indefinite. A negative diagonal mantissa, or a zero
+diagonal with a zero Tikhonov floor, rejects the problem before factoring.
+
+4.3 Number formats
+------------------
+
+The solver works with a 40-bit significand throughout and uses no iterative
+refinement. The formats are listed in the table below.
+
+.. list-table:: Solver number formats
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Quantity
+     - Format
+     - Range and rounding
+   * - Scaled matrix entry, ``L_ij``
+     - signed, 38 fraction bits, 40 bits
+     - magnitude at most 1, rounded to nearest and saturated
+   * - Dot-product accumulator
+     - signed, 56 fraction bits, 64 bits
+     - relative to the row exponent, products truncated
+   * - Forward and back vectors
+     - complex 40-bit mantissas, shared 12-bit exponent
+     - larger part in [1, 2), rounded to nearest
+   * - ``1/L_jj``
+     - unsigned mantissa in [1, 2], 38 fraction bits, 12-bit exponent
+     - table seed and three Newton steps
+   * - Output ``csolution_t``
+     - 32-bit mantissas, 8-bit exponent
+     - rounded to nearest from the 40-bit mantissa
+
+The factor uses the scaled matrix directly, so ``L`` needs no exponent. In the
+substitutions the row exponent is one above the largest exponent among the
+row's initial value and the vector elements it reads, and every product is
+shifted down to it before it is summed. A zero element carries the smallest
+exponent and contributes nothing. The reciprocal square root starts from a
+48-entry table of 1/sqrt at the midpoints of [1/4, 1) in steps of 1/64, good
+to about 2^-7, and three Newton steps ``y (3 - d y^2) / 2`` bring it to the
+rounding of the format.
+
+A solution exponent above 127 saturates the mantissas. One below -128 is
+raised to -128 and the mantissas are shifted down to match, which flushes
+values below 2^-159 to zero.
+
+4.4 Error budget
+----------------
+
+A 32-bit significand misses the target, because kappa u alone is 2^-18.7 at
+kappa = 1e4. With 38 fraction bits the rounding unit u is 2^-39, and 2^-38 for
+the truncating steps. The budget below uses the first-order bounds for
+Cholesky factoring and two triangular solves, each with a term of
+(n + 1) u for n = 32.
+
+.. list-table:: Error budget at n = 32 and kappa = 1e4
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Source
+     - Worst case
+     - Expected
+   * - Regularized diagonal and 1/n table
+     - 2^-41
+     - 2^-43
+   * - Factor, backward error times kappa
+     - 2^-19.7
+     - 2^-22.2
+   * - Forward and back substitution
+     - 2^-19.7 each
+     - 2^-22.2 each
+   * - Output rounding to 32 bits
+     - 2^-31
+     - 2^-32
+   * - Total
+     - 2^-18.1
+     - 2^-20.6
+
+The expected column assumes that rounding errors add as a random walk, so
+(n + 1) becomes sqrt(n + 1). The worst case is a bound that real matrices do
+not reach, and the sweep of section 4.7 measures the margin.
+
+4.5 Storage and schedule
+------------------------
+
+The matrix store holds the loaded upper triangle by columns (entry (r, c) at
+c (c + 1) / 2 + r), followed by the cross vector at address 528 + r. The factor
+store holds the strict lower triangle of L by rows (entry (i, k) at
+i (i - 1) / 2 + k). Each store is a pair of ``tdv_ram_1p`` 1024 x 64 macros,
+four macros in all. The diagonal of M is also kept in flops as it is loaded.
+The reciprocal pivots, the scaling exponents, the scaled diagonal, one row of
+L and the working vector are kept in flops. Both stores and the diagonal keep
+their contents through reset.
+
+The factor is left-looking. For column j, the solver reads row j of L once to
+form the pivot ``a'_jj - sum |L_jk|^2`` and keeps that row in flops. After the
+pivot's reciprocal square root it streams ``a'_ij - sum L_ik conj(L_jk)``
+for every row below, one complex product per cycle, and scales each by
+``1/L_jj``. A write of L takes the store for one cycle, in which no read is
+issued. Column j + 1 starts when the column's last write is done. The forward
+substitution runs row by row, and so does the back substitution, which reads
+L by columns.
+
+A solve of n unknowns takes
+
+``sum over j = 0 to n - 1 of (max(j, 1) (n - j + 2) + n - 1 - j) + 95 n + 110``
+
+cycles from the start pulse to done, within 20 cycles. That is 10,148 cycles
+at n = 32.
+
+4.6 Pivot check
+---------------
+
+Every pivot ``d_j = L_jj^2`` is normalized to a mantissa in [1/2, 1) with 40
+fraction bits and an exponent that includes 2 e_j, so the check is made on the
+unscaled factor. The smallest and largest pivots are kept. With ``p`` for
+``PIVOT_MIN`` the problem is rejected when
+
+``min_mant 2^(min_exp - max_exp + 32) < p max_mant``
+
+evaluated exactly, so a ratio exactly at ``PIVOT_MIN`` x 2^-32 is accepted. A
+pivot that is zero or negative rejects the problem at once.
+
+4.7 Verification figures
+------------------------
+
+The unit test compares the solver with ``scipy.linalg.solve`` on at least 200
+random Hermitian matrices with condition numbers from 1 to 1e4. Its figures,
+from ``make solver-figures``, are given in the table below.
+
+.. list-table:: Solver figures
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Target
+   * - Worst relative error, 240 matrices, n of 1 to 32
+     - 2^-26.9
+     - 2^-18
+   * - Worst cycle count, n = 32
+     - 10,148
+     - 50,000
 
 5 Sequencer
 ===========
@@ -317,10 +481,48 @@ pulses done with the number of unknowns, the trained-knot mask, the block
 exponents and the knot rejection flag. A rejected problem loads nothing.
 
 ``tdv_solver`` takes a start pulse with the number of unknowns and the
-register settings, pulses done with a reject flag, and holds its solution until
-the next accepted solve. A rejected solve changes nothing that the solution
-read port returns. The read port returns unknown j one cycle after j is
-presented. The load port is written only while the solver is not busy.
+register settings, and a start while it is busy is ignored. It holds
+``o_busy`` from the start, and ``o_done`` pulses with ``o_reject`` in the first
+cycle after ``o_busy`` falls. A size of 0 or above 32 is rejected at once. A
+rejected solve changes nothing that the solution read port returns. An
+accepted solve writes all 32 unknowns, and those past n read as zero. The read
+port returns unknown j one cycle after j is presented. The load port is
+written only while the solver is not busy, and a load while busy is ignored.
+Reset stops a solve and clears the solution to zero, and the loaded matrix is
+kept, so a start right after reset solves it again. The ports are listed in
+the table below.
+
+.. list-table:: Solver ports
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Content
+   * - ``i_load_en``
+     - in
+     - writes one entry of M or m
+   * - ``i_load_rhs``
+     - in
+     - 1 for an entry of m at ``i_load_row``
+   * - ``i_load_row``, ``i_load_col``
+     - in
+     - entry of M with row at most column
+   * - ``i_load_data``
+     - in
+     - ``cgram_t``, the diagonal with a zero imaginary part
+   * - ``i_start``, ``i_size``
+     - in
+     - start pulse and number of unknowns
+   * - ``i_lambda``, ``i_epsilon``, ``i_pivot_min``
+     - in
+     - register settings, held from start to done
+   * - ``o_busy``, ``o_done``, ``o_reject``
+     - out
+     - status as above
+   * - ``i_sol_idx``, ``o_sol``
+     - in, out
+     - ``csolution_t`` of the unknown, one cycle later
 
 6.3 Sequencer
 -------------

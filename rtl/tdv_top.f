@@ -10,4 +10,5 @@ rtl/common/tdv_div.sv
 -f rtl/interp/interp.f
 -f rtl/dpd/dpd.f
 -f rtl/regs/regs.f
+-f rtl/solver/solver.f
 rtl/top/tdv_top.sv
