@@ -11,4 +11,5 @@ rtl/common/tdv_div.sv
 -f rtl/dpd/dpd.f
 -f rtl/regs/regs.f
 -f rtl/solver/solver.f
+-f rtl/align/align.f
 rtl/top/tdv_top.sv

@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+# =============================================================================
+# align_vectors.py : alignment unit test stimulus and expected results
+# =============================================================================
+"""Write the stimulus and the expected results of the alignment unit test.
+
+The expected results evaluate the equations of the adaptation specification,
+section 2, in double precision on the same captured samples. Only the integer
+delay, the bank, the causes, the clip count and P are exact integers.
+
+Row r of a stimulus file is driven in the cycle r after the capture start
+pulse, so x(0) and u(0) are on row 4 and y_c(k) is on row 4 + COARSE_DELAY + k.
+Each row holds, in hex: tap x, tap u, flags (bit 0 tap valid, bit 1 bank,
+bit 2 observation valid) and the observation sample.
+
+cases.txt holds one line per case:
+
+  id name cap_len corr_len coarse clip_limit rows exp_cause exp_bank
+  exp_clip d0 delta g_i g_q err pwr
+
+with delta and g as reals and the rest integers. z_<id>.txt holds the
+expected z(n) in units of 2^-15, I and Q, one line per n.
+"""
+
+import os
+import sys
+
+import numpy as np
+
+LEAD = 4
+Y_EXTRA = 72
+FULL = 32767
+NOISE_DB = -55.0
+CAUSE_GAP = 1
+CAUSE_STALL = 2
+CAUSE_CLIP = 4
+CAUSE_BANK = 8
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+def band_limited(rng, length, bandwidth, rms):
+    white = rng.normal(size=length) + 1j * rng.normal(size=length)
+    spectrum = np.fft.fft(white)
+    freq = np.fft.fftfreq(length)
+    spectrum[np.abs(freq) > bandwidth] = 0.0
+    signal = np.fft.ifft(spectrum)
+    return signal * rms / np.sqrt(np.mean(np.abs(signal) ** 2))
+
+
+def to_int(signal):
+    i = np.clip(np.round(signal.real * 32768), -32768, FULL).astype(np.int64)
+    q = np.clip(np.round(signal.imag * 32768), -32768, FULL).astype(np.int64)
+    return i, q
+
+
+def delay_fft(signal, delay):
+    freq = np.fft.fftfreq(len(signal))
+    return np.fft.ifft(np.fft.fft(signal) * np.exp(-2j * np.pi * freq * delay))
+
+
+def make_case(rng, case):
+    cap_len = case["cap_len"]
+    coarse = case["coarse"]
+    rows = LEAD + coarse + cap_len + Y_EXTRA + 16
+    pre = 512
+    length = 1 << int(np.ceil(np.log2(rows + 2 * pre)))
+
+    # DAC stream: x clipped to full scale, u through a mild nonlinearity
+    x = band_limited(rng, length, 0.03, 0.12)
+    scale = np.minimum(1.0, (1.0 - 2.0**-15) / np.maximum(np.abs(x), 1e-12))
+    x = x * scale
+    x_i, x_q = to_int(x)
+    xf = (x_i + 1j * x_q) / 32768.0
+    u = xf * (1.0 + 0.15 * np.abs(xf) ** 2) * np.exp(0.08j * np.abs(xf) ** 2)
+    u_i, u_q = to_int(u)
+    uf = (u_i + 1j * u_q) / 32768.0
+
+    # Observation: gain, phase, delay COARSE_DELAY + D, noise at -55 dB
+    gain = case["gain"] * np.exp(1j * np.deg2rad(case["phase"]))
+    y = gain * delay_fft(uf, coarse + case["delay"])
+    noise_rms = np.sqrt(np.mean(np.abs(y) ** 2) * 10.0 ** (NOISE_DB / 10.0))
+    y = y + noise_rms / np.sqrt(2.0) * (rng.normal(size=length) + 1j * rng.normal(size=length))
+    y_i, y_q = to_int(y)
+
+    sl = slice(pre, pre + rows)
+    stim = {
+        "x_i": x_i[sl].copy(), "x_q": x_q[sl].copy(),
+        "u_i": u_i[sl].copy(), "u_q": u_q[sl].copy(),
+        "y_i": y_i[sl].copy(), "y_q": y_q[sl].copy(),
+        "valid": np.ones(rows, dtype=np.int64),
+        "bank": np.full(rows, case.get("bank0", 0), dtype=np.int64),
+        "obs_valid": np.ones(rows, dtype=np.int64),
+    }
+    y_first = LEAD + coarse - LEAD
+    y_rows = np.arange(y_first, y_first + cap_len + Y_EXTRA)
+
+    # Faults
+    if case.get("gap"):
+        stim["obs_valid"][y_rows[cap_len // 2]] = 0
+        stim["obs_valid"][y_first - 1] = 0  # before the y span, no effect
+    if case.get("stall"):
+        stim["valid"][LEAD + coarse + cap_len + 60] = 0
+        stim["valid"][2] = 0  # before c0, no effect
+    if case.get("bank_change"):
+        stim["bank"][LEAD + cap_len - 1:] ^= 1
+    for count_index in range(case.get("clipped", 0)):
+        row = y_rows[7 + 37 * count_index]
+        if count_index % 2:
+            stim["y_q"][row] = -32768
+        else:
+            stim["y_i"][row] = FULL
+    if case.get("clip_outside"):
+        stim["y_i"][y_rows[-1] + 1] = FULL
+    return rows, stim
+
+
+# -----------------------------------------------------------------------------
+# Reference, adaptation specification section 2
+# -----------------------------------------------------------------------------
+def farrow(mu):
+    return np.array([
+        -mu * (mu - 1) * (mu - 2) / 6.0,
+        (mu + 1) * (mu - 1) * (mu - 2) / 2.0,
+        -(mu + 1) * mu * (mu - 2) / 2.0,
+        (mu + 1) * mu * (mu - 1) / 6.0,
+    ])
+
+
+def reference(case, stim):
+    cap_len = case["cap_len"]
+    corr_len = case["corr_len"]
+    coarse = case["coarse"]
+    x_i = stim["x_i"][LEAD:LEAD + cap_len]
+    x_q = stim["x_q"][LEAD:LEAD + cap_len]
+    u_i = stim["u_i"][LEAD:LEAD + cap_len]
+    u_q = stim["u_q"][LEAD:LEAD + cap_len]
+    first = LEAD + coarse - LEAD
+    span = slice(first, first + cap_len + Y_EXTRA)
+    yc_i = stim["y_i"][span]
+    yc_q = stim["y_q"][span]
+
+    def yc(k_i, k_q, k):  # y_c(k) for an index array k >= -4
+        return k_i[k + LEAD], k_q[k + LEAD]
+
+    # Causes
+    window = slice(LEAD, LEAD + coarse + cap_len + Y_EXTRA - LEAD)
+    cause = 0
+    if np.any(stim["obs_valid"][span] == 0):
+        cause |= CAUSE_GAP
+    if np.any(stim["valid"][window] == 0):
+        cause |= CAUSE_STALL
+    clipped = ((yc_i == FULL) | (yc_i == -32768) | (yc_q == FULL) | (yc_q == -32768))
+    clip_count = int(np.count_nonzero(clipped))
+    if clip_count > case["clip_limit"]:
+        cause |= CAUSE_CLIP
+    bank = int(stim["bank"][LEAD])
+    if stim["bank"][LEAD + cap_len - 1] != bank:
+        cause |= CAUSE_BANK
+    result = {"cause": cause, "bank": bank, "clip": clip_count, "d0": 0, "delta": 0.0,
+              "g": 0j, "err": 0.0, "pwr": 0, "z": None}
+    if cause:
+        return result
+
+    # Integer delay, exact
+    n = np.arange(corr_len)
+    mags = {}
+    for lag in range(-1, 65):
+        y_i, y_q = yc(yc_i, yc_q, n + lag)
+        r_i = int(np.sum(y_i * u_i[:corr_len] + y_q * u_q[:corr_len]))
+        r_q = int(np.sum(y_q * u_i[:corr_len] - y_i * u_q[:corr_len]))
+        rt_i = r_i >> 16
+        rt_q = r_q >> 16
+        mags[lag] = rt_i * rt_i + rt_q * rt_q
+    d0 = max(range(64), key=lambda lag: (mags[lag], -lag))
+
+    # Fractional delay
+    a, b, c = (np.sqrt(float(mags[lag])) for lag in (d0 - 1, d0, d0 + 1))
+    den = 2.0 * (a - 2.0 * b + c)
+    delta = 0.0 if den >= 0 else (a - c) / den
+    delta = np.round(delta * 65536.0) / 65536.0
+    delta = float(np.clip(delta, -0.5, 0.5 - 2.0**-16))
+    total = d0 + delta
+    m = int(np.floor(total))
+    mu = total - m
+
+    # Resampling, gain, z, E and P
+    h = farrow(mu)
+    k = np.arange(cap_len)
+    yf = (yc_i + 1j * yc_q) / 32768.0
+    yr = sum(h[t] * yf[k + m + t - 1 + LEAD] for t in range(4))
+    xf = (x_i + 1j * x_q) / 32768.0
+    g = np.sum(yr * np.conj(xf)) / np.sum(np.abs(xf) ** 2)
+    z = yr / g * 32768.0
+    err = float(np.sum((z.real - x_i) ** 2 + (z.imag - x_q) ** 2))
+    pwr = int(np.sum(x_i * x_i + x_q * x_q))
+    result.update(d0=d0, delta=delta, g=g, err=err, pwr=pwr, z=z)
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+CASES = [
+    dict(name="d0_0_full", cap_len=16384, corr_len=4096, coarse=16, delay=0.1,
+         gain=1.0, phase=10.0),
+    dict(name="d0_63_full", cap_len=16384, corr_len=16384, coarse=40, delay=63.3,
+         gain=0.9, phase=-35.0, bank0=1),
+    dict(name="frac_000", cap_len=2048, corr_len=1024, coarse=16, delay=10.0,
+         gain=1.1, phase=0.0),
+    dict(name="frac_025", cap_len=2048, corr_len=1024, coarse=20, delay=20.25,
+         gain=1.2, phase=60.0),
+    dict(name="frac_050", cap_len=2048, corr_len=2048, coarse=4, delay=31.5,
+         gain=0.95, phase=170.0),
+    dict(name="frac_075", cap_len=2048, corr_len=1024, coarse=100, delay=42.75,
+         gain=1.05, phase=-90.0),
+    dict(name="frac_095", cap_len=4096, corr_len=1024, coarse=16, delay=7.95,
+         gain=1.3, phase=-150.0),
+    dict(name="cap_64", cap_len=64, corr_len=64, coarse=8, delay=5.4,
+         gain=1.0, phase=30.0),
+    dict(name="gain_phase", cap_len=4096, corr_len=4096, coarse=300, delay=33.6,
+         gain=1.35, phase=-120.0),
+    dict(name="reject_gap", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
+         gain=1.0, phase=0.0, gap=True),
+    dict(name="reject_stall", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
+         gain=1.0, phase=0.0, stall=True),
+    dict(name="reject_clip", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
+         gain=1.0, phase=0.0, clip_limit=3, clipped=4, clip_outside=True),
+    dict(name="clip_at_limit", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
+         gain=1.0, phase=0.0, clip_limit=3, clipped=3, clip_outside=True),
+    dict(name="reject_bank", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
+         gain=1.0, phase=0.0, bank_change=True),
+]
+
+
+def write_hex(value, bits=16):
+    return f"{int(value) & ((1 << bits) - 1):04x}"
+
+
+def main():
+    out = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    os.makedirs(out, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    lines = []
+    for index, case in enumerate(CASES):
+        case.setdefault("clip_limit", 0)
+        rows, stim = make_case(rng, case)
+        ref = reference(case, stim)
+        with open(os.path.join(out, f"stim_{index}.txt"), "w") as handle:
+            for row in range(rows):
+                flags = stim["valid"][row] | (stim["bank"][row] << 1) | (stim["obs_valid"][row] << 2)
+                handle.write(
+                    write_hex(stim["x_q"][row]) + write_hex(stim["x_i"][row]) + " " +
+                    write_hex(stim["u_q"][row]) + write_hex(stim["u_i"][row]) + " " +
+                    f"{flags:x} " +
+                    write_hex(stim["y_q"][row]) + write_hex(stim["y_i"][row]) + "\n")
+        if ref["z"] is not None:
+            with open(os.path.join(out, f"z_{index}.txt"), "w") as handle:
+                for value in ref["z"]:
+                    handle.write(f"{value.real:.6f} {value.imag:.6f}\n")
+        lines.append(
+            f"{index} {case['name']} {case['cap_len']} {case['corr_len']} {case['coarse']} "
+            f"{case['clip_limit']} {rows} {ref['cause']} {ref['bank']} {ref['clip']} "
+            f"{ref['d0']} {ref['delta']:.9f} {ref['g'].real:.9f} {ref['g'].imag:.9f} "
+            f"{ref['err']:.3f} {ref['pwr']}")
+        print(f"case {index} {case['name']}: cause {ref['cause']} d0 {ref['d0']} "
+              f"delta {ref['delta']:.5f} |G| {abs(ref['g']):.4f} "
+              f"E/P {10 * np.log10(max(ref['err'], 1e-30) / max(ref['pwr'], 1)):.1f} dB")
+    with open(os.path.join(out, "cases.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

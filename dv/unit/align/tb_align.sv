@@ -1,0 +1,577 @@
+// =============================================================================
+// tb_align.sv : observation alignment unit testbench
+// =============================================================================
+module tb_align;
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+
+  localparam int MAX_CASES = 32;
+  localparam int MAX_ROWS = 16384 + 65536 + 256;
+  localparam int Y_WORDS = CAP_MAX + Y_EXTRA;
+  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  localparam int DONE_TIMEOUT = 400_000;
+  localparam real DELTA_BOUND = 1.0 / 1024.0;
+  localparam real GAIN_BOUND = 1.0 / 4096.0;
+  localparam real Z_BOUND = 1.0 / 1048576.0;
+  localparam real E_RELATIVE = 0.02;
+  localparam real E_POWER = 1.0 / 4194304.0;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #6.836 clk = ~clk;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: no finish after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  csample_t                        tap_x;
+  csample_t                        tap_u;
+  logic                            tap_valid;
+  logic                            tap_bank;
+  logic                            obs_tvalid;
+  logic                            obs_tready;
+  logic            [CSAMPLE_W-1:0] obs_tdata;
+  capture_cfg_t                    cfg;
+  logic                            capture_start;
+  logic                            busy;
+  logic                            capture_done;
+  capture_result_t                 result;
+  logic                            replay_start;
+  logic                            replay_valid;
+  logic                            replay_ready;
+  replay_t                         replay;
+  logic                            rd_en;
+  logic            [          1:0] rd_sel;
+  logic            [  Y_IDX_W-1:0] rd_addr;
+  logic            [CSAMPLE_W-1:0] rd_data;
+
+  tdv_obs_align u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tap_x        (tap_x),
+      .i_tap_u        (tap_u),
+      .i_tap_valid    (tap_valid),
+      .i_tap_bank     (tap_bank),
+      .i_obs_tvalid   (obs_tvalid),
+      .o_obs_tready   (obs_tready),
+      .i_obs_tdata    (obs_tdata),
+      .i_cfg          (cfg),
+      .i_capture_start(capture_start),
+      .o_busy         (busy),
+      .o_capture_done (capture_done),
+      .o_result       (result),
+      .i_replay_start (replay_start),
+      .o_replay_valid (replay_valid),
+      .i_replay_ready (replay_ready),
+      .o_replay       (replay),
+      .i_rd_en        (rd_en),
+      .i_rd_sel       (rd_sel),
+      .i_rd_addr      (rd_addr),
+      .o_rd_data      (rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case table and stimulus
+  // ---------------------------------------------------------------------------
+  string         vector_dir;
+  int            case_count;
+  string         case_name   [MAX_CASES];
+  int            case_cap    [MAX_CASES];
+  int            case_corr   [MAX_CASES];
+  int            case_coarse [MAX_CASES];
+  int            case_limit  [MAX_CASES];
+  int            case_rows   [MAX_CASES];
+  int            exp_cause   [MAX_CASES];
+  int            exp_bank    [MAX_CASES];
+  int            exp_clip    [MAX_CASES];
+  int            exp_d0      [MAX_CASES];
+  real           exp_delta   [MAX_CASES];
+  real           exp_g_i     [MAX_CASES];
+  real           exp_g_q     [MAX_CASES];
+  real           exp_err     [MAX_CASES];
+  longint        exp_pwr     [MAX_CASES];
+
+  logic   [31:0] row_x       [ MAX_ROWS];
+  logic   [31:0] row_u       [ MAX_ROWS];
+  logic   [ 3:0] row_flags   [ MAX_ROWS];
+  logic   [31:0] row_obs     [ MAX_ROWS];
+  real           z_ref_i     [  CAP_MAX];
+  real           z_ref_q     [  CAP_MAX];
+  int            loaded_rows;
+
+  int            errors;
+  int            checks;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("FAIL %s", what);
+  endtask
+
+  task automatic load_cases();
+    int handle;
+    int count;
+    handle = $fopen({vector_dir, "/cases.txt"}, "r");
+    if (handle == 0) begin
+      $display("FAIL vectors: cannot open %s/cases.txt", vector_dir);
+      $finish;
+    end
+    case_count = 0;
+    while (!$feof(
+        handle
+    )) begin
+      int index;
+      count = $fscanf(
+          handle,
+          "%d %s %d %d %d %d %d %d %d %d %d %f %f %f %f %d\n",
+          index,
+          case_name[case_count],
+          case_cap[case_count],
+          case_corr[case_count],
+          case_coarse[case_count],
+          case_limit[case_count],
+          case_rows[case_count],
+          exp_cause[case_count],
+          exp_bank[case_count],
+          exp_clip[case_count],
+          exp_d0[case_count],
+          exp_delta[case_count],
+          exp_g_i[case_count],
+          exp_g_q[case_count],
+          exp_err[case_count],
+          exp_pwr[case_count]
+      );
+      if (count == 16) case_count++;
+    end
+    $fclose(handle);
+  endtask
+
+  task automatic load_stimulus(input int index);
+    int handle;
+    int count;
+    handle = $fopen($sformatf("%s/stim_%0d.txt", vector_dir, index), "r");
+    if (handle == 0) begin
+      $display("FAIL vectors: cannot open stimulus %0d", index);
+      $finish;
+    end
+    loaded_rows = 0;
+    while (!$feof(
+        handle
+    ) && loaded_rows < MAX_ROWS) begin
+      count = $fscanf(
+          handle,
+          "%h %h %h %h\n",
+          row_x[loaded_rows],
+          row_u[loaded_rows],
+          row_flags[loaded_rows],
+          row_obs[loaded_rows]
+      );
+      if (count == 4) loaded_rows++;
+    end
+    $fclose(handle);
+    if (exp_cause[index] == 0) begin
+      handle = $fopen($sformatf("%s/z_%0d.txt", vector_dir, index), "r");
+      for (int n = 0; n < case_cap[index]; n++) begin
+        count = $fscanf(handle, "%f %f\n", z_ref_i[n], z_ref_q[n]);
+      end
+      $fclose(handle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stream drivers
+  // ---------------------------------------------------------------------------
+  // Inputs change on the falling edge. Row r is sampled on the rising edge r
+  // cycles after the one that samples the start pulse.
+  int playing_row;
+  bit playing;
+  bit start_pending;
+  bit pulse_pending;
+
+  task automatic drive_row(input int row);
+    tap_x      = row_x[row];
+    tap_u      = row_u[row];
+    tap_valid  = row_flags[row][0];
+    tap_bank   = row_flags[row][1];
+    obs_tvalid = row_flags[row][2];
+    obs_tdata  = row_obs[row];
+  endtask
+
+  task automatic drive_idle();
+    tap_x      = csample_t'($urandom);
+    tap_u      = csample_t'($urandom);
+    tap_valid  = 1'($urandom);
+    tap_bank   = 1'($urandom);
+    obs_tvalid = 1'($urandom);
+    obs_tdata  = $urandom;
+  endtask
+
+  always @(negedge clk) begin
+    capture_start = 1'b0;
+    if (start_pending) begin
+      start_pending = 1'b0;
+      capture_start = 1'b1;
+      playing       = 1'b1;
+      playing_row   = 0;
+    end
+    if (pulse_pending) begin
+      pulse_pending = 1'b0;
+      capture_start = 1'b1;
+    end
+    if (playing) begin
+      if (playing_row < loaded_rows) begin
+        drive_row(playing_row);
+        playing_row++;
+      end else begin
+        drive_idle();
+        playing = 1'b0;
+      end
+    end else begin
+      drive_idle();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Written-location monitor
+  // ---------------------------------------------------------------------------
+  // Every x, u and y index that the engine reads must have been written by
+  // the current capture.
+  bit y_written[Y_WORDS];
+  bit x_written[CAP_MAX];
+  int unwritten_reads;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_capture.i_start) begin
+        y_written = '{default: 1'b0};
+        x_written = '{default: 1'b0};
+      end
+      if (u_dut.u_capture.o_y_wr) y_written[u_dut.u_capture.y_index_r] = 1'b1;
+      if (u_dut.u_capture.o_xu_wr) x_written[u_dut.u_capture.x_index_r] = 1'b1;
+      if (u_dut.u_corr.o_y_rd && !y_written[u_dut.u_corr.y_index]) unwritten_reads++;
+      if (u_dut.u_corr.o_u_rd && !x_written[u_dut.u_corr.o_u_addr]) unwritten_reads++;
+      if (u_dut.u_stream.o_y_rd && !y_written[u_dut.u_stream.y_index]) unwritten_reads++;
+      if (u_dut.u_stream.o_xu_rd && !x_written[u_dut.u_stream.o_xu_addr]) unwritten_reads++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Done monitor
+  // ---------------------------------------------------------------------------
+  int done_pulses;
+
+  always @(negedge clk) begin
+    if (rst_n && capture_done) done_pulses++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Capture, check, replay and readback
+  // ---------------------------------------------------------------------------
+  task automatic start_capture(input int index);
+    cfg.cap_len      = CAP_LEN_W'(case_cap[index]);
+    cfg.corr_len     = CAP_LEN_W'(case_corr[index]);
+    cfg.coarse_delay = COARSE_W'(case_coarse[index]);
+    cfg.clip_limit   = CLIP_COUNT_W'(case_limit[index]);
+    start_pending    = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic pulse_start();
+    pulse_pending = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic wait_done(input int index, output int cycles);
+    cycles = 0;
+    while (!capture_done && cycles < DONE_TIMEOUT) begin
+      @(posedge clk);
+      #1;
+      cycles++;
+    end
+    if (!capture_done) fail($sformatf("%s: no capture done", case_name[index]));
+  endtask
+
+  task automatic check_result(input int index);
+    real   delta;
+    real   g_i;
+    real   g_q;
+    real   g_err;
+    real   g_abs;
+    real   e_err;
+    string name;
+    name = case_name[index];
+    checks++;
+    if (int'(result.cause) != exp_cause[index])
+      fail($sformatf("%s: cause %0d, expected %0d", name, result.cause, exp_cause[index]));
+    if (int'(result.bank) != exp_bank[index])
+      fail($sformatf("%s: bank %0d, expected %0d", name, result.bank, exp_bank[index]));
+    if (int'(result.clip_count) != exp_clip[index])
+      fail($sformatf("%s: clip count %0d, expected %0d", name, result.clip_count, exp_clip[index]));
+    if (exp_cause[index] != 0) return;
+    delta = real'(result.frac) / 65536.0;
+    g_i   = real'(result.gain.i) / 4096.0;
+    g_q   = real'(result.gain.q) / 4096.0;
+    g_abs = $sqrt(exp_g_i[index] ** 2 + exp_g_q[index] ** 2);
+    g_err = $sqrt((g_i - exp_g_i[index]) ** 2 + (g_q - exp_g_q[index]) ** 2);
+    e_err = real'(result.err) - exp_err[index];
+    if (e_err < 0) e_err = -e_err;
+    if (int'(result.delay) != exp_d0[index])
+      fail($sformatf("%s: d0 %0d, expected %0d", name, result.delay, exp_d0[index]));
+    if (longint'(result.pwr) != exp_pwr[index])
+      fail($sformatf("%s: P %0d, expected %0d", name, result.pwr, exp_pwr[index]));
+    if ((delta - exp_delta[index]) > DELTA_BOUND || (exp_delta[index] - delta) > DELTA_BOUND)
+      fail($sformatf("%s: delta %f, expected %f", name, delta, exp_delta[index]));
+    if (g_err > GAIN_BOUND * g_abs)
+      fail($sformatf(
+           "%s: G (%f, %f), expected (%f, %f)", name, g_i, g_q, exp_g_i[index], exp_g_q[index]));
+    if (e_err > E_RELATIVE * exp_err[index] + E_POWER * real'(exp_pwr[index]))
+      fail($sformatf("%s: E %0d, expected %f", name, result.err, exp_err[index]));
+    $display("INFO %s: d0 %0d delta %f (ref %f) G (%f, %f) err %0d (ref %.1f) P %0d", name,
+             result.delay, delta, exp_delta[index], g_i, g_q, result.err, exp_err[index],
+             result.pwr);
+  endtask
+
+  task automatic run_replay(input int index, input int ready_percent);
+    int  received;
+    real error_sum;
+    real ref_sum;
+    int  cycles;
+    int  bad_fields;
+    replay_start = 1'b1;
+    @(negedge clk);
+    replay_start = 1'b0;
+    received     = 0;
+    error_sum    = 0.0;
+    ref_sum      = 0.0;
+    cycles       = 0;
+    bad_fields   = 0;
+    while (received < case_cap[index] && cycles < DONE_TIMEOUT) begin
+      replay_ready = ($urandom_range(99) < ready_percent);
+      @(posedge clk);
+      cycles++;
+      if (replay_valid && replay_ready) begin
+        real dz_i;
+        real dz_q;
+        dz_i = real'(replay.z.i) - z_ref_i[received];
+        dz_q = real'(replay.z.q) - z_ref_q[received];
+        error_sum += dz_i * dz_i + dz_q * dz_q;
+        ref_sum += z_ref_i[received] ** 2 + z_ref_q[received] ** 2;
+        if (replay.x != row_x[received+4] || replay.u != row_u[received+4]) bad_fields++;
+        if (replay.first != (received == 0) || replay.last != (received == case_cap[index] - 1))
+          bad_fields++;
+        received++;
+      end
+      @(negedge clk);
+    end
+    replay_ready = 1'b0;
+    checks++;
+    if (received != case_cap[index])
+      fail($sformatf("%s: replay delivered %0d of %0d", case_name[index], received, case_cap[index]
+           ));
+    if (bad_fields != 0)
+      fail($sformatf("%s: replay x, u or flags wrong on %0d triples", case_name[index], bad_fields
+           ));
+    if (error_sum > Z_BOUND * ref_sum)
+      fail($sformatf(
+           "%s: z error %e of the reference power, bound %e",
+           case_name[index],
+           error_sum / ref_sum,
+           Z_BOUND
+           ));
+    $display("INFO %s: replay z error %.2f dB of the reference at %0d%% ready", case_name[index],
+             10.0 * $log10(error_sum / ref_sum + 1e-30), ready_percent);
+    repeat (40) @(negedge clk);
+    if (busy) fail($sformatf("%s: busy after replay", case_name[index]));
+    if (replay_valid) fail($sformatf("%s: replay valid after the pass", case_name[index]));
+  endtask
+
+  task automatic read_word(input logic [1:0] sel, input int addr, output logic [31:0] data);
+    rd_en   = 1'b1;
+    rd_sel  = sel;
+    rd_addr = Y_IDX_W'(addr);
+    @(negedge clk);
+    rd_en   = 1'b0;
+    rd_sel  = 2'($urandom);
+    rd_addr = Y_IDX_W'($urandom);
+    @(negedge clk);
+    @(negedge clk);
+    // The word is present in the third cycle after the request.
+    data = rd_data;
+  endtask
+
+  task automatic check_readback(input int index);
+    int          addresses[6];
+    logic [31:0] data;
+    int          y_len;
+    y_len = case_cap[index] + Y_EXTRA;
+    addresses = '{0, 1, 2, case_cap[index] / 2 + 1, case_cap[index] - 2, case_cap[index] - 1};
+    checks++;
+    foreach (addresses[slot]) begin
+      int n;
+      n = addresses[slot];
+      read_word(2'd0, n, data);
+      if (data != row_x[n+4])
+        fail($sformatf("%s: CAP_X[%0d] %h, expected %h", case_name[index], n, data, row_x[n+4]));
+      read_word(2'd1, n, data);
+      if (data != row_u[n+4])
+        fail($sformatf("%s: CAP_U[%0d] %h, expected %h", case_name[index], n, data, row_u[n+4]));
+    end
+    addresses = '{0, 1, 71, y_len / 2, y_len - 2, y_len - 1};
+    foreach (addresses[slot]) begin
+      int k;
+      k = addresses[slot];
+      read_word(2'd2, k, data);
+      if (data != row_obs[case_coarse[index]+k]) begin
+        fail($sformatf(
+             "%s: CAP_Y[%0d] %h, expected %h",
+             case_name[index],
+             k,
+             data,
+             row_obs[case_coarse[index]+k]
+             ));
+      end
+    end
+  endtask
+
+  // One capture with its checks, replay and readback
+  task automatic run_case(input int index, input int ready_percent);
+    int cycles;
+    int pulses_before;
+    load_stimulus(index);
+    unwritten_reads = 0;
+    pulses_before   = done_pulses;
+    start_capture(index);
+    wait_done(index, cycles);
+    @(negedge clk);
+    #1;
+    check_result(index);
+    $display("INFO %s: %0d cycles from start to done", case_name[index], cycles + 1);
+    if (done_pulses != pulses_before + 1)
+      fail($sformatf("%s: %0d done pulses", case_name[index], done_pulses - pulses_before));
+    if (busy) fail($sformatf("%s: busy after done", case_name[index]));
+    if (exp_cause[index] == 0) begin
+      run_replay(index, ready_percent);
+    end
+    check_readback(index);
+    if (unwritten_reads != 0)
+      fail($sformatf(
+           "%s: %0d reads of unwritten capture locations", case_name[index], unwritten_reads));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  int first_errors;
+
+  initial begin
+    if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = "build/align/vectors";
+    errors        = 0;
+    checks        = 0;
+    cycle         = 0;
+    done_pulses   = 0;
+    playing       = 1'b0;
+    start_pending = 1'b0;
+    pulse_pending = 1'b0;
+    capture_start = 1'b0;
+    replay_start  = 1'b0;
+    replay_ready  = 1'b0;
+    rd_en         = 1'b0;
+    rd_sel        = '0;
+    rd_addr       = '0;
+    cfg           = '0;
+    rst_n         = 1'b0;
+    load_cases();
+    repeat (5) @(negedge clk);
+    if (obs_tready) fail("o_obs_tready high in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (!obs_tready) fail("o_obs_tready low after reset");
+
+    // Every case, replay at full and at random ready
+    for (int index = 0; index < case_count; index++) begin
+      first_errors = errors;
+      run_case(index, (index % 2) ? 40 : 100);
+      if (errors == first_errors) $display("PASS %s", case_name[index]);
+    end
+
+    // A start while busy is ignored
+    begin
+      int cycles;
+      int pulses_before;
+      first_errors = errors;
+      load_stimulus(8);
+      pulses_before = done_pulses;
+      start_capture(8);
+      repeat (9000) @(negedge clk);
+      pulse_start();
+      repeat (5000) @(negedge clk);
+      pulse_start();
+      wait_done(8, cycles);
+      @(negedge clk);
+      check_result(8);
+      repeat (200) @(negedge clk);
+      if (done_pulses != pulses_before + 1) fail("start_while_busy: extra done pulse");
+      run_replay(8, 70);
+      if (errors == first_errors) $display("PASS start_while_busy");
+    end
+
+    // Reset in mid-capture, then a start in the first cycle after reset
+    begin
+      int cycles;
+      first_errors = errors;
+      load_stimulus(3);
+      start_capture(3);
+      repeat (700) @(negedge clk);
+      rst_n   = 1'b0;
+      playing = 1'b0;
+      repeat (3) @(negedge clk);
+      if (obs_tready) fail("reset_mid_capture: o_obs_tready high in reset");
+      if (busy) fail("reset_mid_capture: busy in reset");
+      rst_n = 1'b1;
+      start_capture(3);
+      wait_done(3, cycles);
+      @(negedge clk);
+      check_result(3);
+      run_replay(3, 55);
+      if (errors == first_errors) $display("PASS reset_mid_capture");
+    end
+
+    // A replay after a rejected capture is ignored
+    begin
+      int cycles;
+      first_errors = errors;
+      load_stimulus(9);
+      start_capture(9);
+      wait_done(9, cycles);
+      @(negedge clk);
+      replay_start = 1'b1;
+      @(negedge clk);
+      replay_start = 1'b0;
+      repeat (20) @(negedge clk);
+      if (busy || replay_valid) fail("replay_after_reject: replay ran");
+      if (errors == first_errors) $display("PASS replay_after_reject");
+    end
+
+    $display("INFO %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
+    if (errors == 0) $display("PASS run");
+    else $display("FAIL run: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/align/tdv_align_pkg.sv
+rtl/align/tdv_align_seed_pkg.sv
+rtl/align/tdv_align_mem.sv
+rtl/align/tdv_align_fifo.sv
+rtl/align/tdv_align_recip.sv
+rtl/align/tdv_align_capture.sv
+rtl/align/tdv_align_corr.sv
+rtl/align/tdv_align_fit.sv
+rtl/align/tdv_align_gain.sv
+rtl/align/tdv_align_stream.sv
+rtl/align/tdv_obs_align.sv

@@ -1,0 +1,88 @@
+// =============================================================================
+// tdv_align_mem.sv : banked capture memory with registered bank mux
+// =============================================================================
+module tdv_align_mem
+  import tdv_align_pkg::*;
+#(
+    parameter int NUM_BANKS  = 8,
+    parameter int LAST_DEPTH = BANK_DEPTH,
+    parameter int ADDR_W     = 14
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_en,
+    input  logic              i_wr,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ MEM_W-1:0] i_wdata,
+    input  logic [ MEM_W-1:0] i_wmask,
+    output logic [ MEM_W-1:0] o_rdata
+);
+
+  localparam int BANK_SEL_W = ADDR_W - BANK_ROW_W;
+
+  logic [BANK_SEL_W-1:0] bank_sel;
+  logic [BANK_ROW_W-1:0] row;
+  logic [     MEM_W-1:0] bank_rdata [NUM_BANKS];
+  logic [BANK_SEL_W-1:0] read_bank_r[        2];
+  logic [     MEM_W-1:0] rdata_r;
+
+  assign bank_sel = i_addr[ADDR_W-1:BANK_ROW_W];
+  assign row      = i_addr[BANK_ROW_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Macros
+  // ---------------------------------------------------------------------------
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    localparam int DEPTH = (bank == NUM_BANKS - 1) ? LAST_DEPTH : BANK_DEPTH;
+    localparam int DEPTH_W = $clog2(DEPTH);
+
+    logic bank_en;
+
+    assign bank_en = i_en && (bank_sel == BANK_SEL_W'(bank));
+
+    tdv_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(MEM_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (bank_en),
+        .i_wr   (i_wr),
+        .i_addr (row[DEPTH_W-1:0]),
+        .i_wdata(i_wdata),
+        .i_wmask(i_wmask),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank select pipeline
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_bank_r[0] <= '0;
+      read_bank_r[1] <= '0;
+    end else begin
+      read_bank_r[0] <= bank_sel;
+      read_bank_r[1] <= read_bank_r[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rdata_r <= bank_rdata[read_bank_r[1]];
+  end
+
+  assign o_rdata = rdata_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_bank_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> int'(bank_sel) < NUM_BANKS);
+  a_last_bank_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && int'(bank_sel) == NUM_BANKS - 1 |-> int'(row) < LAST_DEPTH);
+`endif
+
+endmodule
