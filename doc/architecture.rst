@@ -114,9 +114,9 @@ keep their order and each buffer has one owner at a time.
      - FREE
      - ``i_drain_done``; drain pointer advances
 
-TR is wanted when the descriptor's ``tr_en`` and ``kernel_valid`` are set and
-``i_tr_present`` is high. A symbol whose ``tr_en`` is set and whose slot is not
-valid raises ``o_evt_kernel_invalid`` as it leaves FILL.
+TR is wanted when the descriptor's ``tr_en`` and ``kernel_valid`` are set. A
+symbol whose ``tr_en`` is set and whose slot is not valid raises
+``o_evt_kernel_invalid`` as it leaves FILL.
 
 3.3 Ports of the store
 ----------------------
@@ -168,6 +168,24 @@ row, 64K samples in all. Bank j holds the store addresses congruent to j modulo
 entries and are written one sample per cycle in cycles with no sweep read.
 Writes still queued at a reset are dropped, which is harmless because reset
 clears every slot.
+
+The store chooses each queued write or register read one cycle ahead, from the
+engine's next-cycle sweep state, and loads it into request registers that are
+replicated per bank. Every macro's enable, row, mask and data pins are driven
+by that bank's own registers, and only the sweep address is formed in the
+access cycle.
+
+The register read port takes one request at a time. ``i_kern_rd_en`` is a
+one-cycle request with ``i_kern_rd_addr``, and ``o_kern_rd_valid`` is a
+one-cycle pulse with the sample on ``o_kern_rd_data``. A read returns the
+sample as it stands after every write accepted before the request or on the
+same edge. It waits for those writes to leave the queue and then takes the
+next free kernel-store cycle, ahead of any later write. The pulse comes at
+least 5 cycles after the request and at most N/16 + 9 cycles after it (2,057
+at 32K), because a sweep holds every bank for N/16 cycles and leaves at least
+six free cycles before the next sweep, enough for four queued writes and the
+read. A write that finds the queue full waits for the end of the sweep in the
+same way, up to N/16 + 2 cycles.
 
 5.2 Step control
 ----------------

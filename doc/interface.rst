@@ -318,7 +318,8 @@ listed below, which insert wait states.
    * - Read of a DPD bank window word
      - exactly one
    * - Write of ``KDATA``
-     - up to 8, while the kernel write queue is full
+     - while the kernel write queue is full, until a TR sweep leaves the
+       kernel store free, at most 2,100
    * - Read of ``KDATA``
      - until the kernel store has a free cycle after the queued writes, at
        most 2,100

@@ -41,7 +41,13 @@ module tdv_tr_engine
     input  logic [KERNEL_ADDR_W-1:0] i_kern_wr_addr,
     input  logic [    CSAMPLE_W-1:0] i_kern_wr_data,
     output logic                     o_kern_wr_ready,
-    output logic                     o_kern_queue_empty
+    output logic                     o_kern_queue_empty,
+
+    // Kernel read port, idle by default where no register path drives it
+    input  logic                     i_kern_rd_en = 1'b0,
+    input  logic [KERNEL_ADDR_W-1:0] i_kern_rd_addr = '0,
+    output logic                     o_kern_rd_valid,
+    output logic [    CSAMPLE_W-1:0] o_kern_rd_data
 );
 
   localparam int GROUP_W = KERNEL_ADDR_W - LANE_SEL_W;
@@ -78,10 +84,12 @@ module tdv_tr_engine
   logic [KERNEL_BASE_W-1:0] base_r;
   logic                     sweep_first_r;
   logic                     sweep_last;
+  logic                     sweep_nxt;
 
   assign pass_mask  = GROUP_W'(fft_points(i_size) >> LANE_SEL_W) - 1'b1;
   assign peak_group = GROUP_W'(i_peak_index >> LANE_SEL_W);
   assign sweep_last = pair_r == last_pair_r;
+  assign sweep_nxt  = i_rst_n && (i_pass_start || (sweep_r && !sweep_last));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,6 +158,11 @@ module tdv_tr_engine
       .i_kern_wr_data    (i_kern_wr_data),
       .o_kern_wr_ready   (o_kern_wr_ready),
       .o_kern_queue_empty(o_kern_queue_empty),
+      .i_kern_rd_en      (i_kern_rd_en),
+      .i_kern_rd_addr    (i_kern_rd_addr),
+      .o_kern_rd_valid   (o_kern_rd_valid),
+      .o_kern_rd_data    (o_kern_rd_data),
+      .i_rd_next         (sweep_nxt),
       .i_rd_en           (sweep_r),
       .i_rd_base         (base_r),
       .i_rd_group_low    (group_low_r),

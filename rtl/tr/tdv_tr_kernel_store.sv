@@ -19,7 +19,14 @@ module tdv_tr_kernel_store
     output logic                     o_kern_wr_ready,
     output logic                     o_kern_queue_empty,
 
+    // Register read port, one request outstanding
+    input  logic                     i_kern_rd_en,
+    input  logic [KERNEL_ADDR_W-1:0] i_kern_rd_addr,
+    output logic                     o_kern_rd_valid,
+    output logic [    CSAMPLE_W-1:0] o_kern_rd_data,
+
     // Sweep read, kernel of banks 0 to 15 two cycles later
+    input  logic                         i_rd_next,
     input  logic                         i_rd_en,
     input  logic     [KERNEL_BASE_W-1:0] i_rd_base,
     input  logic     [      GROUP_W-1:0] i_rd_group_low,
@@ -31,30 +38,45 @@ module tdv_tr_kernel_store
   localparam int BANK_DEPTH = 2048;
   localparam int BANK_W = 2 * CSAMPLE_W;
   localparam int ROW_W = $clog2(BANK_DEPTH);
+  localparam int HALVES = BANK_W / CSAMPLE_W;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam int BASE_SHIFT = GROUP_W - KERNEL_BASE_W;
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
 
+  typedef struct packed {
+    logic [ROW_W-1:0]      row;
+    logic                  half;
+    logic [LANE_SEL_W-1:0] bank;
+  } kernel_addr_t;
+
   // ---------------------------------------------------------------------------
   // Write queue
   // ---------------------------------------------------------------------------
-  logic [KERNEL_ADDR_W-1:0] queue_addr_r    [QUEUE_DEPTH];
-  logic [    CSAMPLE_W-1:0] queue_data_r    [QUEUE_DEPTH];
-  logic [  QUEUE_PTR_W-1:0] queue_head_r;
-  logic [  QUEUE_PTR_W-1:0] queue_tail_r;
-  logic [QUEUE_COUNT_W-1:0] queue_count_r;
-  logic [QUEUE_COUNT_W-1:0] queue_count_nxt;
-  logic                     ready_r;
-  logic                     queue_push;
-  logic                     queue_pop;
+  kernel_addr_t                     queue_addr_r    [QUEUE_DEPTH];
+  logic         [    CSAMPLE_W-1:0] queue_data_r    [QUEUE_DEPTH];
+  logic         [  QUEUE_PTR_W-1:0] queue_head_r;
+  logic         [  QUEUE_PTR_W-1:0] queue_tail_r;
+  logic         [QUEUE_COUNT_W-1:0] queue_count_r;
+  logic         [QUEUE_COUNT_W-1:0] queue_count_nxt;
+  logic                             ready_r;
+  logic                             queue_push;
+  logic                             queue_pop;
+
+  // Reads and queued writes take bank cycles that the sweep leaves free. The
+  // choice is made a cycle ahead, so every bank access comes from a register.
+  logic                             slot_free;
+  logic                             read_pending_r;
+  logic         [QUEUE_COUNT_W-1:0] read_ahead_r;
+  logic                             read_issue;
 
   assign o_kern_wr_ready    = ready_r;
   assign o_kern_queue_empty = queue_count_r == '0;
   assign queue_push         = i_kern_wr_en && ready_r;
 
-  // Queued writes take only cycles in which no sweep reads the banks.
-  assign queue_pop          = !i_rd_en && (queue_count_r != '0);
+  assign slot_free          = !i_rd_next;
+  assign read_issue         = slot_free && read_pending_r && (read_ahead_r == '0);
+  assign queue_pop          = slot_free && !read_issue && (queue_count_r != '0);
 
   always_comb begin
     queue_count_nxt = queue_count_r;
@@ -86,36 +108,85 @@ module tdv_tr_kernel_store
 
   always_ff @(posedge i_clk) begin
     if (queue_push) begin
-      queue_addr_r[queue_tail_r] <= i_kern_wr_addr;
+      queue_addr_r[queue_tail_r] <= kernel_addr_t'(i_kern_wr_addr);
       queue_data_r[queue_tail_r] <= i_kern_wr_data;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Write decode
+  // Read request
   // ---------------------------------------------------------------------------
-  logic [KERNEL_ADDR_W-1:0] pop_addr;
-  logic [   LANE_SEL_W-1:0] pop_bank;
-  logic [        ROW_W-1:0] pop_row;
-  logic [       BANK_W-1:0] pop_mask;
-  logic [       BANK_W-1:0] pop_data;
+  // A request waits for the writes queued before it, counting a write accepted
+  // on the same edge, and then for a free cycle.
+  kernel_addr_t read_addr_r;
 
-  assign pop_addr = queue_addr_r[queue_head_r];
-  assign pop_bank = pop_addr[LANE_SEL_W-1:0];
-  assign pop_row  = pop_addr[KERNEL_ADDR_W-1-:ROW_W];
-  assign pop_data = {2{queue_data_r[queue_head_r]}};
-
-  // Bit 4 of the address picks the half row
-  always_comb begin
-    if (pop_addr[LANE_SEL_W]) begin
-      pop_mask = {{CSAMPLE_W{1'b1}}, {CSAMPLE_W{1'b0}}};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= 1'b0;
+      read_ahead_r   <= '0;
+    end else if (i_kern_rd_en) begin
+      read_pending_r <= 1'b1;
+      read_ahead_r   <= queue_count_nxt;
     end else begin
-      pop_mask = {{CSAMPLE_W{1'b0}}, {CSAMPLE_W{1'b1}}};
+      if (read_issue) begin
+        read_pending_r <= 1'b0;
+      end
+      if (queue_pop && read_ahead_r != '0) begin
+        read_ahead_r <= read_ahead_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_kern_rd_en) begin
+      read_addr_r <= kernel_addr_t'(i_kern_rd_addr);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Read addresses
+  // Bank request registers
+  // ---------------------------------------------------------------------------
+  // One copy per bank, so each macro's enable, row, mask and data pins have a
+  // register of their own.
+  kernel_addr_t                 head_addr;
+  logic                         read_next;
+  logic         [    ROW_W-1:0] access_row;
+  logic                         access_half;
+  logic         [CSAMPLE_W-1:0] head_data;
+  logic         [    LANES-1:0] bank_write_r;
+  logic         [    LANES-1:0] bank_read_r;
+  logic         [    ROW_W-1:0] bank_row_r   [LANES];
+  logic         [   HALVES-1:0] bank_half_r  [LANES];
+  logic         [CSAMPLE_W-1:0] bank_data_r  [LANES];
+
+  assign head_addr   = queue_addr_r[queue_head_r];
+  assign head_data   = queue_data_r[queue_head_r];
+  assign read_next   = read_pending_r && (read_ahead_r == '0);
+  assign access_row  = read_next ? read_addr_r.row : head_addr.row;
+  assign access_half = read_next ? read_addr_r.half : head_addr.half;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_write_r <= '0;
+      bank_read_r  <= '0;
+    end else begin
+      for (int j = 0; j < LANES; j++) begin
+        bank_write_r[j] <= queue_pop && (head_addr.bank == LANE_SEL_W'(unsigned'(j)));
+        bank_read_r[j]  <= read_issue && (read_addr_r.bank == LANE_SEL_W'(unsigned'(j)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      bank_row_r[j]  <= access_row;
+      bank_half_r[j] <= {access_half, !access_half};
+      bank_data_r[j] <= head_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sweep addresses
   // ---------------------------------------------------------------------------
   // Bank j serves lane (j + shift) mod 16. Lanes at or above the shift take the
   // current kernel group and lanes below it take the group before.
@@ -127,25 +198,27 @@ module tdv_tr_kernel_store
   assign local_low   = slot_offset + i_rd_group_low;
   assign local_high  = slot_offset + i_rd_group_high;
 
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
   logic [ LANES-1:0] bank_en;
-  logic [ LANES-1:0] bank_wr;
-  logic [ ROW_W-1:0] bank_addr [LANES];
-  logic [ LANES-1:0] bank_half;
-  logic [BANK_W-1:0] bank_rdata[LANES];
+  logic [ LANES-1:0] sweep_half;
+  logic [BANK_W-1:0] bank_rdata [LANES];
 
   for (genvar j = 0; j < LANES; j++) begin : g_bank
     localparam logic [LANE_SEL_W:0] BANK_ID = (LANE_SEL_W + 1)'(j);
-    localparam logic [LANE_SEL_W-1:0] BANK_SEL = LANE_SEL_W'(j);
 
     logic               take_high;
     logic [GROUP_W-1:0] local_index;
+    logic [  ROW_W-1:0] addr;
+    logic [ BANK_W-1:0] mask;
 
-    assign take_high    = (BANK_ID + {1'b0, i_rd_shift}) >= (LANE_SEL_W + 1)'(LANES);
-    assign local_index  = take_high ? local_high : local_low;
-    assign bank_half[j] = local_index[0];
-    assign bank_en[j]   = i_rd_en || (queue_pop && (pop_bank == BANK_SEL));
-    assign bank_wr[j]   = !i_rd_en;
-    assign bank_addr[j] = i_rd_en ? local_index[GROUP_W-1:1] : pop_row;
+    assign take_high     = (BANK_ID + {1'b0, i_rd_shift}) >= (LANE_SEL_W + 1)'(LANES);
+    assign local_index   = take_high ? local_high : local_low;
+    assign sweep_half[j] = local_index[0];
+    assign bank_en[j]    = i_rd_en || bank_write_r[j] || bank_read_r[j];
+    assign addr          = i_rd_en ? local_index[GROUP_W-1:1] : bank_row_r[j];
+    assign mask          = {{CSAMPLE_W{bank_half_r[j][1]}}, {CSAMPLE_W{bank_half_r[j][0]}}};
 
     tdv_ram_1p #(
         .DEPTH(BANK_DEPTH),
@@ -154,16 +227,16 @@ module tdv_tr_kernel_store
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (bank_en[j]),
-        .i_wr   (bank_wr[j]),
-        .i_addr (bank_addr[j]),
-        .i_wdata(pop_data),
-        .i_wmask(pop_mask),
+        .i_wr   (bank_write_r[j]),
+        .i_addr (addr),
+        .i_wdata({HALVES{bank_data_r[j]}}),
+        .i_wmask(mask),
         .o_rdata(bank_rdata[j])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Read return, in bank order
+  // Sweep return, in bank order
   // ---------------------------------------------------------------------------
   logic [LANES-1:0] half_s1_r;
   logic [LANES-1:0] half_s2_r;
@@ -173,7 +246,7 @@ module tdv_tr_kernel_store
       half_s1_r <= '0;
       half_s2_r <= '0;
     end else begin
-      half_s1_r <= bank_half;
+      half_s1_r <= sweep_half;
       half_s2_r <= half_s1_r;
     end
   end
@@ -182,6 +255,40 @@ module tdv_tr_kernel_store
     assign o_rd_kernel[j] = half_s2_r[j] ? bank_rdata[j][CSAMPLE_W+:CSAMPLE_W] :
         bank_rdata[j][0+:CSAMPLE_W];
   end
+
+  // ---------------------------------------------------------------------------
+  // Register read return
+  // ---------------------------------------------------------------------------
+  localparam int READ_RETURN = 3;  // bank request, macro, output register
+
+  logic [READ_RETURN-1:0] read_stage_r;
+  logic [ LANE_SEL_W-1:0] read_bank_r;
+  logic                   read_half_r;
+  logic                   read_valid_r;
+  logic [  CSAMPLE_W-1:0] read_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_stage_r <= '0;
+      read_valid_r <= 1'b0;
+    end else begin
+      read_stage_r <= {read_stage_r[READ_RETURN-2:0], read_issue};
+      read_valid_r <= read_stage_r[READ_RETURN-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_issue) begin
+      read_bank_r <= read_addr_r.bank;
+      read_half_r <= read_addr_r.half;
+    end
+    if (read_stage_r[READ_RETURN-1]) begin
+      read_data_r <= bank_rdata[read_bank_r][CSAMPLE_W*read_half_r+:CSAMPLE_W];
+    end
+  end
+
+  assign o_kern_rd_valid = read_valid_r;
+  assign o_kern_rd_data  = read_data_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -201,12 +308,27 @@ module tdv_tr_kernel_store
   assert property (@(posedge i_clk) !i_rst_n |=> !o_kern_wr_ready);
   a_queue_pop_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |-> queue_count_r != '0);
-  a_pop_one_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |-> $onehot(bank_en));
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kern_rd_en |-> !read_pending_r && (read_stage_r == '0) && !read_valid_r);
+  a_read_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_pending_r |-> read_ahead_r <= queue_count_r);
+  a_access_free_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|bank_write_r || |bank_read_r) |-> !i_rd_en);
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      bank_write_r | bank_read_r
+  ) && !(|(bank_write_r & bank_read_r)));
   a_read_all_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> &bank_en);
+  a_rd_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_next |=> i_rd_en);
   a_no_x_ctrl :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_kern_wr_en, i_rd_en}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_kern_wr_en, i_kern_rd_en, i_rd_next, i_rd_en}
+  ));
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ set -u
 cd "$(dirname "$0")/../../.."
 export TMPDIR=/tmp
 
-build=build/unit_tr
+build=${BUILD:-build}/unit_tr
 seed=${TR_SEED:-1}
 mkdir -p "$build"
 

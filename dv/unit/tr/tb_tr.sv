@@ -14,6 +14,9 @@ module tb_tr;
   localparam int READY_LEAD = 8;
   localparam int FIRST_OVERHEAD = 100;
   localparam longint TIMEOUT_CYCLES = 2_000_000;
+  localparam int KERNEL_SAMPLES = 1 << KERNEL_ADDR_W;
+  localparam int KERN_READ_LIMIT = MAX_FFT / LANES + 9;  // sweep, four queued writes, return
+  localparam int KERN_READ_GAP = 600;
 
   localparam int MODE_FREE = 0;
   localparam int MODE_AFTER = 1;
@@ -61,6 +64,10 @@ module tb_tr;
   logic        [    CSAMPLE_W-1:0] kern_wr_data;
   logic                            kern_wr_ready;
   logic                            kern_queue_empty;
+  logic                            kern_rd_en;
+  logic        [KERNEL_ADDR_W-1:0] kern_rd_addr;
+  logic                            kern_rd_valid;
+  logic        [    CSAMPLE_W-1:0] kern_rd_data;
 
   logic                            fetch;
   logic                            pass_start;
@@ -143,7 +150,11 @@ module tb_tr;
       .i_kern_wr_addr    (kern_wr_addr),
       .i_kern_wr_data    (kern_wr_data),
       .o_kern_wr_ready   (kern_wr_ready),
-      .o_kern_queue_empty(kern_queue_empty)
+      .o_kern_queue_empty(kern_queue_empty),
+      .i_kern_rd_en      (kern_rd_en),
+      .i_kern_rd_addr    (kern_rd_addr),
+      .o_kern_rd_valid   (kern_rd_valid),
+      .o_kern_rd_data    (kern_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -278,6 +289,8 @@ module tb_tr;
   longint                    take_cycle;
   longint                    tr_time_32_passes;
   int                        queue_full_cycles;
+  int                        queue_full_run;
+  int                        queue_full_longest;
   int                        deadline_wait_cycles;
 
   function automatic logic [BUF_IDX_W-1:0] next_buf(input logic [BUF_IDX_W-1:0] ptr);
@@ -572,8 +585,87 @@ module tb_tr;
         if (int'(cycle - prev_last_read) > max_l) max_l <= int'(cycle - prev_last_read);
       end
       if (tr_done) prev_last_read <= -1;
-      if (kern_wr_en && !kern_wr_ready) queue_full_cycles <= queue_full_cycles + 1;
+      if (kern_wr_en && !kern_wr_ready) begin
+        queue_full_cycles <= queue_full_cycles + 1;
+        queue_full_run    <= queue_full_run + 1;
+        if (queue_full_run + 1 > queue_full_longest) queue_full_longest <= queue_full_run + 1;
+      end else begin
+        queue_full_run <= 0;
+      end
       if (u_step.state_r == 3'd3) deadline_wait_cycles <= deadline_wait_cycles + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Kernel read port
+  // ---------------------------------------------------------------------------
+  // The model applies every accepted write at once, and a request expects the
+  // model as it stands after the writes accepted up to its own edge. Writes
+  // still queued at a reset are lost, so a reset forgets every address.
+  logic   [CSAMPLE_W-1:0] kernel_model             [KERNEL_SAMPLES];
+  int                     known_addr               [             $];
+  logic                   read_outstanding;
+  logic   [CSAMPLE_W-1:0] read_expected;
+  longint                 read_request_cycle;
+  int                     read_wait;
+  int                     kern_reads;
+  int                     kern_reads_in_sweep;
+  int                     kern_reads_behind_writes;
+  longint                 kern_read_max_latency;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kern_rd_en       <= 1'b0;
+      kern_rd_addr     <= '0;
+      read_outstanding <= 1'b0;
+      read_wait        <= int'($urandom % KERN_READ_GAP);
+      known_addr.delete();
+    end else begin
+      if (kern_wr_en && kern_wr_ready) begin
+        kernel_model[kern_wr_addr] = kern_wr_data;
+        known_addr.push_back(int'(kern_wr_addr));
+      end
+
+      if (kern_rd_en) begin
+        read_expected      <= kernel_model[kern_rd_addr];
+        read_request_cycle <= cycle;
+        read_outstanding   <= 1'b1;
+        kern_reads         <= kern_reads + 1;
+        if (u_engine.sweep_r) kern_reads_in_sweep <= kern_reads_in_sweep + 1;
+        if (!kern_queue_empty || (kern_wr_en && kern_wr_ready)) begin
+          kern_reads_behind_writes <= kern_reads_behind_writes + 1;
+        end
+      end
+
+      kern_rd_en <= 1'b0;
+      if (kern_rd_valid) begin
+        checks++;
+        if (!read_outstanding) begin
+          fail("kernel read data with no request");
+        end else if (kern_rd_data !== read_expected) begin
+          fail($sformatf("kernel read: got %08h, expected %08h", kern_rd_data, read_expected));
+        end
+        if (cycle - read_request_cycle > kern_read_max_latency) begin
+          kern_read_max_latency <= cycle - read_request_cycle;
+        end
+        read_outstanding <= 1'b0;
+        read_wait        <= int'($urandom % KERN_READ_GAP);
+      end else if (!read_outstanding && !kern_rd_en && known_addr.size() != 0) begin
+        if (read_wait == 0) begin
+          kern_rd_en <= 1'b1;
+          // Half the reads take the latest write, which is often still queued
+          if ($urandom % 2 == 0) begin
+            kern_rd_addr <= KERNEL_ADDR_W'(known_addr[$]);
+          end else begin
+            kern_rd_addr <= KERNEL_ADDR_W'(known_addr[$urandom%known_addr.size()]);
+          end
+        end else begin
+          read_wait <= read_wait - 1;
+        end
+      end else if (read_outstanding && (cycle - read_request_cycle > 4 * KERN_READ_LIMIT)) begin
+        fail("kernel read never returned");
+        read_outstanding <= 1'b0;
+      end
     end
   end
 
@@ -649,16 +741,22 @@ module tb_tr;
   endtask
 
   initial begin
-    rst_n                = 1'b0;
-    cycle                = 0;
-    errors               = 0;
-    checks               = 0;
-    max_l                = 0;
-    period_1k            = 0;
-    period_32k           = 0;
-    tr_time_32_passes    = 0;
-    queue_full_cycles    = 0;
-    deadline_wait_cycles = 0;
+    rst_n                    = 1'b0;
+    cycle                    = 0;
+    errors                   = 0;
+    checks                   = 0;
+    max_l                    = 0;
+    period_1k                = 0;
+    period_32k               = 0;
+    tr_time_32_passes        = 0;
+    queue_full_cycles        = 0;
+    queue_full_run           = 0;
+    queue_full_longest       = 0;
+    deadline_wait_cycles     = 0;
+    kern_reads               = 0;
+    kern_reads_in_sweep      = 0;
+    kern_reads_behind_writes = 0;
+    kern_read_max_latency    = 0;
     read_cases();
 
     // All cases, three buffers in flight
@@ -694,9 +792,26 @@ module tb_tr;
     if (queue_full_cycles == 0) fail("kernel queue never full");
     checks++;
     if (deadline_wait_cycles == 0) fail("no decision waited for a valid deadline");
-    $display("%s stalls: kernel queue full %0d cycles, deadline wait %0d cycles",
-             (queue_full_cycles > 0 && deadline_wait_cycles > 0) ? "PASS" : "FAIL",
-             queue_full_cycles, deadline_wait_cycles);
+    $display(
+        "%s stalls: kernel queue full %0d cycles (longest write wait %0d), deadline wait %0d cycles",
+        (queue_full_cycles > 0 && deadline_wait_cycles > 0) ? "PASS" : "FAIL", queue_full_cycles,
+        queue_full_longest, deadline_wait_cycles);
+
+    // Kernel reads
+    checks++;
+    if (kern_reads_in_sweep == 0 || kern_reads_behind_writes == 0) begin
+      fail("no kernel read met a sweep or a queued write");
+    end
+    checks++;
+    if (kern_read_max_latency > KERN_READ_LIMIT) begin
+      fail($sformatf(
+           "kernel read took %0d cycles, limit %0d", kern_read_max_latency, KERN_READ_LIMIT));
+    end
+    $display(
+        "%s kernel reads: %0d, %0d during a sweep, %0d behind queued writes, longest %0d cycles (limit %0d)",
+        (kern_reads_in_sweep > 0 && kern_reads_behind_writes > 0 && kern_read_max_latency <= KERN_READ_LIMIT) ? "PASS" : "FAIL",
+        kern_reads, kern_reads_in_sweep, kern_reads_behind_writes, kern_read_max_latency,
+        KERN_READ_LIMIT);
 
     // Timing
     checks++;
