@@ -17,7 +17,6 @@ module tdv_intake
 
     // Configuration and kernel slots
     input  intake_cfg_t                     i_cfg,
-    input  logic                            i_tr_present,
     input  logic        [    NUM_SLOTS-1:0] i_slot_valid,
     input  logic        [KERNEL_BASE_W-1:0] i_slot_base [NUM_SLOTS],
     output logic        [    NUM_SLOTS-1:0] o_slot_busy,
@@ -368,7 +367,7 @@ module tdv_intake
       .i_peak_index        (peak_index),
       .i_timestamp         (i_timestamp),
       .o_free_nxt          (free_nxt),
-      .i_tr_present        (i_tr_present),
+      .i_tr_present        (1'b1),
       .i_tr_take           (i_tr_take),
       .i_tr_done           (i_tr_done),
       .i_drain_start       (i_drain_start),

@@ -146,7 +146,6 @@ module tdv_top
       .i_in_tlast          (i_in_tlast),
       .i_in_tuser          (i_in_tuser),
       .i_cfg               (intake_cfg),
-      .i_tr_present        (1'b1),
       .i_slot_valid        (slot_valid),
       .i_slot_base         (slot_base),
       .o_slot_busy         (slot_busy),

@@ -5,7 +5,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
-build=build/unit_intake
+build=${BUILD:-build}/unit_intake
 mkdir -p "$build"
 
 if ! verilator --binary --timing --assert -j 0 \

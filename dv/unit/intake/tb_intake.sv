@@ -64,7 +64,6 @@ module tb_intake;
   logic                            in_tlast = 1'b0;
   logic        [   IN_TUSER_W-1:0] in_tuser = '0;
   intake_cfg_t                     cfg;
-  logic                            tr_present = 1'b0;
   logic        [    NUM_SLOTS-1:0] slot_valid;
   logic        [KERNEL_BASE_W-1:0] slot_base          [  NUM_SLOTS];
   logic        [    NUM_SLOTS-1:0] slot_busy;
@@ -102,7 +101,6 @@ module tb_intake;
       .i_in_tlast          (in_tlast),
       .i_in_tuser          (in_tuser),
       .i_cfg               (cfg),
-      .i_tr_present        (tr_present),
       .i_slot_valid        (slot_valid),
       .i_slot_base         (slot_base),
       .o_slot_busy         (slot_busy),
@@ -141,6 +139,7 @@ module tb_intake;
   int        symbols_checked = 0;
   int        words_checked = 0;
   int        tr_symbols = 0;
+  int        tr_before = 0;
   int        d_f_value = -1;
   int        d_f_samples = 0;
   int        stall_cycles = 0;
@@ -288,7 +287,7 @@ module tb_intake;
         sym.slot = sym_type * 6 + eff_size;
         sym.kernel_valid = slot_valid[sym.slot];
         sym.kernel_base = int'(slot_base[sym.slot]);
-        sym.tr_run = sym.tr_en && sym.kernel_valid && tr_present;
+        sym.tr_run = sym.tr_en && sym.kernel_valid;
         sym.passes = int'(cfg.passes);
         sym.clip = int'(cfg.clip);
         sym.step_gain = int'(cfg.step_gain);
@@ -513,8 +512,7 @@ module tb_intake;
       tr_rd_en = 1'b0;
       tr_wr_en = 1'b0;
       if (!tr_active) begin
-        if (tr_present && (buf_state[reduce_ptr] == BUF_WAIT_TR)
-            && buf_desc[reduce_ptr].tr_en && buf_desc[reduce_ptr].kernel_valid) begin
+        if ((buf_state[reduce_ptr] == BUF_WAIT_TR) && buf_desc[reduce_ptr].tr_en && buf_desc[reduce_ptr].kernel_valid) begin
           tr_take   = 1'b1;
           tr_active = 1'b1;
           tr_step   = 0;
@@ -643,7 +641,7 @@ module tb_intake;
     $display("INFO back-pressure: %0d stall cycles", stall_cycles);
 
     // TR port
-    tr_present = 1'b1;
+    tr_before = tr_symbols;
     drain_gap_pct = 0;
     send_symbol(0, 4, 0, 1'b1, 1024, 1'b1, 0, DATA_RANDOM);
     send_symbol(1, 4, 1, 1'b1, 2048, 1'b1, 0, DATA_RANDOM);
@@ -651,9 +649,10 @@ module tb_intake;
     send_symbol(0, 4, 2, 1'b1, 1024, 1'b1, 0, DATA_RANDOM);
     send_symbol(1, 4, 1, 1'b1, 700, 1'b1, 0, DATA_RANDOM);
     wait_drained();
-    tr_present = 1'b0;
     drain_gap_pct = 30;
-    if (tr_symbols != 3) fail($sformatf("%0d symbols took the TR path, expected 3", tr_symbols));
+    if (tr_symbols - tr_before != 3) begin
+      fail($sformatf("%0d symbols took the TR path, expected 3", tr_symbols - tr_before));
+    end
     if (slot_busy != '0) fail("slot busy with every buffer free");
 
     // Reset in mid-traffic, with the next symbol waiting on the first cycle
