@@ -10,7 +10,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth dpd-figures adapt-figures solver-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth place dpd-figures adapt-figures solver-figures mutants clean
 
 all: ci
 
@@ -54,6 +54,10 @@ mutants:
 
 synth:
 	@syn/run_synth.sh
+
+# Global placement and repair_design of one module, then its setup slack
+place:
+	@syn/run_place.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -16,6 +16,19 @@ export VERILOG_DEFINES    = -DTDV_SRAM_MACRO
 export SDC_FILE           = $(PROJECT_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
+# Hierarchy and mapping
+# -----------------------------------------------------------------------------
+# The whole block is mapped module by module with the area script, because
+# ABC on the flat netlist of several hundred thousand cells runs for hours.
+ifeq ($(DESIGN_NAME),tdv_top)
+export SYNTH_HIERARCHICAL      ?= 1
+export ABC_AREA                ?= 1
+endif
+export SYNTH_HIERARCHICAL      ?= 0
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+export ABC_AREA                ?= 0
+
+# -----------------------------------------------------------------------------
 # SRAM macros
 # -----------------------------------------------------------------------------
 SRAM_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

@@ -7,31 +7,10 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 design=${1:-${DESIGN:-tdv_top}}
-work=$PWD/build/syn/$design
+work=$PWD/${BUILD:-build}/syn/$design
 mkdir -p "$work"
 
-# -----------------------------------------------------------------------------
-# File list
-# -----------------------------------------------------------------------------
-expand() {
-  local first rest
-  while read -r first rest; do
-    if [ "$first" = "-f" ]; then
-      expand "$rest"
-    elif [ -n "$first" ]; then
-      echo "$PWD/$first"
-    fi
-  done <"$1"
-}
-
-# A unit takes the common files and the list that holds its module, so an
-# unfinished unit elsewhere cannot stop it.
-unit_list=$(grep -l "/$design\.sv\$" rtl/*/*.f 2>/dev/null | head -n 1 || true)
-if [ "$design" != "tdv_top" ] && [ -n "$unit_list" ]; then
-  files=$(grep -E '^rtl/common/' rtl/tdv_top.f | sed "s|^|$PWD/|"; expand "$unit_list")
-else
-  files=$(expand rtl/tdv_top.f)
-fi
+files=$(syn/unit_files.sh "$design")
 
 # -----------------------------------------------------------------------------
 # Synthesis

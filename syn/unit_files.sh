@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# =============================================================================
+# unit_files.sh : absolute source list of one module
+# =============================================================================
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+design=${1:?module name}
+
+expand() {
+  local first rest
+  while read -r first rest; do
+    if [ "$first" = "-f" ]; then
+      expand "$rest"
+    elif [ -n "$first" ]; then
+      echo "$PWD/$first"
+    fi
+  done <"$1"
+}
+
+# A unit takes the common files and the list that holds its module, so an
+# unfinished unit elsewhere cannot stop it.
+unit_list=$(grep -l "/$design\.sv\$" rtl/*/*.f 2>/dev/null | head -n 1 || true)
+if [ "$design" != "tdv_top" ] && [ -n "$unit_list" ]; then
+  grep -E '^rtl/common/' rtl/tdv_top.f | sed "s|^|$PWD/|"
+  expand "$unit_list"
+else
+  expand rtl/tdv_top.f
+fi
