@@ -26,8 +26,8 @@ round is solved. The shared types and widths named below are those of
 
 A capture records ``CAP_LEN`` pairs of the DPD input x(n) and output u(n),
 n = 0 to ``CAP_LEN`` - 1, and ``CAP_LEN`` + 72 observed samples. The pair x(0),
-u(0) is the sample on the DPD capture taps in cycle c0, the first clock cycle
-at least four cycles after the capture is started. Pair n is taken in cycle
+u(0) is the sample on the DPD capture taps in cycle c0, four cycles after the
+cycle of the start pulse. Pair n is taken in cycle
 c0 + n. The observed sample y_c(k) is the ``i_obs_tdata`` value in cycle
 c0 + ``COARSE_DELAY`` + k, for k = -4 to ``CAP_LEN`` + 67. The capture window
 is the span of cycles from c0 to c0 + ``COARSE_DELAY`` + ``CAP_LEN`` + 67.
@@ -58,8 +58,9 @@ the following holds. The causes are reported together in ``CAP_STATUS``.
      - ``BANK``
      - x(``CAP_LEN`` - 1) carries another bank than x(0)
 
-A rejected capture ends with the window. An accepted one goes on to alignment
-and ends with ``CAPTURE_DONE``.
+A rejected capture ends with the window, and its done pulse comes
+``COARSE_DELAY`` + ``CAP_LEN`` + 72 cycles after the start pulse. An accepted one
+goes on to alignment and ends with ``CAPTURE_DONE``.
 
 2.2 Integer delay
 -----------------
@@ -135,6 +136,73 @@ capture by no more than the bounds below.
      - sum of abs(z - z_ref)^2 at most 2^-20 of the sum of abs(z_ref)^2
    * - E
      - 0.02 E_ref + 2^-22 P
+
+The G bound applies to the value in ``GAIN``, whose rounding to 12 fraction
+bits is up to 2^-13 per part. For abs(G) below 0.71 that rounding alone can
+exceed the bound, so the bound is verified with abs(G) of 0.9 or more. z uses
+the unrounded gain.
+
+2.7 Internal formats
+--------------------
+
+The unit evaluates the equations above with the formats and roundings listed
+below. Every reciprocal is a table seed of 64 entries followed by two Newton
+steps on an 18-bit mantissa (17 fraction bits), which gives about 2^-16
+relative error.
+
+.. list-table:: Alignment formats
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Quantity
+     - Format and rounding
+   * - R(d)
+     - 47-bit signed, exact
+   * - ``|Rt(d)|^2``
+     - 62-bit unsigned, exact
+   * - a, b, c
+     - integer square roots of the three squares after one common even left
+       shift that brings the largest to bit 61 or 60, so the roots carry 30 or
+       31 significant bits
+   * - delta
+     - (c - a) times the reciprocal of 2 (2b - a - c), each normalized to 18
+       bits, rounded to nearest at 2^-16. The clamp is decided exactly before
+       the division
+   * - h_k(mu)
+     - signed, 16 fraction bits in 18 bits, from mu with 16 fraction bits,
+       truncated at each product
+   * - yr(n)
+     - signed, 15 fraction bits in 18 bits, rounded to nearest and saturated
+   * - G numerator
+     - 50-bit signed sums of yr conj(x), exact. The denominator is P
+   * - G
+     - 18-bit block mantissa times the reciprocal of P, reported rounded to
+       nearest and saturated to 12 fraction bits in 16 bits
+   * - 1/G
+     - conj(G) times the reciprocal of abs(G)^2, 18-bit signed mantissa with a
+       shift of 1 to 63
+   * - z(n)
+     - yr(n) times the 1/G mantissa, shifted, rounded to nearest and saturated
+
+x and u share one 64-bit word in eight RM_IHPSG13_1P_2048x64 macros. y is kept
+two samples a word in four RM_IHPSG13_1P_2048x64 macros and one
+RM_IHPSG13_1P_1024x64 macro. Every engine read falls on a location written by
+the same capture.
+
+2.8 Alignment time
+------------------
+
+The correlator runs nine passes of eight lags (lags -4 to 67) over the capture,
+each of ``CORR_LEN`` + 14 cycles. The fit, the gain pass, the gain solution and
+the error pass follow. The cycles from the start pulse to the done pulse of an
+accepted capture are
+
+``COARSE_DELAY + 3 CAP_LEN + 9 CORR_LEN + 330``
+
+which is 86,362 cycles (1.18 ms) for a 16K capture with the reset settings and
+196,978 cycles (2.69 ms) with ``CORR_LEN`` = 16384. A replay pass offers its
+first triple 17 cycles after the request and, with ready held high, delivers
+one triple a cycle. ``o_busy`` falls within four cycles of the last transfer.
 
 3 Regression
 ============
@@ -469,6 +537,78 @@ valid and ready high.
 The APB read port takes a one-cycle request with a memory select (0 x, 1 u,
 2 y) and an index, and returns the word exactly three cycles later. Index k of
 y is y_c(k - 4).
+
+The ports of ``tdv_obs_align`` are listed below. Types are those of
+``tdv_pkg`` and ``tdv_adapt_pkg``.
+
+.. list-table:: Capture and replay ports
+   :header-rows: 1
+   :widths: 26 8 18 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_tap_x``, ``i_tap_u``
+     - in
+     - ``csample_t``
+     - DPD input and output of the sample on ``o_dac_tdata``
+   * - ``i_tap_valid``
+     - in
+     - logic
+     - DAC transfer in this cycle, low for a stall
+   * - ``i_tap_bank``
+     - in
+     - logic
+     - bank of the tap sample
+   * - ``i_obs_tvalid``, ``i_obs_tdata``
+     - in
+     - logic, 32 bits
+     - observation stream
+   * - ``o_obs_tready``
+     - out
+     - logic
+     - low in reset, high in every other cycle
+   * - ``i_cfg``
+     - in
+     - ``capture_cfg_t``
+     - ``CAP_LEN``, ``CORR_LEN``, ``COARSE_DELAY``, ``CLIP_LIMIT``, held while
+       busy
+   * - ``i_capture_start``
+     - in
+     - logic
+     - start pulse, ignored while busy
+   * - ``o_busy``
+     - out
+     - logic
+     - capture, alignment or replay running
+   * - ``o_capture_done``
+     - out
+     - logic
+     - one pulse per capture
+   * - ``o_result``
+     - out
+     - ``capture_result_t``
+     - causes (zero when accepted), bank, d0, delta, G, E, P, clip count
+   * - ``i_replay_start``
+     - in
+     - logic
+     - replay pulse, taken only while idle after an accepted capture
+   * - ``o_replay_valid``, ``i_replay_ready``, ``o_replay``
+     - both
+     - ``replay_t``
+     - replay stream
+   * - ``i_rd_en``, ``i_rd_sel``, ``i_rd_addr``
+     - in
+     - logic
+     - read request, only while not busy
+   * - ``o_rd_data``
+     - out
+     - logic, 32 bits
+     - read word, three cycles after the request
+
+A start pulse in the same cycle as a replay pulse starts the capture. A
+replay pulse after a rejected capture, or before any capture, is ignored.
 
 6.2 Regression and solver
 -------------------------

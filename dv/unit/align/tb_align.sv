@@ -15,6 +15,8 @@ module tb_align;
   localparam real Z_BOUND = 1.0 / 1048576.0;
   localparam real E_RELATIVE = 0.02;
   localparam real E_POWER = 1.0 / 4194304.0;
+  localparam int REPLAY_FIRST = 17;
+  localparam int REPLAY_TAIL_MAX = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -353,6 +355,8 @@ module tb_align;
     real ref_sum;
     int  cycles;
     int  bad_fields;
+    int  first_valid;
+    int  tail;
     replay_start = 1'b1;
     @(negedge clk);
     replay_start = 1'b0;
@@ -361,10 +365,12 @@ module tb_align;
     ref_sum      = 0.0;
     cycles       = 0;
     bad_fields   = 0;
+    first_valid  = 0;
     while (received < case_cap[index] && cycles < DONE_TIMEOUT) begin
       replay_ready = ($urandom_range(99) < ready_percent);
       @(posedge clk);
       cycles++;
+      if (replay_valid && first_valid == 0) first_valid = cycles;
       if (replay_valid && replay_ready) begin
         real dz_i;
         real dz_q;
@@ -396,8 +402,18 @@ module tb_align;
            ));
     $display("INFO %s: replay z error %.2f dB of the reference at %0d%% ready", case_name[index],
              10.0 * $log10(error_sum / ref_sum + 1e-30), ready_percent);
-    repeat (40) @(negedge clk);
-    if (busy) fail($sformatf("%s: busy after replay", case_name[index]));
+    tail = 0;
+    while (busy && tail < 40) begin
+      @(negedge clk);
+      tail++;
+    end
+    $display(
+        "INFO %s: first triple %0d cycles after the request, busy low %0d cycles after the last",
+        case_name[index], first_valid, tail);
+    if (first_valid != REPLAY_FIRST)
+      fail($sformatf("%s: first triple after %0d cycles", case_name[index], first_valid));
+    if (tail > REPLAY_TAIL_MAX)
+      fail($sformatf("%s: busy %0d cycles after the last triple", case_name[index], tail));
     if (replay_valid) fail($sformatf("%s: replay valid after the pass", case_name[index]));
   endtask
 
