@@ -48,6 +48,8 @@ Test case (dv/tests/cases/NAME.json)
       them. ``mask`` is a number or a list of bit names (``ROUND_DONE``,
       ``CAPTURE_DONE`` and so on). No bit within ``timeout`` cycles (default
       4,000,000) fails the test.
+    * ``wait_register``: polls ``addr`` every ``poll`` cycles until the
+      value under ``mask`` equals ``value``, with the same ``timeout``.
     * ``dump_capture``: reads the capture results and memories into
       ``capture_<tag>.txt``.
     * ``dump_banks``: reads both banks, ``DPD_SWITCH``, ``ADAPT_STATUS`` and
@@ -116,7 +118,8 @@ Run folder, written here
     ``index at_beat at_cycle sync KIND fields``, with at_cycle -1 for none
     and sync 1 for an operation the source waits for. KIND and fields are
     ``W|R addr_hex data_hex8 expect_err strobe_hex`` (expect_err 0, 1 or
-    ``-``), ``WAIT mask_hex8 timeout poll``, ``DUMPCAP tag``,
+    ``-``), ``WAIT mask_hex8 timeout poll``,
+    ``WAITREG addr_hex mask_hex8 value_hex8 timeout poll``, ``DUMPCAP tag``,
     ``DUMPBANKS tag``, ``OBSGAP delay length``, ``DACSTALL delay length``
     and ``IDLE cycles 0``. Operations with at_beat equal to the number of
     beats run after ``run_after_last`` cycles.
@@ -145,7 +148,8 @@ Run folder, written by the testbench
     ``op <cycle> <index> begin|end`` around every reactive operation (the
     transfers between belong to it), ``status <cycle> <index> <status_hex8>
     <seen_hex8>`` or ``status <cycle> <index> timeout <mask_hex8>`` per
-    wait, and ``obs_gap <first_cycle> <length>`` and
+    status wait, ``regwait <cycle> <index> <value_hex8>`` (or ``timeout``)
+    per register wait, and ``obs_gap <first_cycle> <length>`` and
     ``dac_stall <first_cycle> <length>`` per scheduled gap or stall.
     The cycle counts clocks from the start and is the same count in every
     file. The timestamp counts DAC transfers since the last reset.
@@ -229,6 +233,7 @@ STATUS_BITS = {
 # Reactive operations and their apb.txt keywords
 REACTIVE_OPS = {
     "wait_status": "WAIT",
+    "wait_register": "WAITREG",
     "dump_capture": "DUMPCAP",
     "dump_banks": "DUMPBANKS",
     "obs_gap": "OBSGAP",
@@ -347,6 +352,13 @@ def _expand_entry(entry, order, rng, kernels, inherited_beat, suffix):
         }
         if op == "wait_status":
             operation["mask"] = status_mask(entry["mask"])
+            operation["timeout"] = int(entry.get("timeout", WAIT_TIMEOUT))
+            operation["poll"] = int(entry.get("poll", WAIT_POLL))
+        elif op == "wait_register":
+            addr = entry["addr"]
+            operation["addr"] = model.register_address(addr) if isinstance(addr, str) else parse_int(addr)
+            operation["mask"] = parse_int(entry.get("mask", 0xFFFFFFFF))
+            operation["value"] = parse_int(entry["value"])
             operation["timeout"] = int(entry.get("timeout", WAIT_TIMEOUT))
             operation["poll"] = int(entry.get("poll", WAIT_POLL))
         elif op in ("dump_capture", "dump_banks"):
@@ -867,7 +879,7 @@ class Generator:
         cycles += 12 * len(self.operations)
         for operation in self.operations:
             kind = operation.get("kind")
-            if kind == "wait_status":
+            if kind in ("wait_status", "wait_register"):
                 cycles += operation["timeout"]
             elif kind == "dump_capture":
                 cycles += DUMP_CAPTURE_CYCLES
@@ -930,6 +942,9 @@ def apb_line(operation):
         keyword = REACTIVE_OPS[kind]
         if kind == "wait_status":
             fields = f"{operation['mask']:08x} {operation['timeout']} {operation['poll']}"
+        elif kind == "wait_register":
+            fields = (f"{operation['addr']:03x} {operation['mask']:08x} {operation['value']:08x} "
+                      f"{operation['timeout']} {operation['poll']}")
         elif kind in ("dump_capture", "dump_banks"):
             fields = operation["tag"]
         elif kind in ("obs_gap", "dac_stall"):

@@ -160,6 +160,7 @@ module tdv_tb_top;
     OP_READ,
     OP_WRITE,
     OP_WAIT_STATUS,
+    OP_WAIT_REGISTER,
     OP_DUMP_CAPTURE,
     OP_DUMP_BANKS,
     OP_OBS_GAP,
@@ -178,6 +179,7 @@ module tdv_tb_top;
     bit          check_err;
     bit          expect_err;
     logic [3:0]  strb;
+    logic [31:0] mask;
     longint      amount;
     int          length;
   } apb_op_t;
@@ -302,6 +304,7 @@ module tdv_tb_top;
           kind: OP_IDLE,
           addr: '0,
           data: '0,
+          mask: '0,
           strb: 4'b1111,
           default: 0
       };
@@ -332,6 +335,17 @@ module tdv_tb_top;
               length);
           op.kind = OP_WAIT_STATUS;
           op.data = data;
+          op.amount = amount;
+          op.length = length;
+        end
+        "WAITREG": begin
+          fields = $sscanf(
+              line, "%d %d %d %d %s %h %h %h %d %d", index, at_beat, at_cycle, sync, kind, addr, strb,
+              data, amount, length) - 2;
+          op.kind = OP_WAIT_REGISTER;
+          op.addr = addr[11:0];
+          op.data = data;
+          op.mask = strb;
           op.amount = amount;
           op.length = length;
         end
@@ -438,6 +452,34 @@ module tdv_tb_top;
     end
     log_event($sformatf("status %0d %0d %08h %08h", cycle, op.index, rdata, seen));
     bus_write(REG_STATUS, seen, slverr);
+  endtask
+
+  // Poll a register until its masked value matches
+  task automatic wait_register(input apb_op_t op);
+    logic [31:0] rdata;
+    bit slverr, matched;
+    int waits;
+    longint deadline = cycle + op.amount;
+    matched = 1'b0;
+    forever begin
+      bus_read(op.addr, rdata, slverr, waits);
+      matched = !slverr && (rdata & op.mask) == op.data;
+      if (matched || cycle >= deadline) break;
+      repeat (op.length) tick();
+    end
+    if (!matched) begin
+      log_event($sformatf("regwait %0d %0d timeout %08h", cycle, op.index, rdata));
+      tb_error($sformatf(
+               "wait_register %0d: 0x%03h & %08h never read %08h within %0d cycles",
+               op.index,
+               op.addr,
+               op.mask,
+               op.data,
+               op.amount
+               ));
+      return;
+    end
+    log_event($sformatf("regwait %0d %0d %08h", cycle, op.index, rdata));
   endtask
 
   // Capture readback into capture_<tag>.txt
@@ -564,6 +606,7 @@ module tdv_tb_top;
     log_event($sformatf("op %0d %0d begin", cycle, op.index));
     case (op.kind)
       OP_WAIT_STATUS:  wait_status(op);
+      OP_WAIT_REGISTER: wait_register(op);
       OP_DUMP_CAPTURE: dump_capture(op);
       OP_DUMP_BANKS:   dump_banks(op);
       OP_OBS_GAP:      u_obs.schedule_gap(cycle + op.amount, op.length);
