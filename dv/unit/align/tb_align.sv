@@ -203,6 +203,8 @@ module tb_align;
   bit playing;
   bit start_pending;
   bit pulse_pending;
+  bit release_pending;
+  bit first_start_seen;
 
   task automatic drive_row(input int row);
     tap_x      = row_x[row];
@@ -222,8 +224,14 @@ module tb_align;
     obs_tdata  = $urandom;
   endtask
 
+  // Reset release and a pending start are applied on the same falling edge,
+  // so the start is sampled in the first cycle after reset.
   always @(negedge clk) begin
     capture_start = 1'b0;
+    if (release_pending) begin
+      release_pending = 1'b0;
+      rst_n           = 1'b1;
+    end
     if (start_pending) begin
       start_pending = 1'b0;
       capture_start = 1'b1;
@@ -275,6 +283,12 @@ module tb_align;
   // Done monitor
   // ---------------------------------------------------------------------------
   int done_pulses;
+  bit rst_n_past;
+
+  always @(posedge clk) begin
+    if (rst_n && !rst_n_past && capture_start && !busy) first_start_seen = 1'b1;
+    rst_n_past <= rst_n;
+  end
 
   always @(negedge clk) begin
     if (rst_n && capture_done) done_pulses++;
@@ -497,21 +511,23 @@ module tb_align;
 
   initial begin
     if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = "build/align/vectors";
-    errors        = 0;
-    checks        = 0;
-    cycle         = 0;
-    done_pulses   = 0;
-    playing       = 1'b0;
-    start_pending = 1'b0;
-    pulse_pending = 1'b0;
-    capture_start = 1'b0;
-    replay_start  = 1'b0;
-    replay_ready  = 1'b0;
-    rd_en         = 1'b0;
-    rd_sel        = '0;
-    rd_addr       = '0;
-    cfg           = '0;
-    rst_n         = 1'b0;
+    errors           = 0;
+    checks           = 0;
+    cycle            = 0;
+    done_pulses      = 0;
+    playing          = 1'b0;
+    start_pending    = 1'b0;
+    pulse_pending    = 1'b0;
+    release_pending  = 1'b0;
+    first_start_seen = 1'b0;
+    capture_start    = 1'b0;
+    replay_start     = 1'b0;
+    replay_ready     = 1'b0;
+    rd_en            = 1'b0;
+    rd_sel           = '0;
+    rd_addr          = '0;
+    cfg              = '0;
+    rst_n            = 1'b0;
     load_cases();
     repeat (5) @(negedge clk);
     if (obs_tready) fail("o_obs_tready high in reset");
@@ -559,8 +575,9 @@ module tb_align;
       repeat (3) @(negedge clk);
       if (obs_tready) fail("reset_mid_capture: o_obs_tready high in reset");
       if (busy) fail("reset_mid_capture: busy in reset");
-      rst_n = 1'b1;
+      release_pending = 1'b1;
       start_capture(3);
+      if (!first_start_seen) fail("reset_mid_capture: start not in the first cycle after reset");
       wait_done(3, cycles);
       @(negedge clk);
       check_result(3);
