@@ -55,13 +55,20 @@ ADAPT_START = 1 << 0
 # DPD history that a segment model needs ahead of its first sample
 DPD_REACH = 16
 
-# Cycles from the CAPTURE write to c0, the specification's minimum and the
-# testbench's search span
+# Cycles from the start pulse to c0, and the span searched after the
+# completing edge of the CAPTURE write, which also holds the pulse's own delay
 CAPTURE_LEAD = 4
 CAPTURE_SEARCH = 64
 
-# Cycles from the pair on the capture taps to its DAC transfer searched
+# The pair on the capture taps is the sample on o_dac_tdata, so u(0) is the
+# DAC transfer of cycle c0. The search span finds a latency that breaks this.
+TAP_LATENCY = 0
 TAP_LATENCY_SEARCH = 256
+
+# Cycles from the start pulse to CAPTURE_DONE: COARSE_DELAY + 3 CAP_LEN +
+# 9 CORR_LEN + 330, and COARSE_DELAY + CAP_LEN + 72 for a rejection
+ALIGN_TIME_BASE = 330
+REJECT_TIME_BASE = 72
 
 # TR figures of the requirements, applied to cases that ask for them
 TARGET_DATA_ERROR_DB = -55.0
@@ -570,6 +577,33 @@ class AdaptChecks:
                 value |= align_model.CAUSE_BANK
         return known, value
 
+    def check_capture_time(self, label, capture, c0, coarse, corr_len, accepted):
+        """The STATUS wait that saw the capture end, against the specification's cycle count."""
+        pulse = c0 - CAPTURE_LEAD
+        if accepted:
+            length = coarse + 3 * capture.length + 9 * corr_len + ALIGN_TIME_BASE
+        else:
+            length = coarse + capture.length + REJECT_TIME_BASE
+        seen = [entry for entry in self.events["status"]
+                if not entry["timeout"] and entry["cycle"] > pulse and entry["cycle"] < capture.begin
+                and entry["seen"] & ((1 << 16) | (1 << 17))]
+        if not seen:
+            return
+        entry = seen[-1]
+        operation = self.operation(entry["op"]) or {}
+        poll = int(operation.get("poll", 0))
+        reads = [transfer["cycle"] for transfer in self.events["reactive"]
+                 if transfer.get("op") == entry["op"] and not transfer["write"]]
+        last_miss = max([cycle for cycle in reads if cycle < entry["cycle"]], default=None)
+        done = pulse + length
+        if entry["cycle"] < done:
+            self.report.error(f"{label}: the capture ended by cycle {entry['cycle']}, "
+                              f"{done - entry['cycle']} cycles before the specification's count")
+        elif last_miss is not None and last_miss > done + 2:
+            self.report.error(f"{label}: the capture had not ended at cycle {last_miss}, "
+                              f"{last_miss - done} cycles after the specification's count")
+        return poll
+
     def check_captures(self):
         last_accepted = None
         for capture in self.capture_dumps:
@@ -630,6 +664,9 @@ class AdaptChecks:
                 latency = int(self.dac_cycles[dac_index]) - c0
                 timing.append(f"u(0) at the DAC {latency} cycles after c0")
                 self.checker.tap_latency.setdefault(latency, []).append(capture.tag)
+                if latency != TAP_LATENCY:
+                    self.report.error(f"{label}: u(0) is the DAC sample of cycle c0 + {latency}, "
+                                      f"expected c0 + {TAP_LATENCY}")
             if start is not None and c0 is None:
                 c0_high = c0_low + CAPTURE_SEARCH // 8
 
@@ -651,6 +688,8 @@ class AdaptChecks:
                                   f"{int(self.sample_bank[dac_index])}")
 
             accepted = causes == 0
+            if causes is not None and c0 is not None and start is not None:
+                self.check_capture_time(label, capture, c0, coarse, corr_len, accepted)
             if accepted:
                 for line in align_model.compare_results(reference, observed):
                     self.report.error(f"{label}: {line}")

@@ -50,7 +50,9 @@ GAIN_BOUND = 2.0 ** -12
 ERR_RELATIVE = 0.02
 ERR_POWER = 2.0 ** -22
 
-# Half a register step on each part of G
+# The G bound is the specification's only from this gain up. Below it the
+# rounding of GAIN (half a step on each part) is allowed on top of the bound.
+GAIN_BOUND_MIN = 0.9
 GAIN_REGISTER_STEP = 2.0 ** -(GAIN_FRAC + 1) * np.sqrt(2.0)
 
 
@@ -258,7 +260,9 @@ def compare_results(reference, observed):
         errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
                       f"within 2^-10")
     if "gain" in observed:
-        bound = GAIN_BOUND * abs(reference["gain"]) + GAIN_REGISTER_STEP
+        bound = GAIN_BOUND * abs(reference["gain"])
+        if abs(reference["gain"]) < GAIN_BOUND_MIN:
+            bound += GAIN_REGISTER_STEP
         if abs(observed["gain"] - reference["gain"]) > bound:
             errors.append(f"G {observed['gain']:.5f}, expected {reference['gain']:.5f} within "
                           f"{bound:.2e}")
