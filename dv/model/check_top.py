@@ -390,7 +390,8 @@ class AdaptChecks:
                     keys[bank_key(bank)] = len(contents)
                     contents.append(bank)
 
-        selection = np.array(controls["bank"], dtype=np.int64)
+        planned_versions = np.asarray(controls["bank"], dtype=np.int64)
+        selection = planned_versions.copy()
         bypass = controls["dpd_bypass"]
         start, stop = window.start, window.start + compare
         marks = [int(mark) for mark in np.nonzero(interp_marker)[0] if start < mark < stop]
@@ -399,8 +400,8 @@ class AdaptChecks:
         switches = []
         override = None
         for first, last in zip(edges[:-1], edges[1:]):
-            planned = int(selection[first])
-            if first > start and planned != int(selection[first - 1]):
+            planned = int(planned_versions[first])
+            if first > start and planned != int(planned_versions[first - 1]):
                 override = None
             current = planned if override is None else override
             low = max(0, first - DPD_REACH)
