@@ -175,6 +175,45 @@ the model.
    * - ``loop_constant_envelope``, ``loop_clipped_capture``
      - a constant-envelope capture rejected by knot count and a clipped
        observation capture, both banks unchanged
+   * - ``capture_full_d0_zero``, ``capture_full_d0_63``
+     - 16K captures with ``CAPTURE`` in bypass and in frozen mode, the total
+       delay placed 0.2 and 63.1 cycles past ``COARSE_DELAY``
+   * - ``capture_sweep_quarter``, ``capture_sweep_half``,
+       ``capture_sweep_three_quarter``
+     - five captures of 2048 pairs each, ``COARSE_DELAY`` stepped so that d0
+       runs from 0 to 62, amplifier delays with fractions 0.25, 0.5 and 0.75,
+       gains from 0.6 to 1.3 and phases from -120 to 170 degrees
+   * - ``capture_obs_gap``
+     - observation gaps before, inside and after a capture and on its last
+       observed sample
+   * - ``capture_dac_stall``
+     - DAC stalls outside the capture window, in the pairs and in the
+       observed tail
+   * - ``capture_clip_limit``, ``capture_clip_partial``
+     - every observed sample clipped with ``CLIP_LIMIT`` one below and
+       exactly at the count, and partial clipping with a zero and a high
+       limit
+   * - ``capture_bank_span``
+     - a switch that lands inside a 16K capture, then a capture on the new
+       bank
+   * - ``capture_reset_mid``
+     - reset in mid-capture with an access on every port in the first cycle
+       after it, then an accepted capture
+   * - ``capture_read_errors``
+     - ``CAP_X``, ``CAP_U`` and ``CAP_Y`` while busy, at and past their limits,
+       and after a new capture starts
+   * - ``adapt_reactive_switch``
+     - the testbench's reactive operations against switch requests, with
+       bank dumps and scheduled gaps and stalls
+   * - ``adapt_mode_changes``
+     - adaptive to frozen, bypass and back in mid-round, and adaptive to
+       bypass at the input-filter step, with captures of 1024 pairs
+   * - ``adapt_stop_steps``
+     - ``STOP`` in the settle, capture, knot, input-filter and switch steps,
+       each followed by a new ``START``
+   * - ``adapt_reset_mid_round``
+     - reset during the regression of a round with an access on every port
+       in the first cycle after it, then one round and its final check
 
 ``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
 ``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol
@@ -221,6 +260,27 @@ the period (36,864 cycles) and ran all 16 passes. ``tr_review_kernel_reload_8k``
 compares every symbol bit-exact but fails on the wait-state rule, because a
 ``KDATA`` write that finds the queue full waits until the sweep in progress
 ends (505 cycles at 8K). It is listed in ``dv/tests/known_failing.txt``.
+
+The capture cases read the results and both capture memories back and compare
+them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
+specification in double precision on the words read. d0, P, the clip count,
+the causes and the bank are compared exactly, and delta, G and E within the
+bounds of section 2.6. The checker also places each capture in the recorded
+streams. u must be a run of consecutive DAC samples, x the model's DPD input
+for the same samples, u(0) the DAC sample of cycle c0, and y_c(k) the
+observation word of cycle c0 + ``COARSE_DELAY`` + k. The expected causes are
+taken from the recorded gaps, stalls and switch markers, and the end of each
+capture is compared with the cycle counts of section 2.8.
+
+In adaptive mode the sequencer writes the shadow bank without APB traffic, so
+the cases read both banks after every ``ROUND_DONE``, ``ROLLBACK`` and
+``STOP``. The checker then decides at each marker whether the bank in use
+stayed or was replaced by a content that a dump read back, taking the first
+choice that reproduces the whole segment up to the next marker exactly. The
+whole DAC stream is still compared sample by sample, and the switches found
+must agree with ``CNT_SWITCH`` and ``DPD_SWITCH.ACTIVE``. A bank that is
+switched in and replaced before any dump reads it cannot be found, and its
+samples are reported as mismatches.
 
 2.3 Coverage
 ------------
