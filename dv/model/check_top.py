@@ -321,11 +321,12 @@ def read_obs(run_dir):
     path = os.path.join(run_dir, "obs.txt")
     if not os.path.exists(path):
         return None
-    data = np.loadtxt(path, dtype=str, ndmin=2)
-    if not len(data):
+    with open(path) as handle:
+        fields = handle.read().split()
+    if len(fields) < 3:
         return None
-    return (data[:, 0].astype(np.int64), data[:, 1].astype(np.int64),
-            np.array([int(word, 16) for word in data[:, 2]], dtype=np.int64))
+    return (np.array(fields[0::3], dtype=np.int64), np.array(fields[1::3], dtype=np.int64),
+            np.array([int(word, 16) for word in fields[2::3]], dtype=np.int64))
 
 
 def word_of(value):

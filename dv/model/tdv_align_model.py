@@ -246,6 +246,13 @@ def decode(capture):
     return result
 
 
+def saturate_gain(gain):
+    """G as the register can hold it, each part saturated."""
+    high = (2 ** 15 - 1) / float(1 << GAIN_FRAC)
+    low = -(2 ** 15) / float(1 << GAIN_FRAC)
+    return complex(min(max(gain.real, low), high), min(max(gain.imag, low), high))
+
+
 def cause_text(causes):
     names = [name for bit, name in enumerate(CAUSE_NAMES) if causes >> bit & 1]
     return "+".join(names) if names else "none"
@@ -260,12 +267,12 @@ def compare_results(reference, observed):
         errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
                       f"within 2^-10")
     if "gain" in observed:
+        gain = saturate_gain(reference["gain"])
         bound = GAIN_BOUND * abs(reference["gain"])
-        if abs(reference["gain"]) < GAIN_BOUND_MIN:
+        if abs(reference["gain"]) < GAIN_BOUND_MIN or gain != reference["gain"]:
             bound += GAIN_REGISTER_STEP
-        if abs(observed["gain"] - reference["gain"]) > bound:
-            errors.append(f"G {observed['gain']:.5f}, expected {reference['gain']:.5f} within "
-                          f"{bound:.2e}")
+        if abs(observed["gain"] - gain) > bound:
+            errors.append(f"G {observed['gain']:.5f}, expected {gain:.5f} within {bound:.2e}")
     if observed.get("pwr") != reference["pwr"]:
         errors.append(f"P {observed.get('pwr')}, expected {reference['pwr']}")
     if "err" in observed:
