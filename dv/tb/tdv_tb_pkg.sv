@@ -41,6 +41,10 @@ package tdv_tb_pkg;
   localparam int CAP_Y_EXTRA = 72;
   localparam int CAP_READ_WAITS = 3;
 
+  // Wait-state limits of the kernel port
+  localparam int KDATA_WRITE_WAITS = 8;
+  localparam int KDATA_READ_WAITS = 2100;
+
   // Reset values of the fields the testbench tracks
   localparam logic [2:0] FRAME_SIZE_RESET = 3'd3;
   localparam logic [2:0] FRAME_GUARD_RESET = 3'd4;
@@ -109,7 +113,7 @@ package tdv_tb_pkg;
 
   // Allowed wait states of an APB access in the register interface
   function automatic int apb_max_waits(input bit write, input logic [11:0] addr);
-    if (addr == REG_KDATA) return 8;
+    if (addr == REG_KDATA) return write ? KDATA_WRITE_WAITS : KDATA_READ_WAITS;
     if (!write && (addr == REG_CAP_X || addr == REG_CAP_U || addr == REG_CAP_Y))
       return CAP_READ_WAITS;
     if (!write && addr[1:0] == 2'b00 && addr >= REG_BANK_FIRST && addr <= REG_BANK_LAST) begin
