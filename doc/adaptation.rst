@@ -621,13 +621,14 @@ pulses done with the number of unknowns, the trained-knot mask, the block
 exponents and the knot rejection flag. A rejected problem loads nothing.
 
 ``tdv_solver`` takes a start pulse with the number of unknowns and the
-register settings, and a start while it is busy is ignored. It holds
+register settings. It holds
 ``o_busy`` from the start, and ``o_done`` pulses with ``o_reject`` in the first
 cycle after ``o_busy`` falls. A size of 0 or above 32 is rejected at once. A
 rejected solve changes nothing that the solution read port returns. An
 accepted solve writes all 32 unknowns, and those past n read as zero. The read
 port returns unknown j one cycle after j is presented. The load port is
-written only while the solver is not busy, and a load while busy is ignored.
+written only while the solver is not busy. A start or a load while busy breaks
+this protocol, and the solver ignores it.
 Reset stops a solve and clears the solution to zero, and the loaded matrix is
 kept, so a start right after reset solves it again. The ports are listed in
 the table below.

@@ -105,6 +105,10 @@ def make_case(name, kind, m, b, lam=0, eps=0, pivot=PIVOT_DEFAULT, reset_at=0, e
         expect_reject = ratio < threshold
         margin = abs(ratio - threshold) / threshold if threshold > 0 else 1.0
         assert margin > 1e-3, f"{name}: pivot ratio too close to the threshold to judge"
+    elif abs(ratio - threshold) > 1e-9 * threshold:
+        # A ratio exactly at the threshold is set by construction, because the
+        # double-precision factor rounds it either way.
+        assert expect_reject == (ratio < threshold), f"{name}: double-precision ratio disagrees"
     case = {
         "name": name,
         "kind": kind,
@@ -197,6 +201,10 @@ def special_cases(rng):
                            random_rhs(rng, 12, 40), expect_reject=True))
     m, b = constant_envelope_gram(rng)
     cases.append(make_case("constant_envelope", "reject", m, b, expect_reject=True))
+    m = hermitian(rng, 6, 10.0, 40)
+    m[3, 3] = -m[3, 3]
+    cases.append(make_case("negative_diagonal", "reject", m, random_rhs(rng, 6, 40), 16, 256,
+                           expect_reject=True))
 
     # A good solve after the rejections, then a reset in mid-solve and a
     # start in the first cycle after it on the same loaded system
