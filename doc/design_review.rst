@@ -64,7 +64,8 @@ below with the test or run that covers each fix.
        guard.
      - Top case ``tr_review_passes_half_period``: 32 passes with exit 0 at
        every size with guard 1/128, each within a budget measured at half the
-       period plus at most seven cycles. Store geometry: ``unit_intake``.
+       period plus at most seven cycles. The measured TR time is at most 82%
+       of half the period (1K). Store geometry: ``unit_intake``.
    * - R8
      - A 32-bit significand gives about 2^-15 forward error at condition 1e4.
      - high

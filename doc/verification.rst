@@ -217,43 +217,54 @@ the model.
 
 ``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
 ``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol
-it follows and measures each symbol's TR budget from the logged events. The
-budget runs from the closing beat plus D_F to the DAC marker less L_TX. The
-last run gave the budgets below, in cycles, for
-``tr_review_passes_half_period``, where every symbol ran 32 passes with exit 0.
+it follows and measures each symbol's TR budget and TR time from the logged
+events. The budget runs from the closing beat plus D_F to the DAC marker less
+L_TX. The TR time runs from the first ``BUF_STATE`` read that shows the
+symbol's buffer in TR to the first that shows it in WAIT_OUT, with one read
+every two cycles. The last run of ``tr_review_passes_half_period`` gave the
+figures below, in cycles, with 32 passes and exit 0 on every symbol.
 
-.. list-table:: Measured TR budgets with 32 passes and guard 1/128
+.. list-table:: Measured TR time with 32 passes and guard 1/128
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 16 16 16 16 36
 
    * - N
+     - TR time
      - Budget
      - Half period
-     - Predicted 32 passes, 32 (N/16 + 41)
+     - Specified, 32 (N/16 + 41)
    * - 32768
+     - 66866
      - 132103
      - 132096
      - 66848
    * - 16384
-     - 66053
+     - 34098
+     - 66055
      - 66048
      - 34080
    * - 8192
-     - 33027
+     - 17714
+     - 33031
      - 33024
      - 17696
    * - 4096
-     - 16513
+     - 9522
+     - 16519
      - 16512
      - 9504
    * - 2048
+     - 5426
      - 8263
      - 8256
      - 5408
    * - 1024
-     - 4133
+     - 3378
+     - 4135
      - 4128
      - 3360
+
+The worst case is 1K, where 32 passes take 82% of half the period.
 
 In ``tr_review_realtime_8k`` every reduced symbol had a budget of exactly half
 the period (36,864 cycles) and ran all 16 passes. ``tr_review_kernel_reload_8k``

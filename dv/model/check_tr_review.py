@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_tr_review.py : TR pass counts and budgets of a top-level run
+# check_tr_review.py : TR pass counts, budgets and times of a top-level run
 # =============================================================================
-"""Check the TR pass count and TR budget of every symbol of a top-level run.
+"""Check the TR pass count, budget and time of every symbol of a top-level run.
 
 Usage: check_tr_review.py CASE.json RUN_DIR
 
@@ -16,53 +16,42 @@ The case's ``tr_review`` object selects the checks:
     The TR budget of every reduced symbol, from the cycle its buffer leaves
     FILL to its scheduled start, is at most that many sixteenths of the
     symbol period plus one slot.
+``tr_time``
+    Every reduced symbol has a ``wait_register`` operation on ``BUF_STATE``
+    that waits for its buffer to enter TR and one that waits for it to
+    enter WAIT_OUT, both given at the symbol's closing beat. Their end cycles
+    give the measured TR time, which must fit in half the symbol period.
 
 The budget comes from the events the testbench logs: the closing beat plus
 D_F gives the fill-done time, and the DAC marker less L_TX the start. The
 table also lists the pass time that the architecture specification predicts
-(N/16 + 41 cycles a pass) for comparison with the budget.
+(N/16 + 41 cycles a pass). The measured TR time is exact to the polling
+interval, one read every two cycles with ``poll`` 0.
 """
 
 import json
 import os
 import sys
 
-from check_top import timing_constants
+from check_top import is_transfer, read_events, timing_constants
 
 TR_STAT0 = 0x060
+BUF_STATE = 0x02C
+STATE_BITS = 4
+STATE_MASK = 0x7
+STATE_TR = 3
+STATE_WAIT_OUT = 4
 EXIT_COUNT = 0
 EXIT_SKIPPED = 3
 SLOT_CYCLES = 8
 PASS_OVERHEAD = 41
 
 
-def read_events(run_dir):
-    inlast, markers, transfers = [], [], []
-    with open(os.path.join(run_dir, "events.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if not fields:
-                continue
-            if fields[0] == "inlast":
-                inlast.append(int(fields[2]))
-            elif fields[0] == "marker":
-                markers.append(int(fields[2]))
-            elif fields[0] == "apb":
-                transfers.append({"cycle": int(fields[1]), "write": fields[2] == "W",
-                                  "addr": int(fields[3], 16), "data": int(fields[4], 16),
-                                  "pslverr": int(fields[5])})
-            elif fields[0] == "reset":
-                raise ValueError("runs with a reset are not supported")
-    return inlast, markers, transfers
-
-
-def stat_reads(expected, transfers):
-    """TR_STAT0 reads paired with the symbol they describe."""
-    operations = expected["apb"]
+def stat_reads(expected, transfers, closed):
+    """TR_STAT0 reads paired with the symbol they follow."""
+    operations = [operation for operation in expected["apb"] if is_transfer(operation)]
     if len(operations) != len(transfers):
         raise ValueError(f"{len(transfers)} APB transfers logged, {len(operations)} expected")
-    closed = [symbol for symbol in expected["symbols"]
-              if symbol["valid"] and symbol["closing_line"] is not None]
     reads = {}
     for operation, transfer in zip(operations, transfers):
         if operation["write"] or operation["addr"] != TR_STAT0 or transfer["pslverr"]:
@@ -73,6 +62,27 @@ def stat_reads(expected, transfers):
     return reads
 
 
+def state_waits(expected, op_end, closed):
+    """End cycles of the TR and WAIT_OUT waits of each symbol."""
+    waits = {}
+    for operation in expected["apb"]:
+        if operation.get("kind") != "wait_register" or operation["addr"] != BUF_STATE:
+            continue
+        symbol = next((item for item in closed if item["closing_line"] == operation["at_beat"]),
+                      None)
+        if symbol is None:
+            continue
+        buffer = next((index for index in range(3)
+                       if operation["mask"] == STATE_MASK << (STATE_BITS * index)), None)
+        if buffer is None:
+            continue
+        state = operation["value"] >> (STATE_BITS * buffer)
+        end = op_end.get(operation["index"])
+        if state in (STATE_TR, STATE_WAIT_OUT) and end is not None:
+            waits.setdefault(symbol["index"], {})[state] = end
+    return waits
+
+
 def main(argv):
     if len(argv) != 3:
         print("usage: check_tr_review.py CASE.json RUN_DIR", file=sys.stderr)
@@ -81,49 +91,60 @@ def main(argv):
         options = json.load(handle).get("tr_review", {})
     run_dir = argv[2]
     name = os.path.basename(os.path.normpath(run_dir))
-    errors = []
+    tag = f"{name} TR statistics"
 
     try:
         with open(os.path.join(run_dir, "expected.json")) as handle:
             expected = json.load(handle)
-        inlast, markers, transfers = read_events(run_dir)
-        reads = stat_reads(expected, transfers)
+        segments = read_events(run_dir)
+        if len(segments) != 1:
+            raise ValueError("runs with a reset are not supported")
+        events = segments[0]
+        closed = [symbol for symbol in expected["symbols"]
+                  if symbol["valid"] and symbol["closing_line"] is not None]
+        reads = stat_reads(expected, events["apb"], closed)
+        waits = state_waits(expected, events["op_end"], closed)
     except (OSError, ValueError, KeyError) as problem:
-        print(f"FAIL {name} TR statistics: {problem}")
+        print(f"FAIL {tag}: {problem}")
         return 1
 
     constants = timing_constants()
     fill_delay, latency = constants["D_F"], constants["L_TX"]
     if fill_delay is None or latency is None:
-        print(f"FAIL {name} TR statistics: D_F or L_TX missing from the specification")
+        print(f"FAIL {tag}: D_F or L_TX missing from the specification")
         return 1
     if expected["config"].get("dac_ready_pct", 100) != 100:
-        print(f"FAIL {name} TR statistics: budgets need a DAC that is always ready")
+        print(f"FAIL {tag}: budgets need a DAC that is always ready")
         return 1
 
     symbols = [symbol for symbol in expected["symbols"] if symbol["valid"]]
+    inlast = [stamp for _, stamp in events["inlast"]]
+    markers = [stamp for _, stamp in events["marker"]]
     if len(inlast) != len(symbols) or len(markers) != len(symbols):
-        print(f"FAIL {name} TR statistics: {len(inlast)} closing beats and {len(markers)} "
-              f"markers logged, {len(symbols)} symbols sent")
+        print(f"FAIL {tag}: {len(inlast)} closing beats and {len(markers)} markers logged, "
+              f"{len(symbols)} symbols sent")
         return 1
 
     # Per-symbol table
+    errors = []
     limit = options.get("budget_max_sixteenths")
-    print(f"{'symbol':>6} {'N':>6} {'G':>5} {'fill done':>10} {'start':>10} {'budget':>8} "
-          f"{'half T':>8} {'passes':>6} {'exit':>4} {'predicted':>9}")
+    print(f"{'symbol':>6} {'N':>6} {'G':>5} {'budget':>8} {'half T':>8} {'passes':>6} "
+          f"{'exit':>4} {'TR time':>8} {'predicted':>9}")
     for position, symbol in enumerate(symbols):
         n, g = symbol["n_points"], symbol["g_points"]
-        fill_done = inlast[position] + fill_delay
-        start = markers[position] - latency
-        budget = start - fill_done
+        budget = (markers[position] - latency) - (inlast[position] + fill_delay)
         half_period = 4 * (n + g)
         stat = reads.get(symbol["index"])
         passes = None if stat is None else stat & 0x3F
         exit_code = None if stat is None else (stat >> 8) & 3
-        pass_time = symbol["tr_passes"] * (n // 16 + PASS_OVERHEAD) if symbol["tr_run"] else 0
-        print(f"{symbol['index']:>6} {n:>6} {g:>5} {fill_done:>10} {start:>10} {budget:>8} "
-              f"{half_period:>8} {'-' if passes is None else passes:>6} "
-              f"{'-' if exit_code is None else exit_code:>4} {pass_time:>9}")
+        predicted = symbol["tr_passes"] * (n // 16 + PASS_OVERHEAD) if symbol["tr_run"] else 0
+        ends = waits.get(symbol["index"], {})
+        measured = None
+        if STATE_TR in ends and STATE_WAIT_OUT in ends:
+            measured = ends[STATE_WAIT_OUT] - ends[STATE_TR]
+        print(f"{symbol['index']:>6} {n:>6} {g:>5} {budget:>8} {half_period:>8} "
+              f"{'-' if passes is None else passes:>6} {'-' if exit_code is None else exit_code:>4} "
+              f"{'-' if measured is None else measured:>8} {predicted:>9}")
 
         label = f"symbol {symbol['index']}"
         if options.get("full_passes"):
@@ -139,13 +160,19 @@ def main(argv):
             if budget > allowed:
                 errors.append(f"{label}: TR budget {budget} cycles exceeds {allowed}, so the case "
                               f"does not hold TR to {limit} sixteenths of the period")
+        if options.get("tr_time") and symbol["tr_run"]:
+            if measured is None:
+                errors.append(f"{label}: no TR and WAIT_OUT waits on its buffer")
+            elif measured > half_period:
+                errors.append(f"{label}: TR took {measured} cycles, half the period is "
+                              f"{half_period}")
 
     if errors:
         for text in errors[1:]:
             print(f"  {text}")
-        print(f"FAIL {name} TR statistics: {errors[0]}")
+        print(f"FAIL {tag}: {errors[0]}")
         return 1
-    print(f"PASS {name} TR statistics")
+    print(f"PASS {tag}")
     return 0
 
 
