@@ -231,6 +231,10 @@ CASES = [
          gain=1.0, phase=0.0, clip_limit=3, clipped=3, clip_outside=True),
     dict(name="reject_bank", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
          gain=1.0, phase=0.0, bank_change=True),
+    dict(name="clamp_low", cap_len=2048, corr_len=2048, coarse=12, delay=-0.8,
+         gain=1.15, phase=45.0),
+    dict(name="clamp_high", cap_len=16384, corr_len=1024, coarse=16, delay=64.3,
+         gain=1.0, phase=-60.0),
 ]
 
 
