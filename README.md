@@ -104,3 +104,4 @@ yet built.
 | Layout not run | `make pnr` is not yet written |
 | Coverage and formal not in CI | they run by `make coverage` and `make formal` and join CI once the adaptation units run at the top level |
 | `KDATA` reads return zero | the kernel store has no read port |
+| Top case `tr_review_kernel_reload_8k` fails | a `KDATA` write that finds the kernel write queue full waits until the TR sweep in progress ends (506 wait states at 8K), while the interface specification allows 8; every symbol is still bit-exact |
