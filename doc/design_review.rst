@@ -45,7 +45,7 @@ below with the test or run that covers each fix.
      - Top case ``tr_review_kernel_reload_8k``: writes refused while the slot
        is valid and while busy, reload while another slot's symbol runs TR,
        every symbol bit-exact. Known failing, because a ``KDATA`` write waits
-       up to 505 cycles during a sweep. Also ``tr_kernel_reload`` and
+       up to 506 cycles during a sweep. Also ``tr_kernel_reload`` and
        ``unit_regs``.
    * - R5
      - A 32K size change, or two 32K symbol types, needs two 32K kernels in an

@@ -270,7 +270,7 @@ In ``tr_review_realtime_8k`` every reduced symbol had a budget of exactly half
 the period (36,864 cycles) and ran all 16 passes. ``tr_review_kernel_reload_8k``
 compares every symbol bit-exact but fails on the wait-state rule, because a
 ``KDATA`` write that finds the queue full waits until the sweep in progress
-ends (505 cycles at 8K). It is listed in ``dv/tests/known_failing.txt``.
+ends (506 wait states at 8K). It is listed in ``dv/tests/known_failing.txt``.
 
 The capture cases read the results and both capture memories back and compare
 them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
