@@ -1,0 +1,300 @@
+// =============================================================================
+// tb_tdv_regress.sv : regression accumulator unit testbench
+// =============================================================================
+module tb_tdv_regress;
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+
+  localparam int MAX_SAMPLES = CAP_MAX;
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam int RESET_CYCLES = 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock and cycle count
+  // ---------------------------------------------------------------------------
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #6.836 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  logic                            start;
+  problem_e                        problem;
+  dpd_bank_t                       work;
+  logic        [    CAP_LEN_W-1:0] cap_len;
+  logic        [ KNOT_COUNT_W-1:0] min_count;
+  logic        [UNKNOWN_CNT_W-1:0] min_occupied;
+  logic                            busy;
+  logic                            done;
+  logic                            knot_reject;
+  logic        [UNKNOWN_CNT_W-1:0] size;
+  logic        [    NUM_KNOTS-1:0] trained;
+  logic signed [    BFP_EXP_W-1:0] col_exp      [MAX_UNKNOWNS];
+  logic signed [    BFP_EXP_W-1:0] rhs_exp;
+  logic                            replay_start;
+  logic                            replay_valid;
+  logic                            replay_ready;
+  replay_t                         replay;
+  logic                            load_en;
+  logic                            load_rhs;
+  logic        [UNKNOWN_IDX_W-1:0] load_row;
+  logic        [UNKNOWN_IDX_W-1:0] load_col;
+  cgram_t                          load_data;
+
+  tdv_regress u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_start            (start),
+      .i_problem          (problem),
+      .i_work             (work),
+      .i_cap_len          (cap_len),
+      .i_knot_min_count   (min_count),
+      .i_knot_min_occupied(min_occupied),
+      .o_busy             (busy),
+      .o_done             (done),
+      .o_knot_reject      (knot_reject),
+      .o_size             (size),
+      .o_trained          (trained),
+      .o_col_exp          (col_exp),
+      .o_rhs_exp          (rhs_exp),
+      .o_replay_start     (replay_start),
+      .i_replay_valid     (replay_valid),
+      .o_replay_ready     (replay_ready),
+      .i_replay           (replay),
+      .o_load_en          (load_en),
+      .o_load_rhs         (load_rhs),
+      .o_load_row         (load_row),
+      .o_load_col         (load_col),
+      .o_load_data        (load_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case files
+  // ---------------------------------------------------------------------------
+  string base;
+  int    cfg_problem;
+  int    cfg_cap_len;
+  int    cfg_min_count;
+  int    cfg_min_occupied;
+  int    cfg_gap;
+  int    cfg_reset_at;
+  int    cfg_seed;
+  int    z_i              [MAX_SAMPLES];
+  int    z_q              [MAX_SAMPLES];
+  int    x_i              [MAX_SAMPLES];
+  int    x_q              [MAX_SAMPLES];
+  int    u_i              [MAX_SAMPLES];
+  int    u_q              [MAX_SAMPLES];
+  int    bank_words       [ BANK_WORDS];
+  int    errors;
+
+  task automatic fail(input string text);
+    $display("FAIL tb_tdv_regress: %s (cycle %0d)", text, cycle);
+    errors++;
+  endtask
+
+  task automatic read_case();
+    int handle;
+    int count;
+    handle = $fopen({base, ".cfg"}, "r");
+    if (handle == 0) $fatal(1, "FAIL tb_tdv_regress: cannot open %s.cfg", base);
+    count = $fscanf(
+        handle,
+        "%d %d %d %d %d %d %d",
+        cfg_problem,
+        cfg_cap_len,
+        cfg_min_count,
+        cfg_min_occupied,
+        cfg_gap,
+        cfg_reset_at,
+        cfg_seed
+    );
+    if (count != 7) $fatal(1, "FAIL tb_tdv_regress: bad settings line");
+    $fclose(handle);
+
+    handle = $fopen({base, ".replay"}, "r");
+    if (handle == 0) $fatal(1, "FAIL tb_tdv_regress: cannot open %s.replay", base);
+    for (int n = 0; n < cfg_cap_len; n++) begin
+      count = $fscanf(handle, "%d %d %d %d %d %d", z_i[n], z_q[n], x_i[n], x_q[n], u_i[n], u_q[n]);
+      if (count != 6) $fatal(1, "FAIL tb_tdv_regress: short replay file");
+    end
+    $fclose(handle);
+
+    handle = $fopen({base, ".bank"}, "r");
+    if (handle == 0) $fatal(1, "FAIL tb_tdv_regress: cannot open %s.bank", base);
+    for (int k = 0; k < BANK_WORDS; k++) begin
+      count = $fscanf(handle, "%d", bank_words[k]);
+      if (count != 1) $fatal(1, "FAIL tb_tdv_regress: short bank file");
+    end
+    $fclose(handle);
+  endtask
+
+  function automatic dpd_bank_t bank_from_words();
+    dpd_bank_t result;
+    for (int t = 0; t < FIR_TAPS; t++) begin
+      result.h_in[t].i  = COEF_W'(bank_words[BANK_HIN_BASE+2*t]);
+      result.h_in[t].q  = COEF_W'(bank_words[BANK_HIN_BASE+2*t+1]);
+      result.h_out[t].i = COEF_W'(bank_words[BANK_HOUT_BASE+2*t]);
+      result.h_out[t].q = COEF_W'(bank_words[BANK_HOUT_BASE+2*t+1]);
+    end
+    for (int k = 0; k < NUM_KNOTS; k++) begin
+      result.knot[k].i = COEF_W'(bank_words[BANK_KNOT_BASE+2*k]);
+      result.knot[k].q = COEF_W'(bank_words[BANK_KNOT_BASE+2*k+1]);
+    end
+    result.knot_scale = KNOT_SCALE_W'(bank_words[BANK_SCALE_IDX]);
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Replay source
+  // ---------------------------------------------------------------------------
+  // Valid drops at random, and the stalled beat holds its data until taken.
+  logic pass_active;
+  int   pass_index;
+  int   passes;
+
+  function automatic replay_t beat(input int n);
+    replay_t result;
+    result.z.i   = Z_W'(z_i[n]);
+    result.z.q   = Z_W'(z_q[n]);
+    result.x.i   = SAMPLE_W'(x_i[n]);
+    result.x.q   = SAMPLE_W'(x_q[n]);
+    result.u.i   = SAMPLE_W'(u_i[n]);
+    result.u.q   = SAMPLE_W'(u_q[n]);
+    result.first = n == 0;
+    result.last  = n == cfg_cap_len - 1;
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_active = 1'b0;
+      replay_valid <= 1'b0;
+      replay       <= replay_t'({$urandom, $urandom, $urandom});
+      if (replay_ready) fail("replay ready in reset");
+    end else begin
+      if (replay_valid && replay_ready) begin
+        pass_index++;
+        if (pass_index == cfg_cap_len) begin
+          pass_active = 1'b0;
+        end
+      end
+      if (replay_start) begin
+        if (pass_active) fail("new replay pass requested before the last triple");
+        pass_active = 1'b1;
+        pass_index  = 0;
+        passes++;
+      end
+      if (pass_active && (replay_valid && !replay_ready)) begin
+        replay_valid <= 1'b1;
+      end else if (pass_active && $urandom_range(99) >= cfg_gap) begin
+        replay_valid <= 1'b1;
+        replay       <= beat(pass_index);
+      end else begin
+        replay_valid <= 1'b0;
+        replay       <= replay_t'({$urandom, $urandom, $urandom});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Solver storage model
+  // ---------------------------------------------------------------------------
+  string                    loads  [$];
+  logic signed [GRAM_W-1:0] load_i;
+  logic signed [GRAM_W-1:0] load_q;
+
+  assign load_i = load_data[GRAM_W-1:0];
+  assign load_q = load_data[2*GRAM_W-1:GRAM_W];
+
+  always @(posedge clk) begin
+    if (rst_n && load_en) begin
+      loads.push_back($sformatf(
+                      "load %0d %0d %0d %0d %0d", load_rhs, load_row, load_col, load_i, load_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  task automatic write_result();
+    int handle;
+    handle = $fopen({base, ".result"}, "w");
+    $fdisplay(handle, "done %0d %0d %08x %0d", knot_reject, size, trained, rhs_exp);
+    for (int j = 0; j < MAX_UNKNOWNS; j++) begin
+      $fdisplay(handle, "exp %0d %0d", j, col_exp[j]);
+    end
+    foreach (loads[k]) begin
+      $fdisplay(handle, "%s", loads[k]);
+    end
+    $fclose(handle);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    passes = 0;
+    if (!$value$plusargs("case=%s", base)) $fatal(1, "FAIL tb_tdv_regress: no +case");
+    read_case();
+    void'($urandom(cfg_seed));
+    work         = bank_from_words();
+    problem      = problem_e'(cfg_problem);
+    cap_len      = CAP_LEN_W'(cfg_cap_len);
+    min_count    = KNOT_COUNT_W'(cfg_min_count);
+    min_occupied = UNKNOWN_CNT_W'(cfg_min_occupied);
+    start        = 1'b0;
+    rst_n        = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+
+    // Reset in the middle of a pass, then start in the first cycle after it
+    if (cfg_reset_at > 0) begin
+      wait (cycle >= longint'(cfg_reset_at));
+      @(posedge clk);
+      if (!replay_ready) fail("reset point is not inside a replay pass");
+      rst_n <= 1'b0;
+      repeat (RESET_CYCLES) @(posedge clk);
+      loads.delete();
+      rst_n <= 1'b1;
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      #1;
+      if (!busy) fail("start in the first cycle after reset was not taken");
+    end
+
+    while (!done) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog");
+        $finish;
+      end
+    end
+    write_result();
+    @(posedge clk);
+    if (done) fail("done longer than one cycle");
+    @(posedge clk);
+    if (busy) fail("busy after done");
+    $display("tb_tdv_regress: %s passes %0d loads %0d cycles %0d", base, passes, loads.size(),
+             cycle);
+    if (errors == 0) begin
+      $display("tb_tdv_regress: run complete");
+    end
+    $finish;
+  end
+
+endmodule

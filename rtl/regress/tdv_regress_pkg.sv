@@ -1,0 +1,116 @@
+// =============================================================================
+// tdv_regress_pkg.sv : regression accumulator types and formats
+// =============================================================================
+package tdv_regress_pkg;
+
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Column formats
+  // ---------------------------------------------------------------------------
+  localparam int LANE_W = 22;  // lane input (a or D), 19 fraction bits
+  localparam int LANE_FRAC = 19;
+  localparam int RAW_W = 46;  // column value before scaling, 35 fraction bits
+  localparam int RAW_FRAC = COEF_FRAC + LANE_FRAC;
+  localparam int MANT_W = 16;  // column mantissa
+  localparam int SHIFT_W = 5;  // mantissa shift, 0 to RAW_W - MANT_W
+  localparam int WEIGHT_W = 17;  // hat weight, 0 to 2^16
+  localparam int POS_W = 18;  // knot position, 5 integer and 13 fraction bits
+  localparam int POS_FRAC = 13;
+  localparam int NU_W = 18;  // v / r, 16 fraction bits
+  localparam int NU_FRAC = 16;
+  localparam int SLOPE_W = 20;  // g = d pos nu, 14 fraction bits
+  localparam int SLOPE_FRAC = 14;
+  localparam int RHO_W = 20;  // Re(conj(nu) dv), 17 fraction bits
+  localparam int RHO_FRAC = 17;
+  localparam int DELTA_W = COEF_W + 1;
+  localparam int H1_W = COEF_W + 4;  // sum of |h_i| + |h_q| over the taps
+  localparam int BOUND_W = H1_W + LANE_W;
+  localparam int MAX_W = LANE_W;  // largest part of a or w
+  localparam int SEG_W = $clog2(NUM_KNOTS);
+
+  // ---------------------------------------------------------------------------
+  // Pass geometry
+  // ---------------------------------------------------------------------------
+  localparam int NUM_ACC = 8;  // accumulators, one Gram or cross entry each
+  localparam int ACC_IDX_W = $clog2(NUM_ACC);
+  localparam int NUM_LANES = 4;
+  localparam int TAP_IDX_W = $clog2(FIR_TAPS);
+  localparam int PAIR_ENTRIES = 5;  // Gram and cross entries of one h_in tap
+  localparam int HIN_UNKNOWNS = 2 * FIR_TAPS;
+
+  typedef struct packed {
+    logic signed [LANE_W-1:0] q;
+    logic signed [LANE_W-1:0] i;
+  } clane_t;
+
+  typedef struct packed {
+    logic signed [RAW_W-1:0] q;
+    logic signed [RAW_W-1:0] i;
+  } craw_t;
+
+  typedef struct packed {
+    logic signed [MANT_W-1:0] q;
+    logic signed [MANT_W-1:0] i;
+  } cmant_t;
+
+  typedef struct packed {
+    logic signed [DELTA_W-1:0] q;
+    logic signed [DELTA_W-1:0] i;
+  } cdelta_t;
+
+  typedef struct packed {
+    logic signed [NU_W-1:0] q;
+    logic signed [NU_W-1:0] i;
+  } cnu_t;
+
+  typedef struct packed {
+    logic signed [SLOPE_W-1:0] q;
+    logic signed [SLOPE_W-1:0] i;
+  } cslope_t;
+
+  typedef struct packed {
+    logic signed [DPD_INT_W-1:0] q;
+    logic signed [DPD_INT_W-1:0] i;
+  } cint_t;
+
+  // Where an operand of an accumulator comes from
+  typedef enum logic [1:0] {
+    SRC_KNOT   = 2'd0,
+    SRC_TAP    = 2'd1,
+    SRC_LANE   = 2'd2,
+    SRC_TARGET = 2'd3
+  } source_e;
+
+  typedef struct packed {
+    source_e            source;
+    logic [SEG_W-1:0]   index;   // knot, w tap or lane
+    logic [SHIFT_W-1:0] shift;
+  } operand_t;
+
+  // One accumulator's entry for a pass
+  typedef struct packed {
+    logic                     valid;
+    logic                     rhs;
+    logic [UNKNOWN_IDX_W-1:0] row;
+    logic [UNKNOWN_IDX_W-1:0] col;
+    operand_t                 left;   // conjugated
+    operand_t                 right;
+  } slot_t;
+
+  // Per-sample values of the post-inverse, all for one sample n
+  typedef struct packed {
+    logic                sum;    // n is at or past HISTORY
+    zsample_t            z;
+    cint_t               v;
+    logic [SEG_W-1:0]    seg;
+    logic [WEIGHT_W-1:0] frac;
+    ccoef_t              gain;
+    cslope_t             slope;
+    cnu_t                nu;
+    cint_t               w;
+    csample_t            u;
+  } inverse_t;
+
+endpackage
