@@ -12,4 +12,5 @@ rtl/common/tdv_div.sv
 -f rtl/regs/regs.f
 -f rtl/solver/solver.f
 -f rtl/align/align.f
+-f rtl/regress/regress.f
 rtl/top/tdv_top.sv
