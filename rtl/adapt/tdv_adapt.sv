@@ -154,6 +154,7 @@ module tdv_adapt
   logic                             evt_check_failed_r;
 
   logic                             adaptive;
+  logic                             command_capture;
   logic                             halt;
   logic                             capture_free;
   logic                             capture_accepted;
@@ -181,8 +182,8 @@ module tdv_adapt
   assign write_allow      = adaptive && !stop_r && !i_cmd_stop && !i_bank_locked[write_target];
   assign own_switch_wait  = state_r == SEQ_SWITCH_WAIT || state_r == SEQ_ROLLBACK_WAIT;
   assign load             = state_r == SEQ_COPY;
-  assign last_round       = ROUNDS_W'(round_r + 1'b1) >= i_cfg.rounds;
-  assign fail_limit       = ITERS_W'(fail_r + 1'b1) >= i_cfg.check_reject_limit;
+  assign last_round       = round_r + 1'b1 >= i_cfg.rounds;
+  assign fail_limit       = fail_r + 1'b1 >= i_cfg.check_reject_limit;
 
   // Settling after a switch, summed ahead of use
   always_ff @(posedge i_clk) begin
@@ -241,8 +242,6 @@ module tdv_adapt
           fail_nxt         = '0;
           final_nxt        = 1'b0;
           check_failed_nxt = 1'b0;
-        end else if (i_cmd_capture && capture_free) begin
-          capture_start_nxt = 1'b1;
         end
       end
 
@@ -392,7 +391,7 @@ module tdv_adapt
 
       SEQ_UPDATE: begin
         if (coef_done) begin
-          if (ITERS_W'(iter_r + 1'b1) < i_cfg.iters) begin
+          if (iter_r + 1'b1 < i_cfg.iters) begin
             iter_nxt          = iter_r + 1'b1;
             state_nxt         = SEQ_REGRESS;
             regress_start_nxt = 1'b1;
@@ -587,7 +586,8 @@ module tdv_adapt
       .o_sol_idx     (o_sol_idx),
       .i_sol         (i_sol),
       .i_damp_start  (damp_start_r),
-      .i_live        (i_banks[live_bank_r]),
+      .i_banks       (i_banks),
+      .i_live_bank   (live_bank_r),
       .i_damping     (i_cfg.damping),
       .o_done        (coef_done),
       .o_work        (o_work)
@@ -657,24 +657,27 @@ module tdv_adapt
     endcase
   end
 
-  assign o_switch_req         = switch_req_r;
-  assign o_capture_start      = capture_start_r;
-  assign o_regress_start      = regress_start_r;
-  assign o_problem            = problem_r;
-  assign o_solver_start       = solver_start_r;
-  assign o_solver_size        = size_r;
-  assign o_round_count        = round_r;
-  assign o_busy               = state_r != SEQ_IDLE;
-  assign o_unchecked          = unchecked_r;
-  assign o_prev_bank          = prev_bank_r;
-  assign o_evt_capture_done   = evt_capture_done_r;
+  assign o_switch_req = switch_req_r;
+  // A software capture starts in the cycle its command completes, so a
+  // readback that follows the command already finds the memories busy.
+  assign command_capture = state_r == SEQ_IDLE && i_cmd_capture && !i_cmd_start && capture_free;
+  assign o_capture_start = capture_start_r || command_capture;
+  assign o_regress_start = regress_start_r;
+  assign o_problem = problem_r;
+  assign o_solver_start = solver_start_r;
+  assign o_solver_size = size_r;
+  assign o_round_count = round_r;
+  assign o_busy = state_r != SEQ_IDLE;
+  assign o_unchecked = unchecked_r;
+  assign o_prev_bank = prev_bank_r;
+  assign o_evt_capture_done = evt_capture_done_r;
   assign o_evt_capture_reject = evt_capture_reject_r;
-  assign o_evt_knot_reject    = evt_knot_reject_r;
-  assign o_evt_solver_reject  = evt_solver_reject_r;
-  assign o_evt_round_done     = evt_round_done_r;
-  assign o_evt_rollback       = evt_rollback_r;
-  assign o_evt_adapt_done     = evt_adapt_done_r;
-  assign o_evt_check_failed   = evt_check_failed_r;
+  assign o_evt_knot_reject = evt_knot_reject_r;
+  assign o_evt_solver_reject = evt_solver_reject_r;
+  assign o_evt_round_done = evt_round_done_r;
+  assign o_evt_rollback = evt_rollback_r;
+  assign o_evt_adapt_done = evt_adapt_done_r;
+  assign o_evt_check_failed = evt_check_failed_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -23,9 +23,10 @@ module tdv_adapt_coef
     input  csolution_t                      i_sol,
 
     // Damping against the live bank
-    input logic                      i_damp_start,
-    input dpd_bank_t                 i_live,
-    input logic      [DAMPING_W-1:0] i_damping,
+    input logic                          i_damp_start,
+    input dpd_bank_t [DPD_NUM_BANKS-1:0] i_banks,
+    input logic                          i_live_bank,
+    input logic      [    DAMPING_W-1:0] i_damping,
 
     output logic      o_done,
     output dpd_bank_t o_work
@@ -50,8 +51,8 @@ module tdv_adapt_coef
   localparam int HIN_LAST = 2 * FIR_TAPS - 1;
   localparam int UPDATE_DEPTH = 5;
 
-  localparam logic signed [COEF_W-1:0] COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
-  localparam logic signed [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
+  localparam logic signed [COEF_W-1:0] COEF_MAX = $signed({1'b0, {(COEF_W - 1) {1'b1}}});
+  localparam logic signed [COEF_W-1:0] COEF_MIN = $signed({1'b1, {(COEF_W - 1) {1'b0}}});
 
   typedef logic [BANK_INDEX_W-1:0] word_idx_t;
 
@@ -62,16 +63,16 @@ module tdv_adapt_coef
     if (value < WIDE_W'(COEF_MIN)) begin
       return COEF_MIN;
     end
-    return value[COEF_W-1:0];
+    return $signed(value[COEF_W-1:0]);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Bank views as word arrays
   // ---------------------------------------------------------------------------
-  logic signed [      COEF_W-1:0] work_r   [COEF_WORDS];
+  logic signed [      COEF_W-1:0] work_r   [   COEF_WORDS];
   logic        [KNOT_SCALE_W-1:0] scale_r;
-  logic signed [      COEF_W-1:0] load_word[COEF_WORDS];
-  logic signed [      COEF_W-1:0] live_word[COEF_WORDS];
+  logic signed [      COEF_W-1:0] load_word[   COEF_WORDS];
+  logic signed [      COEF_W-1:0] live_word[DPD_NUM_BANKS] [COEF_WORDS];
 
   for (genvar t = 0; t < FIR_TAPS; t++) begin : g_tap
     assign o_work.h_in[t].i  = work_r[BANK_HIN_BASE+2*t];
@@ -84,10 +85,14 @@ module tdv_adapt_coef
     assign load_word[BANK_HOUT_BASE+2*t]   = i_load_bank.h_out[t].i;
     assign load_word[BANK_HOUT_BASE+2*t+1] = i_load_bank.h_out[t].q;
 
-    assign live_word[BANK_HIN_BASE+2*t]    = i_live.h_in[t].i;
-    assign live_word[BANK_HIN_BASE+2*t+1]  = i_live.h_in[t].q;
-    assign live_word[BANK_HOUT_BASE+2*t]   = i_live.h_out[t].i;
-    assign live_word[BANK_HOUT_BASE+2*t+1] = i_live.h_out[t].q;
+    assign live_word[0][BANK_HIN_BASE+2*t] = i_banks[0].h_in[t].i;
+    assign live_word[1][BANK_HIN_BASE+2*t] = i_banks[1].h_in[t].i;
+    assign live_word[0][BANK_HIN_BASE+2*t+1] = i_banks[0].h_in[t].q;
+    assign live_word[1][BANK_HIN_BASE+2*t+1] = i_banks[1].h_in[t].q;
+    assign live_word[0][BANK_HOUT_BASE+2*t] = i_banks[0].h_out[t].i;
+    assign live_word[1][BANK_HOUT_BASE+2*t] = i_banks[1].h_out[t].i;
+    assign live_word[0][BANK_HOUT_BASE+2*t+1] = i_banks[0].h_out[t].q;
+    assign live_word[1][BANK_HOUT_BASE+2*t+1] = i_banks[1].h_out[t].q;
   end
 
   for (genvar k = 0; k < NUM_KNOTS; k++) begin : g_knot
@@ -97,8 +102,10 @@ module tdv_adapt_coef
     assign load_word[BANK_KNOT_BASE+2*k] = i_load_bank.knot[k].i;
     assign load_word[BANK_KNOT_BASE+2*k+1] = i_load_bank.knot[k].q;
 
-    assign live_word[BANK_KNOT_BASE+2*k] = i_live.knot[k].i;
-    assign live_word[BANK_KNOT_BASE+2*k+1] = i_live.knot[k].q;
+    assign live_word[0][BANK_KNOT_BASE+2*k] = i_banks[0].knot[k].i;
+    assign live_word[1][BANK_KNOT_BASE+2*k] = i_banks[1].knot[k].i;
+    assign live_word[0][BANK_KNOT_BASE+2*k+1] = i_banks[0].knot[k].q;
+    assign live_word[1][BANK_KNOT_BASE+2*k+1] = i_banks[1].knot[k].q;
   end
 
   assign o_work.knot_scale = scale_r;
@@ -297,6 +304,15 @@ module tdv_adapt_coef
   assign damp_shifted = damp_sum >>> DAMP_SHIFT;
   assign damp_word = saturate(WIDE_W'(damp_shifted));
 
+  // Word first, then bank, to keep the bank select off the wide mux
+  logic signed [COEF_W-1:0] live_select[DPD_NUM_BANKS];
+
+  always_comb begin
+    for (int b = 0; b < DPD_NUM_BANKS; b++) begin
+      live_select[b] = live_word[b][damp_idx_r];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d1_valid_r   <= 1'b0;
@@ -315,7 +331,7 @@ module tdv_adapt_coef
       d1_valid_r   <= damping_r;
       d1_word_r    <= damp_idx_r;
       d1_work_r    <= work_r[damp_idx_r];
-      d1_live_r    <= live_word[damp_idx_r];
+      d1_live_r    <= live_select[i_live_bank];
 
       d2_valid_r   <= d1_valid_r;
       d2_word_r    <= d1_word_r;
@@ -384,7 +400,7 @@ module tdv_adapt_coef
         MODE_FIND: begin
           for (int k = 0; k < NUM_KNOTS; k++) begin
             if (i_trained[k]) begin
-              highest_r <= ITEM_W'(k);
+              highest_r <= ITEM_W'(unsigned'(k));
             end
           end
           mode_r <= MODE_EXTEND;
@@ -444,7 +460,7 @@ module tdv_adapt_coef
         work_r[d3_word_r] <= damp_word;
       end
       if (mode_r == MODE_DAMP && !damping_r) begin
-        scale_r <= i_live.knot_scale;
+        scale_r <= i_banks[i_live_bank].knot_scale;
       end
     end
   end

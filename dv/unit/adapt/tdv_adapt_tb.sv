@@ -21,8 +21,8 @@ module tdv_adapt_tb;
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #5 clk = ~clk;
@@ -31,56 +31,56 @@ module tdv_adapt_tb;
   // ---------------------------------------------------------------------------
   // DUT connections
   // ---------------------------------------------------------------------------
-  adapt_cfg_t                                cfg;
-  dpd_mode_e                                 mode = DPD_ADAPTIVE;
-  logic                                      cmd_start = 1'b0;
-  logic                                      cmd_stop = 1'b0;
-  logic                                      cmd_capture = 1'b0;
-  dpd_bank_t   [    DPD_NUM_BANKS-1:0]       banks;
-  logic                                      active_bank;
-  logic        [    DPD_NUM_BANKS-1:0]       bank_locked;
-  logic                                      switch_done;
-  logic                                      switch_timeout;
-  logic                                      sw_wr_en = 1'b0;
-  logic                                      sw_wr_bank = 1'b0;
-  logic                                      coef_wr_en;
-  logic                                      coef_wr_bank;
-  logic        [     BANK_INDEX_W-1:0]       coef_wr_index;
-  logic        [      COEF_DATA_W-1:0]       coef_wr_data;
-  logic                                      switch_req;
-  logic                                      capture_start;
-  logic                                      capture_busy;
-  logic                                      capture_done;
-  capture_result_t                           capture_result;
-  logic                                      read_active = 1'b0;
-  logic                                      regress_start;
-  problem_e                                  problem;
-  dpd_bank_t                                 work;
-  logic                                      regress_done;
-  logic                                      knot_reject;
-  logic        [    UNKNOWN_CNT_W-1:0]       regress_size;
-  logic        [        NUM_KNOTS-1:0]       trained;
-  logic signed [        BFP_EXP_W-1:0]       col_exp          [MAX_UNKNOWNS];
-  logic signed [        BFP_EXP_W-1:0]       rhs_exp;
-  logic                                      solver_start;
-  logic        [    UNKNOWN_CNT_W-1:0]       solver_size;
-  logic        [    UNKNOWN_IDX_W-1:0]       sol_idx;
-  logic                                      solver_done;
-  logic                                      solver_reject;
-  csolution_t                                sol;
-  adapt_step_e                               step;
-  logic        [         ROUNDS_W-1:0]       round_count;
-  logic                                      busy;
-  logic                                      unchecked;
-  logic                                      prev_bank;
-  logic                                      evt_capture_done;
-  logic                                      evt_capture_reject;
-  logic                                      evt_knot_reject;
-  logic                                      evt_solver_reject;
-  logic                                      evt_round_done;
-  logic                                      evt_rollback;
-  logic                                      evt_adapt_done;
-  logic                                      evt_check_failed;
+  adapt_cfg_t                          cfg;
+  dpd_mode_e                           mode = DPD_ADAPTIVE;
+  logic                                cmd_start = 1'b0;
+  logic                                cmd_stop = 1'b0;
+  logic                                cmd_capture = 1'b0;
+  dpd_bank_t       [DPD_NUM_BANKS-1:0] banks;
+  logic                                active_bank;
+  logic            [DPD_NUM_BANKS-1:0] bank_locked;
+  logic                                switch_done;
+  logic                                switch_timeout;
+  logic                                sw_wr_en = 1'b0;
+  logic                                sw_wr_bank = 1'b0;
+  logic                                coef_wr_en;
+  logic                                coef_wr_bank;
+  logic            [ BANK_INDEX_W-1:0] coef_wr_index;
+  logic            [  COEF_DATA_W-1:0] coef_wr_data;
+  logic                                switch_req;
+  logic                                capture_start;
+  logic                                capture_busy;
+  logic                                capture_done;
+  capture_result_t                     capture_result;
+  logic                                read_active = 1'b0;
+  logic                                regress_start;
+  problem_e                            problem;
+  dpd_bank_t                           work;
+  logic                                regress_done;
+  logic                                knot_reject;
+  logic            [UNKNOWN_CNT_W-1:0] regress_size;
+  logic            [    NUM_KNOTS-1:0] trained;
+  logic signed     [    BFP_EXP_W-1:0] col_exp             [MAX_UNKNOWNS];
+  logic signed     [    BFP_EXP_W-1:0] rhs_exp;
+  logic                                solver_start;
+  logic            [UNKNOWN_CNT_W-1:0] solver_size;
+  logic            [UNKNOWN_IDX_W-1:0] sol_idx;
+  logic                                solver_done;
+  logic                                solver_reject;
+  csolution_t                          sol;
+  adapt_step_e                         step;
+  logic            [     ROUNDS_W-1:0] round_count;
+  logic                                busy;
+  logic                                unchecked;
+  logic                                prev_bank;
+  logic                                evt_capture_done;
+  logic                                evt_capture_reject;
+  logic                                evt_knot_reject;
+  logic                                evt_solver_reject;
+  logic                                evt_round_done;
+  logic                                evt_rollback;
+  logic                                evt_adapt_done;
+  logic                                evt_check_failed;
 
   tdv_adapt u_dut (
       .i_clk               (clk),
@@ -197,15 +197,15 @@ module tdv_adapt_tb;
   // ---------------------------------------------------------------------------
   // DPD stand-in: banks, switch with marker delay, done and timeout
   // ---------------------------------------------------------------------------
-  int   marker_delay = 20;
-  int   drain_delay = 36;
-  bit   timeout_mode = 1'b0;
+  int marker_delay = 20;
+  int drain_delay = 36;
+  bit timeout_mode = 1'b0;
   logic pending_m;
   logic transition_m;
-  int   switch_wait_m;
-  int   locked_writes = 0;
-  int   switch_requests = 0;
-  int   writes_seen = 0;
+  int switch_wait_m;
+  int locked_writes = 0;
+  int switch_requests = 0;
+  int writes_seen = 0;
   longint last_switch_done = -1000000;
 
   assign bank_locked = (pending_m || transition_m) ? 2'b11 : (active_bank ? 2'b10 : 2'b01);
@@ -227,9 +227,12 @@ module tdv_adapt_tb;
       if (coef_wr_en) begin
         writes_seen++;
         if (bank_locked[coef_wr_bank]) locked_writes++;
-        banks[coef_wr_bank] <= set_word(banks[coef_wr_bank], int'(coef_wr_index),
-                                        (coef_wr_index == 7'd96) ? int'(coef_wr_data[19:0]) :
-                                        int'($signed(coef_wr_data[17:0])));
+        banks[coef_wr_bank] <= set_word(
+            banks[coef_wr_bank],
+            int'(coef_wr_index),
+            (coef_wr_index == 7'd96) ? int'(coef_wr_data[19:0]) : int'($signed(
+                coef_wr_data[17:0]))
+        );
       end
 
       if (switch_req) begin
@@ -271,7 +274,7 @@ module tdv_adapt_tb;
     longint             pwr;
   } capture_script_t;
 
-  capture_script_t capture_queue[$];
+  capture_script_t capture_queue        [$];
   int              capture_wait;
   int              captures_started = 0;
   bit              capture_bank_m;
@@ -315,20 +318,20 @@ module tdv_adapt_tb;
   // Regression and solver stand-ins
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit                       knot_reject;
-    logic [NUM_KNOTS-1:0]     trained;
-    int                       col_exp[MAX_UNKNOWNS];
-    int                       rhs_exp;
-    bit                       solver_reject;
-    int                       sol_i[MAX_UNKNOWNS];
-    int                       sol_q[MAX_UNKNOWNS];
-    int                       sol_exp[MAX_UNKNOWNS];
+    bit                   knot_reject;
+    logic [NUM_KNOTS-1:0] trained;
+    int                   col_exp[MAX_UNKNOWNS];
+    int                   rhs_exp;
+    bit                   solver_reject;
+    int                   sol_i[MAX_UNKNOWNS];
+    int                   sol_q[MAX_UNKNOWNS];
+    int                   sol_exp[MAX_UNKNOWNS];
   } problem_script_t;
 
-  problem_script_t problem_queue[$];
+  problem_script_t problem_queue     [$];
   problem_script_t current_problem;
-  problem_e        problems_seen[$];
-  dpd_bank_t       work_seen[$];
+  problem_e        problems_seen     [$];
+  dpd_bank_t       work_seen         [$];
   int              regress_wait;
   int              solver_wait;
   bit              regress_busy;
@@ -391,7 +394,8 @@ module tdv_adapt_tb;
           regress_size <= UNKNOWN_CNT_W'(unknown_count(problem, current_problem.trained));
           trained      <= current_problem.trained;
           rhs_exp      <= BFP_EXP_W'(current_problem.rhs_exp);
-          for (int j = 0; j < MAX_UNKNOWNS; j++) col_exp[j] <= BFP_EXP_W'(current_problem.col_exp[j]);
+          for (int j = 0; j < MAX_UNKNOWNS; j++)
+          col_exp[j] <= BFP_EXP_W'(current_problem.col_exp[j]);
         end
       end
 
@@ -524,8 +528,7 @@ module tdv_adapt_tb;
       end
       default: begin
         for (int t = 0; t < FIR_TAPS; t++) begin
-          d_i = solution_delta(item.sol_i[2*t], item.sol_exp[2*t], item.col_exp[2*t],
-                               item.rhs_exp);
+          d_i = solution_delta(item.sol_i[2*t], item.sol_exp[2*t], item.col_exp[2*t], item.rhs_exp);
           d_q = solution_delta(item.sol_i[2*t+1], item.sol_exp[2*t+1], item.col_exp[2*t+1],
                                item.rhs_exp);
           result.h_in[t].i = COEF_W'(saturate_coef(real'(int'(result.h_in[t].i) + d_i)));
@@ -698,8 +701,10 @@ module tdv_adapt_tb;
     wait_idle(20000, "normal round");
     check(problems_seen.size() == 3, $sformatf("%0d problems posed", problems_seen.size()));
     if (problems_seen.size() == 3) begin
-      check(problems_seen[0] == PROB_KNOTS && problems_seen[1] == PROB_HOUT &&
-            problems_seen[2] == PROB_HIN, "problem order");
+      check(
+          problems_seen[0] == PROB_KNOTS && problems_seen[1] == PROB_HOUT &&
+            problems_seen[2] == PROB_HIN,
+          "problem order");
       check(work_seen[0] == identity_bank(), "working set for knots is not the bank in use");
     end
     check(n_round_done == 1 && n_adapt_done == 1 && n_rollback == 0, $sformatf(
@@ -710,8 +715,8 @@ module tdv_adapt_tb;
     check(banks[1] == expected, "written bank differs from the model");
     for (int w = 0; w < BANK_WORDS; w++) begin
       if (get_word(banks[1], w) != get_word(expected, w)) begin
-        check(1'b0, $sformatf("word %0d = %0d, model %0d", w, get_word(banks[1], w),
-                              get_word(expected, w)));
+        check(1'b0, $sformatf(
+              "word %0d = %0d, model %0d", w, get_word(banks[1], w), get_word(expected, w)));
       end
     end
     check(banks[0] == identity_bank(), "live bank changed");
@@ -734,8 +739,13 @@ module tdv_adapt_tb;
     command(0);
     wait_idle(20000, "final rollback");
     check(n_round_done == 1 && n_rollback == 1 && n_adapt_done == 1 && n_check_failed == 0,
-          $sformatf("events: round %0d, rollback %0d, done %0d, failed %0d", n_round_done,
-                    n_rollback, n_adapt_done, n_check_failed));
+          $sformatf(
+          "events: round %0d, rollback %0d, done %0d, failed %0d",
+          n_round_done,
+          n_rollback,
+          n_adapt_done,
+          n_check_failed
+          ));
     check(last_rollback <= last_adapt_done, "ADAPT_DONE before ROLLBACK");
     check(active_bank == 1'b0, "previous bank not restored");
     check(switch_requests == 2, $sformatf("%0d switch requests", switch_requests));
@@ -816,6 +826,7 @@ module tdv_adapt_tb;
     problem_script_t knots;
     dpd_bank_t expected;
     logic [31:0] mask = 32'h0000_0F5E;  // trained 1-4, 6, 8-11, sparse 0, 5, 7, 12-31
+    dpd_bank_t reset_bank = identity_bank();
     open_case();
     begin_case();
     cfg.damping = 16'h8000;
@@ -829,10 +840,11 @@ module tdv_adapt_tb;
     for (int k = 12; k < NUM_KNOTS; k++) begin
       check(banks[1].knot[k] == banks[1].knot[11], $sformatf("knot %0d not extended", k));
     end
-    check(banks[1].knot[0] == identity_bank().knot[0] && banks[1].knot[5] ==
-          identity_bank().knot[5] && banks[1].knot[7] == identity_bank().knot[7],
-          "sparse lower knots changed");
-    check(banks[1].knot[11] != identity_bank().knot[11], "highest trained knot unchanged");
+    check(
+        banks[1].knot[0] == reset_bank.knot[0] && banks[1].knot[5] == reset_bank.knot[5] &&
+          banks[1].knot[7] == reset_bank.knot[7],
+        "sparse lower knots changed");
+    check(banks[1].knot[11] != reset_bank.knot[11], "highest trained knot unchanged");
     close_case("knot_extension");
   endtask
 
@@ -894,8 +906,18 @@ module tdv_adapt_tb;
 
   // STOP in every step ends the sequence at the step boundary
   task automatic case_stop_every_step();
-    adapt_step_e steps[] = '{STEP_SETTLE, STEP_CAPTURE, STEP_KNOTS, STEP_HOUT, STEP_HIN,
-                             STEP_DAMP, STEP_WRITE, STEP_SWITCH, STEP_CHECK, STEP_ROLLBACK};
+    adapt_step_e steps[] = '{
+        STEP_SETTLE,
+        STEP_CAPTURE,
+        STEP_KNOTS,
+        STEP_HOUT,
+        STEP_HIN,
+        STEP_DAMP,
+        STEP_WRITE,
+        STEP_SWITCH,
+        STEP_CHECK,
+        STEP_ROLLBACK
+    };
     bit found;
     int requests_at_stop;
     int writes_at_stop;
@@ -920,10 +942,10 @@ module tdv_adapt_tb;
         check(writes_seen < BANK_WORDS, "write completed after STOP");
         check(switch_requests == requests_at_stop, "switch requested after STOP in WRITE");
       end else if (steps[s] != STEP_SWITCH && steps[s] != STEP_ROLLBACK) begin
-        check(switch_requests == requests_at_stop, $sformatf("switch requested after STOP in %s",
-                                                             steps[s].name()));
-        check(writes_seen == writes_at_stop || steps[s] == STEP_DAMP,
-              $sformatf("bank written after STOP in %s", steps[s].name()));
+        check(switch_requests == requests_at_stop, $sformatf(
+              "switch requested after STOP in %s", steps[s].name()));
+        check(writes_seen == writes_at_stop || steps[s] == STEP_DAMP, $sformatf(
+              "bank written after STOP in %s", steps[s].name()));
       end
       if (steps[s] == STEP_SWITCH) begin
         check(n_round_done == 1 && unchecked, "STOP in SWITCH did not finish the switch");
@@ -953,8 +975,7 @@ module tdv_adapt_tb;
     cycles(2);
     check(writes_seen == written, "word written after the mode change");
     wait_idle(200, "mode change");
-    check(writes_seen > 0 && writes_seen < BANK_WORDS, $sformatf("%0d words written",
-                                                                   writes_seen));
+    check(writes_seen > 0 && writes_seen < BANK_WORDS, $sformatf("%0d words written", writes_seen));
     check(switch_requests == 0, "switch requested after an abandoned write");
     check(active_bank == 1'b0 && n_round_done == 0, "round counted");
     cycles(100);
@@ -992,8 +1013,8 @@ module tdv_adapt_tb;
     clear_counts();
     problem_queue.delete();
     current_problem = default_problem();
-    rst_n     = 1'b1;
-    cmd_start = 1'b1;
+    rst_n           = 1'b1;
+    cmd_start       = 1'b1;
     @(negedge clk);
     cmd_start = 1'b0;
     check(busy && step == STEP_SETTLE, "START in the first cycle after reset was lost");
