@@ -67,8 +67,12 @@ def make_case(rng, case):
     pre = 512
     length = 1 << int(np.ceil(np.log2(rows + 2 * pre)))
 
-    # DAC stream: x clipped to full scale, u through a mild nonlinearity
-    x = band_limited(rng, length, 0.03, 0.12)
+    # DAC stream: x clipped to full scale, u through a mild nonlinearity. A
+    # periodic stream makes lags one period apart tie exactly.
+    if case.get("period"):
+        x = np.tile(band_limited(rng, case["period"], 0.5, 0.12), length // case["period"])
+    else:
+        x = band_limited(rng, length, 0.03, 0.12)
     scale = np.minimum(1.0, (1.0 - 2.0**-15) / np.maximum(np.abs(x), 1e-12))
     x = x * scale
     x_i, x_q = to_int(x)
@@ -78,11 +82,15 @@ def make_case(rng, case):
     uf = (u_i + 1j * u_q) / 32768.0
 
     # Observation: gain, phase, delay COARSE_DELAY + D, noise at -55 dB
-    gain = case["gain"] * np.exp(1j * np.deg2rad(case["phase"]))
-    y = gain * delay_fft(uf, coarse + case["delay"])
-    noise_rms = np.sqrt(np.mean(np.abs(y) ** 2) * 10.0 ** (NOISE_DB / 10.0))
-    y = y + noise_rms / np.sqrt(2.0) * (rng.normal(size=length) + 1j * rng.normal(size=length))
-    y_i, y_q = to_int(y)
+    if case.get("period"):
+        y_i = np.roll(u_i, coarse + int(case["delay"]))
+        y_q = np.roll(u_q, coarse + int(case["delay"]))
+    else:
+        gain = case["gain"] * np.exp(1j * np.deg2rad(case["phase"]))
+        y = gain * delay_fft(uf, coarse + case["delay"])
+        noise_rms = np.sqrt(np.mean(np.abs(y) ** 2) * 10.0 ** (NOISE_DB / 10.0))
+        y = y + noise_rms / np.sqrt(2.0) * (rng.normal(size=length) + 1j * rng.normal(size=length))
+        y_i, y_q = to_int(y)
 
     sl = slice(pre, pre + rows)
     stim = {
@@ -235,6 +243,8 @@ CASES = [
          gain=1.15, phase=45.0),
     dict(name="clamp_high", cap_len=16384, corr_len=1024, coarse=16, delay=64.3,
          gain=1.0, phase=-60.0),
+    dict(name="tie_periodic", cap_len=1024, corr_len=1024, coarse=16, delay=5,
+         gain=1.0, phase=0.0, period=16),
 ]
 
 
