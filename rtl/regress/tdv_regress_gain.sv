@@ -40,10 +40,13 @@ module tdv_regress_gain
   localparam int DIVIDEND_W = DPD_INT_W + NU_FRAC;
   localparam int QUOTIENT_W = NU_FRAC + 1;
   localparam int PNU_W = POS_W + NU_W;
-  localparam int PNU_SHIFT = POS_FRAC + NU_FRAC - SLOPE_FRAC;
+  localparam int PNU_SHIFT = POS_FRAC + NU_FRAC - PNU_FRAC;
   localparam int DG_W = DELTA_W + SLOPE_W;
   localparam int DG_SUM_W = DG_W + 1;
-  localparam int DG_SHIFT = COEF_FRAC;
+  localparam int DG_SHIFT = COEF_FRAC + PNU_FRAC - SLOPE_FRAC;
+  localparam int POS_DROP = FRAC_W - POS_FRAC;
+  localparam int POS_FULL_W = POS_KEEP_W - POS_DROP;
+  localparam logic [POS_FULL_W-1:0] POS_MAX = POS_FULL_W'((1 << POS_W) - 1);
 
   localparam int STAGE_POWER = 2;
   localparam int STAGE_ROOT = STAGE_POWER + MAG_W;
@@ -171,17 +174,21 @@ module tdv_regress_gain
   assign position = PROD_POS_W'(root) * PROD_POS_W'(i_scale);
   assign seg_full = position_r[POS_KEEP_W-1:FRAC_W];
 
-  // The slope term is zero above the last segment, where the gain is flat
+  // The slope term keeps the position unclamped, so it carries the slope of
+  // segment 30 above the last knot. The position saturates at 128 knots.
+  logic [POS_FULL_W-1:0] pos_full;
+
+  assign pos_full = position_r[POS_KEEP_W-1:POS_DROP];
+
   always_ff @(posedge i_clk) begin
     position_r <= position[PROD_POS_W-1:PROD_POS_FRAC-FRAC_W];
+    pos_r      <= (pos_full > POS_MAX) ? POS_W'(POS_MAX) : POS_W'(pos_full);
     if (seg_full > SEG_CLAMP_FULL) begin
       seg_r  <= SEG_CLAMP;
       frac_r <= FRAC_ONE;
-      pos_r  <= '0;
     end else begin
       seg_r  <= SEG_W'(seg_full);
       frac_r <= {1'b0, position_r[FRAC_W-1:0]};
-      pos_r  <= {SEG_W'(seg_full), position_r[FRAC_W-1-:POS_FRAC]};
     end
   end
 

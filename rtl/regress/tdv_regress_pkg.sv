@@ -16,8 +16,9 @@ package tdv_regress_pkg;
   localparam int MANT_W = 16;  // column mantissa
   localparam int SHIFT_W = 5;  // mantissa shift, 0 to RAW_W - MANT_W
   localparam int WEIGHT_W = 17;  // hat weight, 0 to 2^16
-  localparam int POS_W = 18;  // knot position, 5 integer and 13 fraction bits
-  localparam int POS_FRAC = 13;
+  localparam int POS_W = 18;  // r S unclamped, 7 integer and 11 fraction bits, saturated
+  localparam int POS_FRAC = 11;
+  localparam int PNU_FRAC = 12;  // pos nu, in a SLOPE_W field
   localparam int NU_W = 18;  // v / r, 16 fraction bits
   localparam int NU_FRAC = 16;
   localparam int SLOPE_W = 20;  // g = d pos nu, 14 fraction bits

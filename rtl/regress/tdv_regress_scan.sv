@@ -188,12 +188,12 @@ module tdv_regress_scan
   // ---------------------------------------------------------------------------
   // |D| per part is at most (|G_i| + |G_q| + sqrt(2) max(|g_i|, |g_q|)) times
   // the largest part of z, with 3/2 standing in for sqrt(2).
-  logic [     Z_W-1:0] z_abs;
+  logic [        Z_W-1:0] z_abs;
   logic [BOUND_SUM_W-1:0] lambda;
-  logic [     Z_W-1:0] z_max_r;
+  logic [        Z_W-1:0] z_max_r;
   logic [BOUND_SUM_W-1:0] lambda_max_r;
-  logic [ DPROD_W-1:0] d_prod_r;
-  logic [DBOUND_W-1:0] d_bound_r;
+  logic [    DPROD_W-1:0] d_prod_r;
+  logic [   DBOUND_W-1:0] d_bound_r;
 
   always_comb begin
     logic [    Z_W-1:0] abs_i;

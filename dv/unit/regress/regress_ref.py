@@ -49,10 +49,14 @@ CASES = {
                            min_occ=8),
     "const_env_hin":  dict(problem=PROB_HIN, cap_len=1024, shape="constant", min_count=16,
                            min_occ=8),
+    "hin_clamp":      dict(problem=PROB_HIN, cap_len=2048, shape="ofdm", min_count=16, min_occ=8,
+                           knot_range=0.6),
     "reset_mid_pass": dict(problem=PROB_HOUT, cap_len=256, shape="ofdm", min_count=4, min_occ=4,
                            reset_at=1500),
     "knots_16k":      dict(problem=PROB_KNOTS, cap_len=16384, shape="ofdm", min_count=16,
                            min_occ=8),
+    "knots_32_16k":   dict(problem=PROB_KNOTS, cap_len=16384, shape="ofdm", min_count=16,
+                           min_occ=8, knot_range=0.6),
     "hout_16k":       dict(problem=PROB_HOUT, cap_len=16384, shape="ofdm", min_count=16,
                            min_occ=8),
     "hin_16k":        dict(problem=PROB_HIN, cap_len=16384, shape="ofdm", min_count=16,
@@ -158,7 +162,6 @@ def reference(spec, data):
     # Fixed-point front end, as the datapath specification defines it
     v_i, v_q = model.dpd_input_filter(z_i, z_q, bank)
     r, seg, frac, g_i, g_q = model.dpd_gain(v_i, v_q, bank)
-    clamped = ((r.astype(np.int64) * bank.knot_scale) >> 27) >= NUM_KNOTS - 1
     w_i = model.sat(model.rnd(v_i * g_i - v_q * g_q, 16), 18)
     w_q = model.sat(model.rnd(v_i * g_q + v_q * g_i, 16), 18)
 
@@ -197,7 +200,6 @@ def reference(spec, data):
         columns = [delayed(w, t) for t in range(TAPS)]
     else:
         slope = (knots[seg + 1] - knots[seg]) * bank.scale_real()
-        slope = np.where(clamped, 0.0, slope)
         mag = np.abs(v)
         unit = np.where(mag > 0, v / np.where(mag > 0, mag, 1.0), 0.0)
         columns = []
