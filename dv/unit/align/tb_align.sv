@@ -424,6 +424,10 @@ module tb_align;
     $display(
         "INFO %s: first triple %0d cycles after the request, busy low %0d cycles after the last",
         case_name[index], first_valid, tail);
+    if (ready_percent == 100 && cycles != case_cap[index] + REPLAY_FIRST - 1)
+      fail($sformatf(
+           "%s: %0d cycles for %0d triples at full ready", case_name[index], cycles, case_cap[index]
+           ));
     if (first_valid != REPLAY_FIRST)
       fail($sformatf("%s: first triple after %0d cycles", case_name[index], first_valid));
     if (tail > REPLAY_TAIL_MAX)
