@@ -215,10 +215,15 @@ DPD (datapath specification, section 4) driven by z. With the working
 coefficients h_in, K, h_out and S (``dpd_bank_t``) it computes, for every
 replay sample,
 
-* ``v(n) = sum over t of h_in(t) z(n - t)``
-* s(n) and f(n) from ``|v(n)|`` and S as in the datapath specification
-* ``G(n) = K(s) (1 - f) + K(s + 1) f``, ``w(n) = v(n) G(n)``
-* ``p(n) = sum over t of h_out(t) w(n - t)`` and the residual ``e(n) = u(n) - p(n)``
+* ``v(n) = sat(rnd(sum over t of h_in(t) z(n - t), 16), 18)``, the input filter
+  of the datapath specification with the 18-bit z in place of x
+* r(n), s(n), f(n), ``G(n)`` and ``w(n) = sat(rnd(v(n) G(n), 16), 18)`` exactly
+  as in sections 4.2 and 4.3 of the datapath specification
+* ``p(n) = sum over t of h_out(t) w(n - t)`` and the residual
+  ``e(n) = u(n) - p(n)``, both exact with 35 fraction bits
+
+Unlike the DPD output, p and e are neither rounded nor saturated, because a
+residual near the noise floor would otherwise keep only a few bits.
 
 The first ``HISTORY`` = 14 samples of a pass fill the filter histories and
 enter no sum. Every sum of this section runs over n = 14 to ``CAP_LEN`` - 1.
@@ -252,7 +257,49 @@ coefficients, with the columns phi_j below and the target e.
 
 The Gram matrix is ``A(i, j) = sum conj(phi_i) phi_j`` and the cross vector
 ``b(i) = sum conj(phi_i) e``. For ``PROB_HIN`` both are real, ``Re`` of the
-same sums.
+same sums. Unknown 2t of ``PROB_HIN`` is Re h_in(t) and unknown 2t + 1 is
+Im h_in(t), so dv is z(n - t) or j z(n - t).
+
+The columns are formed in the fixed point below before they are scaled
+(section 3.4). d is ``K(s + 1) - K(s)`` and m is the sample at which a value
+enters the output filter.
+
+.. list-table:: Column arithmetic
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Quantity
+     - Definition
+     - Format
+   * - a_lo(m), a_hi(m)
+     - ``rnd(v (2^16 - f), 12)`` and ``rnd(v f, 12)``
+     - 22 bits, 19 fraction
+   * - knot column
+     - ``sum over t of h_out(t) a_k(m)``, with a_k = a_lo on knot s, a_hi on
+       knot s + 1 and zero elsewhere, m = n - t
+     - exact, 35 fraction
+   * - output-filter column
+     - w(n - t)
+     - exact, 35 fraction
+   * - nu
+     - v_I / r and v_Q / r, truncated toward zero, zero where r = 0
+     - 18 bits, 16 fraction
+   * - pos
+     - r S truncated to 11 fraction bits, not clamped, saturated at
+       128 - 2^-11
+     - 18 bits unsigned
+   * - g
+     - ``sat(rnd(d rnd(pos nu, 15), 14), 20)``, which stands for G' v
+     - 20 bits, 14 fraction
+   * - rho
+     - ``sat(rnd(Re(conj(nu) dv), 14), 20)``
+     - 20 bits, 17 fraction
+   * - D(m)
+     - ``sat(rnd(G dv + g rho, 12), 22)``, the derivative of w(m)
+     - 22 bits, 19 fraction
+   * - input-filter column
+     - ``sum over t of h_out(t) D(n - t)``
+     - exact, 35 fraction
 
 3.3 Knot classing
 -----------------
@@ -268,15 +315,98 @@ from round to round. A capture with fewer trained knots than
 ``KNOT_MIN_OCCUPIED`` is rejected with ``KNOT_REJECT``. Unknown j of the knot
 problem is the j-th trained knot in increasing order.
 
+The counts, the trained-knot mask and the rejection are formed for every
+problem, so a constant-envelope capture is rejected whichever problem is
+started.
+
 3.4 Block floating point
 ------------------------
 
 Column j is scaled by a block exponent c_j, and the target by c_t, found in the
-scan pass, so that every scaled value fits a signed 16-bit mantissa. The
-accumulator then holds ``M(i, j) = A(i, j) 2^-(c_i + c_j)`` and
-``m(i) = b(i) 2^-(c_i + c_t)`` in 48-bit signed accumulators, which cannot
-overflow over 16384 samples. The solution of the mantissa system is turned
-back into coefficient units by ``delta_j = x_j 2^(c_t - c_j)``.
+scan pass, so that every scaled value fits a signed 16-bit mantissa. The scan
+pass finds a bound B on the I and Q parts of each column and of the target,
+in units of 2^-35. With L the bit length of B, the shift is
+``sh = max(0, L - 15)``, the mantissa is ``rnd(value, sh)`` clamped to 16
+bits, and the exponent
+is ``c = sh - 35``. The bounds are listed below, with
+``H1 = sum over t of |h_out,I(t)| + |h_out,Q(t)|`` in units of 2^-16.
+
+.. list-table:: Column bounds
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Column
+     - Bound B
+   * - target
+     - the largest ``|e_I|`` or ``|e_Q|`` over the summed samples
+   * - output filter
+     - 2^20 times the largest ``|w_I|`` or ``|w_Q|`` of the pass, shared by
+       the 8 columns
+   * - knot k
+     - H1 times the largest ``|a_I|`` or ``|a_Q|`` of a_lo on knot s and a_hi
+       on knot s + 1 over the pass
+   * - input filter
+     - ``H1 min(2^21, floor(Lambda Z 2^-12) + 1)``, shared by the 16 columns,
+       with Z the largest ``|z_I|`` or ``|z_Q|`` and Lambda the largest
+       ``|G_I| + |G_Q| + 6 max(|g_I|, |g_Q|)`` of the pass
+
+The factor 6 is 4 for the format of g times 3/2, which stands in for sqrt(2).
+
+The accumulator then holds ``M(i, j) = sum conj(mant_i) mant_j`` and
+``m(i) = sum conj(mant_i) mant_t``, close to ``A(i, j) 2^-(c_i + c_j)`` and
+``b(i) 2^-(c_i + c_t)``, in 48-bit signed accumulators, which cannot overflow
+over 16384 samples. For ``PROB_HIN`` the Q part is dropped. The solution of
+the mantissa system is turned back into coefficient units by
+``delta_j = x_j 2^(c_t - c_j)``.
+
+3.5 Passes
+----------
+
+Accumulation is output-stationary. Each pass after the scan computes up to
+eight entries of A or b, one in each of eight complex accumulators, from
+columns built during the pass. The knot and output-filter problems take the
+entries in order through the upper triangle, row at most column, with each row
+closed by its cross entry and eight entries to a pass. The input-filter
+problem takes one pair of taps a < b per pass, which gives the four Gram
+entries between their unknowns and up to four of the entries within a or b or
+with the target that no earlier pass has computed.
+
+A pass takes ``CAP_LEN`` transfers and 84 more cycles (request, pipeline
+drain, load and set-up). The counts for a full problem are listed below.
+
+.. list-table:: Passes per problem
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Problem
+     - Entries
+     - Passes, scan included
+     - Cycles at ``CAP_LEN`` 16384
+   * - ``PROB_KNOTS``, 32 knots
+     - 560
+     - 71
+     - 1.17 million
+   * - ``PROB_HOUT``
+     - 44
+     - 7
+     - 0.12 million
+   * - ``PROB_HIN``
+     - 152
+     - 29
+     - 0.48 million
+
+A knot problem of n trained knots takes ``ceil(n (n + 3) / 16) + 1`` passes.
+
+3.6 Accuracy
+------------
+
+The counts, the trained-knot mask, n and the rejection are exact. For every
+loaded entry, with A, b and ``E = sum |e|^2`` evaluated in double precision
+from the fixed-point v, r, s, f, G and w of section 3.1 and the columns of
+section 3.2 without further rounding (``nu = v / |v|``),
+
+* ``|M(i, j) 2^(c_i + c_j) - A(i, j)| <= 2^-12 sqrt(A(i, i) A(j, j))``
+* ``|m(i) 2^(c_i + c_t) - b(i)| <= 2^-12 sqrt(A(i, i) E)``
 
 4 Solver
 ========
@@ -613,12 +743,61 @@ replay pulse after a rejected capture, or before any capture, is ignored.
 6.2 Regression and solver
 -------------------------
 
-``tdv_regress`` takes a start pulse, the problem and the working coefficients,
-which hold from the start until done. It requests its own replay passes. At
-the end it writes the upper triangle of M, row at most column, and the vector
-m into the solver through the solver's load port, one entry a cycle, and
-pulses done with the number of unknowns, the trained-knot mask, the block
-exponents and the knot rejection flag. A rejected problem loads nothing.
+``tdv_regress`` takes a start pulse while idle, with the problem and the
+working coefficients, which hold from the start until done. It requests its
+own replay passes, the scan pass and then the passes of section 3.5, and asks
+for a pass only after the last triple of the one before. ``o_replay_ready`` is
+high only inside a pass and is low in reset. As each pass ends, its entries of
+M (row at most column) and of m (``o_load_rhs`` set) are written into the
+solver through the solver's load port, one entry a cycle, so the solver must
+accept the entries in any order. Done then pulses with the number of unknowns,
+the trained-knot mask, the block exponents and the knot rejection flag, which
+hold until the next start. A rejected problem loads nothing.
+
+The ports of ``tdv_regress`` are listed below.
+
+.. list-table:: Regression accumulator ports
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_start``
+     - in
+     - one-cycle start, taken while ``o_busy`` is low
+   * - ``i_problem``, ``i_work``
+     - in
+     - problem and working coefficients, held from start to done
+   * - ``i_cap_len``
+     - in
+     - triples per replay pass, 64 to 16384
+   * - ``i_knot_min_count``, ``i_knot_min_occupied``
+     - in
+     - knot classing limits of section 3.3
+   * - ``o_busy``, ``o_done``
+     - out
+     - busy from start to done, done a one-cycle pulse
+   * - ``o_knot_reject``
+     - out
+     - the capture has too few trained knots, valid with done
+   * - ``o_size``, ``o_trained``
+     - out
+     - number of unknowns n and trained-knot mask, valid with done
+   * - ``o_col_exp``, ``o_rhs_exp``
+     - out
+     - c_j of unknown j (don't care beyond n) and c_t, valid with done
+   * - ``o_replay_start``
+     - out
+     - one-cycle request for one replay pass
+   * - ``i_replay_valid``, ``o_replay_ready``, ``i_replay``
+     - in, out, in
+     - replay triples, taken when valid and ready are both high
+   * - ``o_load_en``, ``o_load_rhs``, ``o_load_row``, ``o_load_col``,
+       ``o_load_data``
+     - out
+     - one entry of M (row, column) or of m (row, column zero), Q part zero
+       for ``PROB_HIN``
 
 ``tdv_solver`` takes a start pulse with the number of unknowns and the
 register settings. It holds
