@@ -1069,6 +1069,35 @@ module tdv_adapt_tb;
     close_case("iterations");
   endtask
 
+  // Software actions outside adaptive mode that make the previous bank
+  // unusable clear the unchecked flag
+  task automatic case_software_clears_flag();
+    bit found;
+    open_case();
+    begin_case();
+    cfg.rounds = 8'd2;
+    command(0);
+    wait_step(STEP_SWITCH, 20000, found);
+    command(1);
+    wait_idle(2000, "stop in switch");
+    check(unchecked && prev_bank == 1'b0, "flag not set after the switch");
+    mode = DPD_FROZEN;
+    cycles(5);
+    @(negedge clk);
+    sw_wr_en   = 1'b1;
+    sw_wr_bank = 1'b1;
+    @(negedge clk);
+    sw_wr_en = 1'b0;
+    check(unchecked, "write to the bank in use cleared the flag");
+    @(negedge clk);
+    sw_wr_bank = 1'b0;
+    sw_wr_en   = 1'b1;
+    @(negedge clk);
+    sw_wr_en = 1'b0;
+    check(!unchecked, "write to the previous bank left the flag set");
+    close_case("software_clears_flag");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1087,6 +1116,7 @@ module tdv_adapt_tb;
     case_reset_mid_round();
     case_capture_command();
     case_iterations();
+    case_software_clears_flag();
     if (failed_tests == 0) begin
       $display("PASS all");
     end else begin
