@@ -630,20 +630,132 @@ use was written by the sequencer and has not yet been judged.
 The shadow bank is never written while the unchecked flag is set, because the
 previous bank is then the only copy known to be good.
 
-5.2 Final check
+The settling time of step 1 is 35 + 64 + 4 + ``COARSE_DELAY`` + ``SETTLE``
+clock cycles (DPD latency, lags, Farrow span), counted from the switch-done of
+the sequencer's last switch, or from ``START`` or the end of the previous
+round when no switch is outstanding. Step 1 is repeated after every round, so
+no capture of a round starts before that time has passed.
+
+The step reported in ``ADAPT_STATUS`` takes the values below
+(``adapt_step_e``).
+
+.. list-table:: Sequencer steps
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Value
+     - Step
+     - Activity
+   * - 0
+     - ``IDLE``
+     - no sequence running
+   * - 1
+     - ``SETTLE``
+     - settling time of step 1
+   * - 2
+     - ``CAPTURE``
+     - waiting for the capture unit, capture and alignment
+   * - 3
+     - ``CHECK``
+     - E/P comparison of step 3
+   * - 4
+     - ``ROLLBACK``
+     - switch request back to the previous bank and its switch-done
+   * - 5, 6, 7
+     - ``KNOTS``, ``HOUT``, ``HIN``
+     - regression, solve and update of the problem named
+   * - 8
+     - ``DAMP``
+     - damping of step 5
+   * - 9
+     - ``WRITE``
+     - shadow bank write
+   * - 10
+     - ``SWITCH``
+     - switch request and its switch-done
+
+5.2 Coefficient arithmetic
+--------------------------
+
+A solution unknown with mantissa m (one part of ``csolution_t``) and exponent
+e changes its coefficient, in units of 2^-16, by
+
+``d = sat18(floor(m 2^(e + c_t - c_j + 16) + 1/2))``
+
+with c_t and c_j the block exponents of section 3.4, and the working
+coefficient w becomes ``sat18(w + d)``. Here sat18 saturates to the signed
+18-bit coefficient range. Unknown j of ``PROB_KNOTS`` is the j-th trained knot,
+unknown t of ``PROB_HOUT`` is output tap t, and unknowns 2t and 2t + 1 of
+``PROB_HIN`` are the real and imaginary parts of input tap t, taken from the
+real part of the solution. After each knot update every sparse knot above the
+highest trained knot is set to the new value of that knot.
+
+Damping forms each word of the new bank from the working word w and the word
+c of the bank in use as
+
+``sat18(c + floor((ADAPT_DAMPING (w - c) + 2^14) / 2^15))``
+
+and copies the knot scale of the bank in use. The comparison of step 3 is
+exact. Both products are formed in full before they are compared.
+
+5.3 Stored E and P
+------------------
+
+Every accepted capture, including one started by ``ADAPT_CTRL.CAPTURE``,
+stores its E and P with the bank number of the capture. An entry is cleared
+when its bank is written, by the sequencer as step 6 begins or by software.
+Step 3 compares the entry of the bank in use with that of the previous bank.
+An accepted capture that leaves no entry for the bank in use counts as a
+failed check, as a rejected capture would. A missing entry for the previous
+bank keeps the bank in use.
+
+A software write to the previous bank or a switch that the sequencer did not
+request clears the unchecked flag, because the previous bank can then no
+longer be restored.
+
+5.4 Final check
 ---------------
 
 After the last counted round, steps 1 to 3 run once more as a check of the bank
 that round wrote, with the same rollback. Only then does the sequencer stop and
 set ``ADAPT_DONE``.
 
-5.3 Leaving adaptive mode
+5.5 Commands
+------------
+
+``START`` starts a sequence when the sequencer is idle and ``CTRL.DPD_MODE``
+selects adaptive, and is refused with ``PSLVERR`` in any other mode. It is
+ignored while a sequence runs. ``START`` and ``STOP`` written together do not
+start a sequence. ``CAPTURE`` starts one capture when the sequencer is idle
+and the capture unit is neither busy nor serving a readback, and is ignored
+otherwise. A sequence leaves the round count and unchecked flag of an earlier
+sequence as they were, so a sequence started with the flag set begins with the
+check of step 3.
+
+5.6 Leaving adaptive mode
 -------------------------
 
 Leaving adaptive mode or writing ``STOP`` ends the sequence at the next step
 boundary. A bank write that has not completed is abandoned without a switch
 request, and ``ADAPT_STATUS`` keeps the unchecked flag so that software can
 judge or restore the bank in use.
+
+The wait of step 1, a capture not yet started and a switch or rollback not yet
+requested end at once. A capture, regression, solve, update or damping that
+has started runs to its end first. The bank write stops in the first cycle in
+which ``CTRL.DPD_MODE`` no longer selects adaptive or ``STOP`` completes, and
+no word is written in that cycle. A switch or rollback already requested waits
+for its switch-done, and its round is counted or its rollback reported.
+
+5.7 Switch timeout
+------------------
+
+When the DPD withdraws a switch request of the sequencer and sets
+``SWITCH_TIMEOUT``, the sequence stops with no ``ROUND_DONE`` or ``ROLLBACK``.
+The round count and previous bank are unchanged. The unchecked flag keeps the
+value it had before the request, so it is clear after a failed round switch and
+set after a failed rollback, where the bank in use is still unjudged. The
+written shadow bank has no stored E and P.
 
 6 Unit Interfaces
 =================
@@ -854,3 +966,56 @@ the sequencer never meet. It takes the start, stop and capture commands of
 ``ADAPT_CTRL`` and reports its step, round count, busy and unchecked flags and
 one-cycle events for the status bits of section 7.3 of the interface
 specification.
+
+Its ports are listed below. Every start and request output is a one-cycle
+pulse from a register.
+
+.. list-table:: Sequencer ports
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Content
+   * - ``i_cfg``, ``i_coarse_delay``, ``i_mode``
+     - in
+     - ``adapt_cfg_t``, ``COARSE_DELAY`` and ``CTRL.DPD_MODE``
+   * - ``i_cmd_start``, ``i_cmd_stop``, ``i_cmd_capture``
+     - in
+     - ``ADAPT_CTRL`` commands on the completing edge of the write
+   * - ``i_banks``, ``i_active_bank``, ``i_bank_locked``
+     - in
+     - both banks, the bank at the DPD input and the locks
+   * - ``i_switch_done``, ``i_switch_timeout``
+     - in
+     - DPD switch events
+   * - ``i_sw_wr_en``, ``i_sw_wr_bank``
+     - in
+     - a software bank write
+   * - ``o_coef_wr_*``, ``o_switch_req``
+     - out
+     - shadow bank write port and switch request
+   * - ``o_capture_start``, ``i_capture_busy``, ``i_capture_done``, ``i_capture_result``
+     - out, in
+     - capture control of ``tdv_obs_align``
+   * - ``i_read_active``
+     - in
+     - a capture readback is in flight, so no capture starts
+   * - ``o_regress_start``, ``o_problem``, ``o_work``
+     - out
+     - regression start, problem and working coefficients
+   * - ``i_regress_done``, ``i_knot_reject``, ``i_regress_size``, ``i_trained``, ``i_col_exp``, ``i_rhs_exp``
+     - in
+     - regression results, taken at done
+   * - ``o_solver_start``, ``o_solver_size``, ``o_sol_idx``
+     - out
+     - solver start, size and read index
+   * - ``i_solver_done``, ``i_solver_reject``, ``i_sol``
+     - in
+     - solver results
+   * - ``o_step``, ``o_round_count``, ``o_busy``, ``o_unchecked``, ``o_prev_bank``
+     - out
+     - ``ADAPT_STATUS`` fields
+   * - ``o_evt_*``
+     - out
+     - events for ``STATUS`` bits 16 to 23

@@ -352,8 +352,11 @@ transfers. An erroring write changes no state.
   ``CAP_Y`` with ``CAP_ADDR`` at or above ``CAP_LEN`` + 72
 * a write of ``ADAPT_CTRL.START`` while ``CTRL.DPD_MODE`` does not select adaptive
 
-A read never errors at a mapped address. Bits of a register that are not
-defined read as zero and are ignored on write. Read-only fields of a register
+Apart from the capture reads above, a read never errors at a mapped address,
+and an erroring capture read has no wait state and does not change
+``CAP_ADDR``. Bits of a register that are not defined read as zero and are
+ignored on write. A range in the register tables applies to the whole written
+word, so for example a write of 0x101 to ``ADAPT_ROUNDS`` errors. Read-only fields of a register
 that also has writable fields are ignored on write.
 
 6.3 Interrupt
@@ -836,7 +839,9 @@ The adaptation registers are listed below.
      - W1
      - 0
      - Bit 0 ``START`` (adaptive mode only), bit 1 ``STOP``, bit 2 ``CAPTURE``
-       (one capture and alignment, in any mode, while the sequencer is idle)
+       (one capture and alignment, in any mode, while the sequencer is idle).
+       The commands are described in section 5.5 of the adaptation
+       specification.
    * - 0x204
      - ``ADAPT_STATUS``
      - RO
@@ -887,7 +892,8 @@ The adaptation registers are listed below.
      - ``CORR_LEN``
      - RW
      - 4096
-     - Correlation length, 64 to ``CAP_LEN``
+     - Correlation length, 64 to ``CAP_LEN``, checked when ``CORR_LEN`` is
+       written. A later ``CAP_LEN`` below it is accepted.
    * - 0x22C
      - ``COARSE_DELAY``
      - RW
@@ -967,6 +973,123 @@ The adaptation registers are listed below.
      - RO
      - 0
      - Captured observation at ``CAP_ADDR``, reading increments ``CAP_ADDR``
+
+The fields of the adaptation registers that hold more than one value are
+listed below.
+
+.. list-table:: Adaptation register fields
+   :header-rows: 1
+   :widths: 16 10 16 10 10 38
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - ``ADAPT_CTRL``
+     - 0
+     - ``START``
+     - W1
+     - 0
+     - Start a sequence
+   * - ``ADAPT_CTRL``
+     - 1
+     - ``STOP``
+     - W1
+     - 0
+     - Stop at the next step boundary
+   * - ``ADAPT_CTRL``
+     - 2
+     - ``CAPTURE``
+     - W1
+     - 0
+     - One capture while the sequencer is idle
+   * - ``ADAPT_STATUS``
+     - 3:0
+     - ``STEP``
+     - RO
+     - 0
+     - Sequencer step (adaptation specification, section 5.1)
+   * - ``ADAPT_STATUS``
+     - 15:8
+     - ``ROUNDS``
+     - RO
+     - 0
+     - Rounds counted since ``START``
+   * - ``ADAPT_STATUS``
+     - 16
+     - ``BUSY``
+     - RO
+     - 0
+     - A sequence runs
+   * - ``ADAPT_STATUS``
+     - 17
+     - ``UNCHECKED``
+     - RO
+     - 0
+     - The bank in use was written by the sequencer and not yet judged
+   * - ``ADAPT_STATUS``
+     - 18
+     - ``PREV_BANK``
+     - RO
+     - 0
+     - Bank that a rollback returns to
+   * - ``ALIGN``
+     - 5:0
+     - ``DELAY``
+     - RO
+     - 0
+     - Integer delay d0
+   * - ``ALIGN``
+     - 31:16
+     - ``FRAC``
+     - RO
+     - 0
+     - Fractional delay, signed with 16 fraction bits
+   * - ``GAIN``
+     - 15:0
+     - ``I``
+     - RO
+     - 0
+     - Real part of G
+   * - ``GAIN``
+     - 31:16
+     - ``Q``
+     - RO
+     - 0
+     - Imaginary part of G
+   * - ``CAP_STATUS``
+     - 3:0
+     - ``CAUSE``
+     - RO
+     - 0
+     - Rejection causes of the last capture
+   * - ``CAP_STATUS``
+     - 7
+     - ``BUSY``
+     - RO
+     - 0
+     - The capture memories are busy
+   * - ``CAP_STATUS``
+     - 8
+     - ``BANK``
+     - RO
+     - 0
+     - Bank of the last capture
+   * - ``CAP_STATUS``
+     - 30:16
+     - ``CLIPPED``
+     - RO
+     - 0
+     - Clipped observation samples of the last capture
+
+A ``CAP_X``, ``CAP_U`` or ``CAP_Y`` read asks the capture memories for the
+word at ``CAP_ADDR`` in its setup cycle and completes with the word three
+cycles later. No capture starts while such a read is in flight. A ``KDATA``
+read asks the kernel store for the sample at ``KADDR`` in its setup cycle,
+holds ``o_apb_pready`` low until the sample returns and then increments
+``KADDR``.
 
 7.7 DPD bank windows
 --------------------

@@ -13,4 +13,5 @@ rtl/common/tdv_div.sv
 -f rtl/solver/solver.f
 -f rtl/align/align.f
 -f rtl/regress/regress.f
+-f rtl/adapt/adapt.f
 rtl/top/tdv_top.sv

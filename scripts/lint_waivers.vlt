@@ -8,3 +8,7 @@ lint_off -file "*/sg13g2_sram/verilog/*"
 
 // Package constants also serve the TR and adaptation units and the testbench
 lint_off -rule UNUSEDPARAM -file "*rtl/common/tdv_pkg.sv"
+
+// Cause bit numbers and the gain format name fields for software and the
+// testbench, and the design reads the packed fields instead
+lint_off -rule UNUSEDPARAM -file "*rtl/common/tdv_adapt_pkg.sv"

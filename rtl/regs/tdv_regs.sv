@@ -3,6 +3,7 @@
 // =============================================================================
 module tdv_regs
   import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
   import tdv_regs_pkg::*;
 (
     input logic i_clk,
@@ -60,6 +61,10 @@ module tdv_regs
     output logic [    CSAMPLE_W-1:0] o_kern_wr_data,
     input  logic                     i_kern_wr_ready,
     input  logic                     i_kern_queue_empty,
+    output logic                     o_kern_rd_en,
+    output logic [KERNEL_ADDR_W-1:0] o_kern_rd_addr,
+    input  logic                     i_kern_rd_valid,
+    input  logic [    CSAMPLE_W-1:0] i_kern_rd_data,
 
     // Buffer state and time base
     input buf_state_e                 i_buf_state [NUM_BUFFERS],
@@ -85,7 +90,44 @@ module tdv_regs
     input logic [TR_EXIT_W-1:0] i_tr_stat_exit,
     input logic [ SAMPLE_W-1:0] i_tr_stat_peak_before,
     input logic [ SAMPLE_W-1:0] i_tr_stat_peak_after,
-    input logic                 i_evt_tr_deadline
+    input logic                 i_evt_tr_deadline,
+
+    // Sequencer writes, switch requests and status
+    input  logic                            i_adapt_coef_wr_en,
+    input  logic                            i_adapt_coef_wr_bank,
+    input  logic         [BANK_INDEX_W-1:0] i_adapt_coef_wr_index,
+    input  logic         [ COEF_DATA_W-1:0] i_adapt_coef_wr_data,
+    input  logic                            i_adapt_switch_req,
+    output logic                            o_sw_coef_wr_en,
+    output logic                            o_sw_coef_wr_bank,
+    output adapt_cfg_t                      o_adapt_cfg,
+    output capture_cfg_t                    o_capture_cfg,
+    output logic                            o_cmd_start,
+    output logic                            o_cmd_stop,
+    output logic                            o_cmd_capture,
+    input  adapt_step_e                     i_adapt_step,
+    input  logic         [    ROUNDS_W-1:0] i_adapt_round_count,
+    input  logic                            i_adapt_busy,
+    input  logic                            i_adapt_unchecked,
+    input  logic                            i_adapt_prev_bank,
+    input  logic                            i_evt_capture_done,
+    input  logic                            i_evt_capture_reject,
+    input  logic                            i_evt_knot_reject,
+    input  logic                            i_evt_solver_reject,
+    input  logic                            i_evt_round_done,
+    input  logic                            i_evt_rollback,
+    input  logic                            i_evt_adapt_done,
+    input  logic                            i_evt_check_failed,
+
+    // Capture results and readback
+    input  logic                               i_capture_busy,
+    input  logic                               i_capture_done,
+    input  capture_result_t                    i_capture_result,
+    output logic                               o_cap_rd_en,
+    output logic            [CAP_RD_SEL_W-1:0] o_cap_rd_sel,
+    output logic            [     Y_IDX_W-1:0] o_cap_rd_addr,
+    input  logic            [  APB_DATA_W-1:0] i_cap_rd_data,
+    output logic                               o_cap_read_active
 );
 
   localparam int COUNTER_IDX_W = 3;
@@ -94,83 +136,96 @@ module tdv_regs
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  reg_sel_t                     sel;
-  logic     [COUNTER_IDX_W-1:0] counter_index;
-  logic     [   SLOT_IDX_W-1:0] slot_number;
-  logic                         bank_select;
-  logic     [ BANK_INDEX_W-1:0] bank_index;
+  reg_sel_t                      sel;
+  logic     [ COUNTER_IDX_W-1:0] counter_index;
+  logic     [    SLOT_IDX_W-1:0] slot_number;
+  logic                          bank_select;
+  logic     [  BANK_INDEX_W-1:0] bank_index;
 
-  logic                         start;
-  logic                         complete;
-  logic                         commit;
-  logic                         wr_commit;
+  logic                          start;
+  logic                          complete;
+  logic                          commit;
+  logic                          wr_commit;
 
-  logic                         active_r;
-  logic                         active_nxt;
-  logic                         pready_r;
-  logic                         pready_nxt;
-  logic                         error_r;
-  logic                         error_nxt;
-  logic                         pslverr_r;
-  logic                         pslverr_nxt;
-  logic     [   APB_DATA_W-1:0] prdata_r;
-  logic     [   APB_DATA_W-1:0] prdata_nxt;
-  logic                         coef_wait_r;
-  logic                         coef_wait_nxt;
-  logic                         kern_wait_r;
-  logic                         kern_wait_nxt;
-  logic                         refused_r;
-  logic                         refused_nxt;
+  logic                          active_r;
+  logic                          active_nxt;
+  logic                          pready_r;
+  logic                          pready_nxt;
+  logic                          error_r;
+  logic                          error_nxt;
+  logic                          pslverr_r;
+  logic                          pslverr_nxt;
+  logic     [    APB_DATA_W-1:0] prdata_r;
+  logic     [    APB_DATA_W-1:0] prdata_nxt;
+  logic                          coef_wait_r;
+  logic                          coef_wait_nxt;
+  logic                          kern_wait_r;
+  logic                          kern_wait_nxt;
+  logic                          refused_r;
+  logic                          refused_nxt;
 
-  logic                         addr_error;
-  logic                         strb_error;
-  logic                         readonly_error;
-  logic                         range_error;
-  logic                         bank_error;
-  logic                         request_error;
-  logic                         base_error;
-  logic                         kernel_error;
-  logic                         access_error;
-  logic                         coef_rd_issue;
-  logic                         kern_issue;
+  logic                          addr_error;
+  logic                          strb_error;
+  logic                          readonly_error;
+  logic                          range_error;
+  logic                          bank_error;
+  logic                          request_error;
+  logic                          base_error;
+  logic                          kernel_error;
+  logic                          access_error;
+  logic                          coef_rd_issue;
+  logic                          kern_issue;
+  logic                          cap_rd_issue;
+  logic                          kern_rd_issue;
+  logic                          kern_rd_wait_r;
+  logic                          kern_rd_wait_nxt;
+  logic     [CAP_RD_LATENCY-1:0] cap_wait_r;
+  logic     [CAP_RD_LATENCY-1:0] cap_wait_nxt;
+  logic                          adapt_readonly;
+  logic                          adapt_range_error;
+  logic                          adapt_cap_read;
+  logic                          adapt_cap_error;
+  logic     [    APB_DATA_W-1:0] adapt_value;
+  logic                          apb_coef_wr_en;
+  logic                          apb_switch_req;
 
-  ctrl_t                        ctrl_r;
-  ctrl_t                        ctrl_nxt;
-  frame_t                       frame_r;
-  frame_t                       frame_nxt;
-  tr_cfg_t                      tr_cfg_r;
-  tr_cfg_t                      tr_cfg_nxt;
-  logic     [      LEVEL_W-1:0] tr_clip_r;
-  logic     [      LEVEL_W-1:0] tr_clip_nxt;
-  logic     [      LEVEL_W-1:0] lim_clip_r;
-  logic     [      LEVEL_W-1:0] lim_clip_nxt;
-  logic     [   APB_DATA_W-1:0] switch_timeout_r;
-  logic     [   APB_DATA_W-1:0] switch_timeout_nxt;
-  logic     [KERNEL_ADDR_W-1:0] kaddr_r;
-  logic     [KERNEL_ADDR_W-1:0] kaddr_nxt;
+  ctrl_t                         ctrl_r;
+  ctrl_t                         ctrl_nxt;
+  frame_t                        frame_r;
+  frame_t                        frame_nxt;
+  tr_cfg_t                       tr_cfg_r;
+  tr_cfg_t                       tr_cfg_nxt;
+  logic     [       LEVEL_W-1:0] tr_clip_r;
+  logic     [       LEVEL_W-1:0] tr_clip_nxt;
+  logic     [       LEVEL_W-1:0] lim_clip_r;
+  logic     [       LEVEL_W-1:0] lim_clip_nxt;
+  logic     [    APB_DATA_W-1:0] switch_timeout_r;
+  logic     [    APB_DATA_W-1:0] switch_timeout_nxt;
+  logic     [ KERNEL_ADDR_W-1:0] kaddr_r;
+  logic     [ KERNEL_ADDR_W-1:0] kaddr_nxt;
 
-  ctrl_t                        wr_ctrl;
-  frame_t                       wr_frame;
-  tr_cfg_t                      wr_tr_cfg;
-  logic                         adaptive;
-  logic                         switch_transition;
+  ctrl_t                         wr_ctrl;
+  frame_t                        wr_frame;
+  tr_cfg_t                       wr_tr_cfg;
+  logic                          adaptive;
+  logic                          switch_transition;
 
-  logic     [     STATUS_W-1:0] status;
-  logic     [     STATUS_W-1:0] irq_mask;
-  logic     [     STATUS_W-1:0] status_event;
-  logic                         kernel_refused;
-  logic     [ NUM_COUNTERS-1:0] count_event;
-  logic     [    COUNTER_W-1:0] count              [NUM_COUNTERS];
+  logic     [      STATUS_W-1:0] status;
+  logic     [      STATUS_W-1:0] irq_mask;
+  logic     [      STATUS_W-1:0] status_event;
+  logic                          kernel_refused;
+  logic     [  NUM_COUNTERS-1:0] count_event;
+  logic     [     COUNTER_W-1:0] count              [NUM_COUNTERS];
 
-  logic     [    NUM_SLOTS-1:0] slot_valid;
-  logic     [KERNEL_BASE_W-1:0] slot_base          [   NUM_SLOTS];
-  logic     [    NUM_SLOTS-1:0] base_locked;
-  logic                         kaddr_blocked;
+  logic     [     NUM_SLOTS-1:0] slot_valid;
+  logic     [ KERNEL_BASE_W-1:0] slot_base          [   NUM_SLOTS];
+  logic     [     NUM_SLOTS-1:0] base_locked;
+  logic                          kaddr_blocked;
 
-  logic     [   APB_DATA_W-1:0] read_value;
-  logic     [   APB_DATA_W-1:0] coef_value;
-  logic     [   APB_DATA_W-1:0] tr_stat0_r;
-  logic     [   APB_DATA_W-1:0] tr_stat1_r;
+  logic     [    APB_DATA_W-1:0] read_value;
+  logic     [    APB_DATA_W-1:0] coef_value;
+  logic     [    APB_DATA_W-1:0] tr_stat0_r;
+  logic     [    APB_DATA_W-1:0] tr_stat1_r;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -210,6 +265,9 @@ module tdv_regs
       end
       if (i_apb_paddr >= ADDR_SLOT_FIRST && i_apb_paddr <= ADDR_SLOT_LAST) begin
         sel = SEL_SLOT;
+      end
+      if (i_apb_paddr >= ADDR_ADAPT_FIRST && i_apb_paddr <= ADDR_ADAPT_LAST) begin
+        sel = SEL_ADAPT;
       end
       if (i_apb_paddr[BANK_WINDOW_MSB:BANK_WINDOW_LSB] == 2'b01 && bank_index <= SCALE_INDEX) begin
         sel = SEL_BANK;
@@ -279,12 +337,17 @@ module tdv_regs
       SEL_BANK: begin
         bank_error = i_bank_locked[bank_select] || adaptive;
       end
+      SEL_ADAPT: begin
+        readonly_error = adapt_readonly;
+        range_error    = adapt_range_error;
+      end
       default: begin
       end
     endcase
 
     access_error = addr_error || (i_apb_pwrite && (strb_error || readonly_error || range_error ||
-        bank_error || request_error || base_error || kernel_error));
+        bank_error || request_error || base_error || kernel_error)) ||
+        (!i_apb_pwrite && adapt_cap_error && sel == SEL_ADAPT);
   end
 
   // ---------------------------------------------------------------------------
@@ -301,24 +364,35 @@ module tdv_regs
 
   assign coef_rd_issue = start && !i_apb_pwrite && sel == SEL_BANK;
   assign kern_issue = start && i_apb_pwrite && sel == SEL_KDATA && !access_error;
+  assign kern_rd_issue = start && !i_apb_pwrite && sel == SEL_KDATA && !access_error;
+  assign cap_rd_issue = start && !i_apb_pwrite && sel == SEL_ADAPT && adapt_cap_read && !access_error;
 
   always_comb begin
-    active_nxt    = (start || active_r) && !pready_r;
-    pready_nxt    = 1'b0;
-    error_nxt     = error_r;
-    refused_nxt   = refused_r;
-    prdata_nxt    = prdata_r;
-    coef_wait_nxt = coef_rd_issue;
-    kern_wait_nxt = o_kern_wr_en && !i_kern_wr_ready;
+    active_nxt       = (start || active_r) && !pready_r;
+    pready_nxt       = 1'b0;
+    error_nxt        = error_r;
+    refused_nxt      = refused_r;
+    prdata_nxt       = prdata_r;
+    coef_wait_nxt    = coef_rd_issue;
+    kern_wait_nxt    = o_kern_wr_en && !i_kern_wr_ready;
+    cap_wait_nxt     = {cap_wait_r[CAP_RD_LATENCY-2:0], cap_rd_issue};
+    kern_rd_wait_nxt = (kern_rd_issue || kern_rd_wait_r) && !i_kern_rd_valid;
 
     if (start) begin
-      pready_nxt  = !(coef_rd_issue || (kern_issue && !i_kern_wr_ready));
-      error_nxt   = access_error;
+      pready_nxt  = !(coef_rd_issue || cap_rd_issue || kern_rd_issue ||
+          (kern_issue && !i_kern_wr_ready));
+      error_nxt = access_error;
       refused_nxt = i_apb_pwrite && sel == SEL_KDATA && kernel_error && !strb_error;
-      prdata_nxt  = (i_apb_pwrite || access_error) ? '0 : read_value;
+      prdata_nxt = (i_apb_pwrite || access_error) ? '0 : read_value;
     end else if (coef_wait_r) begin
       pready_nxt = 1'b1;
       prdata_nxt = coef_value;
+    end else if (kern_rd_wait_r && i_kern_rd_valid) begin
+      pready_nxt = 1'b1;
+      prdata_nxt = i_kern_rd_data;
+    end else if (cap_wait_r[CAP_RD_LATENCY-1]) begin
+      pready_nxt = 1'b1;
+      prdata_nxt = i_cap_rd_data;
     end else if (kern_wait_r) begin
       pready_nxt = i_kern_wr_ready;
     end
@@ -328,23 +402,27 @@ module tdv_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r    <= 1'b0;
-      pready_r    <= 1'b0;
-      error_r     <= 1'b0;
-      pslverr_r   <= 1'b0;
-      refused_r   <= 1'b0;
-      prdata_r    <= '0;
-      coef_wait_r <= 1'b0;
-      kern_wait_r <= 1'b0;
+      active_r       <= 1'b0;
+      pready_r       <= 1'b0;
+      error_r        <= 1'b0;
+      pslverr_r      <= 1'b0;
+      refused_r      <= 1'b0;
+      prdata_r       <= '0;
+      coef_wait_r    <= 1'b0;
+      kern_wait_r    <= 1'b0;
+      cap_wait_r     <= '0;
+      kern_rd_wait_r <= 1'b0;
     end else begin
-      active_r    <= active_nxt;
-      pready_r    <= pready_nxt;
-      error_r     <= error_nxt;
-      pslverr_r   <= pslverr_nxt;
-      refused_r   <= refused_nxt;
-      prdata_r    <= prdata_nxt;
-      coef_wait_r <= coef_wait_nxt;
-      kern_wait_r <= kern_wait_nxt;
+      active_r       <= active_nxt;
+      pready_r       <= pready_nxt;
+      error_r        <= error_nxt;
+      pslverr_r      <= pslverr_nxt;
+      refused_r      <= refused_nxt;
+      prdata_r       <= prdata_nxt;
+      coef_wait_r    <= coef_wait_nxt;
+      kern_wait_r    <= kern_wait_nxt;
+      cap_wait_r     <= cap_wait_nxt;
+      kern_rd_wait_r <= kern_rd_wait_nxt;
     end
   end
 
@@ -439,6 +517,14 @@ module tdv_regs
     status_event[ST_KERNEL_INVALID] = i_evt_kernel_invalid;
     status_event[ST_KERNEL_REFUSED] = kernel_refused;
     status_event[ST_TR_DEADLINE]    = i_evt_tr_deadline;
+    status_event[ST_CAPTURE_DONE]   = i_evt_capture_done;
+    status_event[ST_CAPTURE_REJECT] = i_evt_capture_reject;
+    status_event[ST_KNOT_REJECT]    = i_evt_knot_reject;
+    status_event[ST_SOLVER_REJECT]  = i_evt_solver_reject;
+    status_event[ST_ROUND_DONE]     = i_evt_round_done;
+    status_event[ST_ROLLBACK]       = i_evt_rollback;
+    status_event[ST_ADAPT_DONE]     = i_evt_adapt_done;
+    status_event[ST_CHECK_FAILED]   = i_evt_check_failed;
 
     count_event                     = '0;
     count_event[CNT_SYM_IN]         = i_evt_symbol_in;
@@ -544,7 +630,7 @@ module tdv_regs
         read_value[SLOT_VALID_BIT]               = slot_valid[slot_number];
       end
       SEL_TR_STAT:        read_value = i_apb_paddr[2] ? tr_stat1_r : tr_stat0_r;
-      // KDATA reads zero, because the kernel store has no read port.
+      SEL_ADAPT:          read_value = adapt_value;
       default:            read_value = '0;
     endcase
   end
@@ -579,23 +665,69 @@ module tdv_regs
   assign o_lim_bypass = ctrl_r.lim_bypass;
   assign o_dpd_mode = dpd_mode_e'(ctrl_r.dpd_mode);
   assign o_switch_timeout = switch_timeout_r;
-  assign o_switch_req = wr_commit && sel == SEL_DPD_SWITCH && i_apb_pwdata[SWITCH_REQ_BIT];
+  assign apb_switch_req = wr_commit && sel == SEL_DPD_SWITCH && i_apb_pwdata[SWITCH_REQ_BIT];
 
   // The lock term repeats the check made when the transfer was decided, so a
   // locked bank cannot be written even if a lock were to arrive in between.
-  assign o_coef_wr_en = wr_commit && sel == SEL_BANK && !i_bank_locked[bank_select];
-  assign o_coef_wr_bank = bank_select;
-  assign o_coef_wr_index = bank_index;
-  assign o_coef_wr_data = i_apb_pwdata;
-  assign o_coef_rd_en = coef_rd_issue;
-  assign o_coef_rd_bank = bank_select;
-  assign o_coef_rd_index = bank_index;
+  assign apb_coef_wr_en = wr_commit && sel == SEL_BANK && !i_bank_locked[bank_select];
+
+  // Bank port shared with the sequencer. Software writes and requests are
+  // refused in adaptive mode and the sequencer acts only in adaptive mode,
+  // so the two never drive the port in the same cycle.
+  assign o_switch_req = apb_switch_req || i_adapt_switch_req;
+  assign o_coef_wr_en = apb_coef_wr_en || i_adapt_coef_wr_en;
+  assign o_coef_wr_bank = i_adapt_coef_wr_en ? i_adapt_coef_wr_bank : bank_select;
+  assign o_coef_wr_index = i_adapt_coef_wr_en ? i_adapt_coef_wr_index : bank_index;
+  assign o_coef_wr_data = i_adapt_coef_wr_en ? i_adapt_coef_wr_data : i_apb_pwdata;
+  assign o_sw_coef_wr_en = apb_coef_wr_en;
+  assign o_sw_coef_wr_bank = bank_select;
+
+  // ---------------------------------------------------------------------------
+  // Adaptation registers
+  // ---------------------------------------------------------------------------
+  tdv_regs_adapt u_adapt (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_addr          (i_apb_paddr),
+      .i_wdata         (i_apb_pwdata),
+      .i_wr_commit     (wr_commit && sel == SEL_ADAPT),
+      .i_rd_commit     (commit && !i_apb_pwrite && sel == SEL_ADAPT),
+      .i_dpd_mode      (dpd_mode_e'(ctrl_r.dpd_mode)),
+      .o_readonly      (adapt_readonly),
+      .o_range_error   (adapt_range_error),
+      .o_cap_read      (adapt_cap_read),
+      .o_cap_error     (adapt_cap_error),
+      .o_read_value    (adapt_value),
+      .o_cfg           (o_adapt_cfg),
+      .o_capture_cfg   (o_capture_cfg),
+      .o_cmd_start     (o_cmd_start),
+      .o_cmd_stop      (o_cmd_stop),
+      .o_cmd_capture   (o_cmd_capture),
+      .i_step          (i_adapt_step),
+      .i_round_count   (i_adapt_round_count),
+      .i_busy          (i_adapt_busy),
+      .i_unchecked     (i_adapt_unchecked),
+      .i_prev_bank     (i_adapt_prev_bank),
+      .i_capture_busy  (i_capture_busy),
+      .i_capture_done  (i_capture_done),
+      .i_capture_result(i_capture_result),
+      .o_cap_rd_sel    (o_cap_rd_sel),
+      .o_cap_rd_addr   (o_cap_rd_addr)
+  );
+
+  assign o_kern_rd_en      = kern_rd_issue;
+  assign o_kern_rd_addr    = kaddr_r;
+  assign o_cap_rd_en       = cap_rd_issue;
+  assign o_cap_read_active = cap_rd_issue || |cap_wait_r;
+  assign o_coef_rd_en      = coef_rd_issue;
+  assign o_coef_rd_bank    = bank_select;
+  assign o_coef_rd_index   = bank_index;
 
   // A kernel write is offered from the cycle the transfer is decided and held
   // until the store takes it, so a store that is not full costs no wait state.
-  assign o_kern_wr_en = kern_issue || kern_wait_r;
-  assign o_kern_wr_addr = kaddr_r;
-  assign o_kern_wr_data = i_apb_pwdata;
+  assign o_kern_wr_en      = kern_issue || kern_wait_r;
+  assign o_kern_wr_addr    = kaddr_r;
+  assign o_kern_wr_data    = i_apb_pwdata;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -663,12 +795,25 @@ module tdv_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wr_commit && sel == SEL_BANK) |-> !i_bank_locked[bank_select] && !adaptive);
   a_coef_write_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coef_wr_en |=> !o_coef_wr_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_coef_wr_en |=> !apb_coef_wr_en);
   a_switch_req_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_switch_req |-> !i_switch_pending && !switch_transition && !adaptive);
+      apb_switch_req |-> !i_switch_pending && !switch_transition && !adaptive);
   a_switch_req_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_req |=> !o_switch_req);
+  a_port_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(apb_coef_wr_en && i_adapt_coef_wr_en) && !(apb_switch_req && i_adapt_switch_req));
+  a_adapt_write_adaptive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_adapt_coef_wr_en || i_adapt_switch_req) |-> adaptive);
+  a_cap_read_three_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cap_rd_en |=> !o_apb_pready ##1 !o_apb_pready ##1 !o_apb_pready ##1 o_apb_pready);
+  a_kern_read_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kern_rd_en |-> !kern_rd_wait_r);
+  a_kern_read_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kern_rd_valid |-> kern_rd_wait_r);
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_coef_rd_en && o_kern_wr_en));
 `endif

@@ -46,6 +46,8 @@ package tdv_regs_pkg;
   localparam apb_addr_t ADDR_KSTATUS = 12'h088;
   localparam apb_addr_t ADDR_SLOT_FIRST = 12'h100;
   localparam apb_addr_t ADDR_SLOT_LAST = 12'h15C;
+  localparam apb_addr_t ADDR_ADAPT_FIRST = 12'h200;
+  localparam apb_addr_t ADDR_ADAPT_LAST = 12'h26C;
 
   // Bank windows sit at 0x400 + 0x200 b, so paddr[11:10] is 01 for both
   localparam int BANK_WINDOW_MSB = 11;
@@ -176,8 +178,69 @@ package tdv_regs_pkg;
     SEL_KDATA = 5'd17,
     SEL_KSTATUS = 5'd18,
     SEL_SLOT = 5'd19,
-    SEL_BANK = 5'd20
+    SEL_BANK = 5'd20,
+    SEL_ADAPT = 5'd21
   } reg_sel_t;
+
+  // ---------------------------------------------------------------------------
+  // Adaptation registers, word index from 0x200
+  // ---------------------------------------------------------------------------
+  localparam int ADAPT_IDX_W = 5;
+
+  typedef enum logic [ADAPT_IDX_W-1:0] {
+    AREG_ADAPT_CTRL         = 5'd0,
+    AREG_ADAPT_STATUS       = 5'd1,
+    AREG_ADAPT_ROUNDS       = 5'd2,
+    AREG_ADAPT_ITERS        = 5'd3,
+    AREG_ADAPT_DAMPING      = 5'd4,
+    AREG_ADAPT_LAMBDA       = 5'd5,
+    AREG_ADAPT_EPSILON      = 5'd6,
+    AREG_PIVOT_MIN          = 5'd7,
+    AREG_NMSE_MARGIN        = 5'd8,
+    AREG_CAP_LEN            = 5'd9,
+    AREG_CORR_LEN           = 5'd10,
+    AREG_COARSE_DELAY       = 5'd11,
+    AREG_CLIP_LIMIT         = 5'd12,
+    AREG_KNOT_MIN_COUNT     = 5'd13,
+    AREG_KNOT_MIN_OCCUPIED  = 5'd14,
+    AREG_CHECK_REJECT_LIMIT = 5'd15,
+    AREG_SETTLE             = 5'd16,
+    AREG_ERR_LO             = 5'd17,
+    AREG_ERR_HI             = 5'd18,
+    AREG_PWR_LO             = 5'd19,
+    AREG_PWR_HI             = 5'd20,
+    AREG_ALIGN              = 5'd21,
+    AREG_GAIN               = 5'd22,
+    AREG_CAP_STATUS         = 5'd23,
+    AREG_CAP_ADDR           = 5'd24,
+    AREG_CAP_X              = 5'd25,
+    AREG_CAP_U              = 5'd26,
+    AREG_CAP_Y              = 5'd27
+  } adapt_reg_e;
+
+  localparam int ADAPT_START_BIT = 0;
+  localparam int ADAPT_STOP_BIT = 1;
+  localparam int ADAPT_CAPTURE_BIT = 2;
+
+  localparam int ADAPT_STATUS_STEP_LSB = 0;
+  localparam int ADAPT_STATUS_ROUND_LSB = 8;
+  localparam int ADAPT_STATUS_BUSY_BIT = 16;
+  localparam int ADAPT_STATUS_UNCHECKED_BIT = 17;
+  localparam int ADAPT_STATUS_PREV_BANK_BIT = 18;
+
+  localparam int ALIGN_DELAY_LSB = 0;
+  localparam int ALIGN_FRAC_LSB = 16;
+  localparam int GAIN_I_LSB = 0;
+  localparam int GAIN_Q_LSB = 16;
+  localparam int CAP_STATUS_CAUSE_LSB = 0;
+  localparam int CAP_STATUS_BUSY_BIT = 7;
+  localparam int CAP_STATUS_BANK_BIT = 8;
+  localparam int CAP_STATUS_CLIP_LSB = 16;
+  localparam int CAP_RD_SEL_W = 2;
+  localparam logic [CAP_RD_SEL_W-1:0] CAP_SEL_X = 2'd0;
+  localparam logic [CAP_RD_SEL_W-1:0] CAP_SEL_U = 2'd1;
+  localparam logic [CAP_RD_SEL_W-1:0] CAP_SEL_Y = 2'd2;
+  localparam int CAP_RD_LATENCY = 3;
 
   // ---------------------------------------------------------------------------
   // Defined status bits

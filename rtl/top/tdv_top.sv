@@ -3,6 +3,7 @@
 // =============================================================================
 module tdv_top
   import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -125,6 +126,8 @@ module tdv_top
   csample_t                        tap_u;
   logic                            tap_valid;
   logic                            tap_marker;
+  logic                            tap_bank;
+  dpd_bank_t   [DPD_NUM_BANKS-1:0] dpd_banks;
   csample_t                        dac_sample;
   logic                            dac_marker;
 
@@ -133,6 +136,10 @@ module tdv_top
   logic        [    CSAMPLE_W-1:0] kern_wr_data;
   logic                            kern_wr_ready;
   logic                            kern_queue_empty;
+  logic                            kern_rd_en;
+  logic        [KERNEL_ADDR_W-1:0] kern_rd_addr;
+  logic                            kern_rd_valid;
+  logic        [    CSAMPLE_W-1:0] kern_rd_data;
 
   // ---------------------------------------------------------------------------
   // Symbol intake and store
@@ -253,7 +260,11 @@ module tdv_top
       .i_kern_wr_addr    (kern_wr_addr),
       .i_kern_wr_data    (kern_wr_data),
       .o_kern_wr_ready   (kern_wr_ready),
-      .o_kern_queue_empty(kern_queue_empty)
+      .o_kern_queue_empty(kern_queue_empty),
+      .i_kern_rd_en      (kern_rd_en),
+      .i_kern_rd_addr    (kern_rd_addr),
+      .o_kern_rd_valid   (kern_rd_valid),
+      .o_kern_rd_data    (kern_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -329,6 +340,8 @@ module tdv_top
       .o_tap_u         (tap_u),
       .o_tap_valid     (tap_valid),
       .o_tap_marker    (tap_marker),
+      .o_tap_bank      (tap_bank),
+      .o_banks         (dpd_banks),
       .o_sample        (dac_sample),
       .o_marker        (dac_marker)
   );
@@ -351,21 +364,200 @@ module tdv_top
   assign o_dac_tuser  = dac_marker;
 
   // ---------------------------------------------------------------------------
-  // Observation stream
+  // Adaptation path
   // ---------------------------------------------------------------------------
-  // Capture and alignment are not part of this build. The stream is accepted
-  // outside reset and its data is not used.
-  logic obs_ready_r;
+  adapt_cfg_t                                       adapt_cfg;
+  capture_cfg_t                                     capture_cfg;
+  logic                                             cmd_start;
+  logic                                             cmd_stop;
+  logic                                             cmd_capture;
+  logic                                             sw_coef_wr_en;
+  logic                                             sw_coef_wr_bank;
+  logic                                             adapt_coef_wr_en;
+  logic                                             adapt_coef_wr_bank;
+  logic            [              BANK_INDEX_W-1:0] adapt_coef_wr_index;
+  logic            [               COEF_DATA_W-1:0] adapt_coef_wr_data;
+  logic                                             adapt_switch_req;
+  adapt_step_e                                      adapt_step;
+  logic            [                  ROUNDS_W-1:0] adapt_round_count;
+  logic                                             adapt_busy;
+  logic                                             adapt_unchecked;
+  logic                                             adapt_prev_bank;
+  logic                                             evt_capture_done;
+  logic                                             evt_capture_reject;
+  logic                                             evt_knot_reject;
+  logic                                             evt_solver_reject;
+  logic                                             evt_round_done;
+  logic                                             evt_rollback;
+  logic                                             evt_adapt_done;
+  logic                                             evt_check_failed;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      obs_ready_r <= 1'b0;
-    end else begin
-      obs_ready_r <= 1'b1;
-    end
-  end
+  logic                                             capture_start;
+  logic                                             capture_busy;
+  logic                                             capture_done;
+  capture_result_t                                  capture_result;
+  logic                                             cap_rd_en;
+  logic            [tdv_regs_pkg::CAP_RD_SEL_W-1:0] cap_rd_sel;
+  logic            [                   Y_IDX_W-1:0] cap_rd_addr;
+  logic            [                 CSAMPLE_W-1:0] cap_rd_data;
+  logic                                             cap_read_active;
 
-  assign o_obs_tready = obs_ready_r;
+  logic                                             replay_start;
+  logic                                             replay_valid;
+  logic                                             replay_ready;
+  replay_t                                          replay;
+
+  logic                                             regress_start;
+  logic                                             regress_busy;
+  problem_e                                         problem;
+  dpd_bank_t                                        work;
+  logic                                             regress_done;
+  logic                                             knot_reject;
+  logic            [             UNKNOWN_CNT_W-1:0] regress_size;
+  logic            [                 NUM_KNOTS-1:0] trained;
+  logic signed     [                 BFP_EXP_W-1:0] col_exp             [MAX_UNKNOWNS];
+  logic signed     [                 BFP_EXP_W-1:0] rhs_exp;
+  logic                                             load_en;
+  logic                                             load_rhs;
+  logic            [             UNKNOWN_IDX_W-1:0] load_row;
+  logic            [             UNKNOWN_IDX_W-1:0] load_col;
+  cgram_t                                           load_data;
+
+  logic                                             solver_start;
+  logic                                             solver_busy;
+  logic            [             UNKNOWN_CNT_W-1:0] solver_size;
+  logic                                             solver_done;
+  logic                                             solver_reject;
+  logic            [             UNKNOWN_IDX_W-1:0] sol_idx;
+  csolution_t                                       sol;
+
+  tdv_obs_align u_obs_align (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tap_x        (tap_x),
+      .i_tap_u        (tap_u),
+      .i_tap_valid    (tap_valid),
+      .i_tap_bank     (tap_bank),
+      .i_obs_tvalid   (i_obs_tvalid),
+      .o_obs_tready   (o_obs_tready),
+      .i_obs_tdata    (i_obs_tdata),
+      .i_cfg          (capture_cfg),
+      .i_capture_start(capture_start),
+      .o_busy         (capture_busy),
+      .o_capture_done (capture_done),
+      .o_result       (capture_result),
+      .i_replay_start (replay_start),
+      .o_replay_valid (replay_valid),
+      .i_replay_ready (replay_ready),
+      .o_replay       (replay),
+      .i_rd_en        (cap_rd_en),
+      .i_rd_sel       (cap_rd_sel),
+      .i_rd_addr      (cap_rd_addr),
+      .o_rd_data      (cap_rd_data)
+  );
+
+  tdv_regress u_regress (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_start            (regress_start),
+      .i_problem          (problem),
+      .i_work             (work),
+      .i_cap_len          (capture_cfg.cap_len),
+      .i_knot_min_count   (adapt_cfg.knot_min_count),
+      .i_knot_min_occupied(adapt_cfg.knot_min_occupied),
+      .o_busy             (regress_busy),
+      .o_done             (regress_done),
+      .o_knot_reject      (knot_reject),
+      .o_size             (regress_size),
+      .o_trained          (trained),
+      .o_col_exp          (col_exp),
+      .o_rhs_exp          (rhs_exp),
+      .o_replay_start     (replay_start),
+      .i_replay_valid     (replay_valid),
+      .o_replay_ready     (replay_ready),
+      .i_replay           (replay),
+      .o_load_en          (load_en),
+      .o_load_rhs         (load_rhs),
+      .o_load_row         (load_row),
+      .o_load_col         (load_col),
+      .o_load_data        (load_data)
+  );
+
+  tdv_solver u_solver (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load_en  (load_en),
+      .i_load_rhs (load_rhs),
+      .i_load_row (load_row),
+      .i_load_col (load_col),
+      .i_load_data(load_data),
+      .i_start    (solver_start),
+      .i_size     (solver_size),
+      .i_lambda   (adapt_cfg.lambda),
+      .i_epsilon  (adapt_cfg.epsilon),
+      .i_pivot_min(adapt_cfg.pivot_min),
+      .o_busy     (solver_busy),
+      .o_done     (solver_done),
+      .o_reject   (solver_reject),
+      .i_sol_idx  (sol_idx),
+      .o_sol      (sol)
+  );
+
+  tdv_adapt u_adapt (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg               (adapt_cfg),
+      .i_coarse_delay      (capture_cfg.coarse_delay),
+      .i_mode              (dpd_mode),
+      .i_cmd_start         (cmd_start),
+      .i_cmd_stop          (cmd_stop),
+      .i_cmd_capture       (cmd_capture),
+      .i_banks             (dpd_banks),
+      .i_active_bank       (active_bank),
+      .i_bank_locked       (bank_locked),
+      .i_switch_done       (switch_done),
+      .i_switch_timeout    (switch_timeout_evt),
+      .i_sw_wr_en          (sw_coef_wr_en),
+      .i_sw_wr_bank        (sw_coef_wr_bank),
+      .o_coef_wr_en        (adapt_coef_wr_en),
+      .o_coef_wr_bank      (adapt_coef_wr_bank),
+      .o_coef_wr_index     (adapt_coef_wr_index),
+      .o_coef_wr_data      (adapt_coef_wr_data),
+      .o_switch_req        (adapt_switch_req),
+      .o_capture_start     (capture_start),
+      .i_capture_busy      (capture_busy),
+      .i_capture_done      (capture_done),
+      .i_capture_result    (capture_result),
+      .i_read_active       (cap_read_active),
+      .o_regress_start     (regress_start),
+      .o_problem           (problem),
+      .o_work              (work),
+      .i_regress_done      (regress_done),
+      .i_knot_reject       (knot_reject),
+      .i_regress_size      (regress_size),
+      .i_trained           (trained),
+      .i_col_exp           (col_exp),
+      .i_rhs_exp           (rhs_exp),
+      .o_solver_start      (solver_start),
+      .o_solver_size       (solver_size),
+      .o_sol_idx           (sol_idx),
+      .i_solver_done       (solver_done),
+      .i_solver_reject     (solver_reject),
+      .i_sol               (sol),
+      .o_step              (adapt_step),
+      .o_round_count       (adapt_round_count),
+      .o_busy              (adapt_busy),
+      .o_unchecked         (adapt_unchecked),
+      .o_prev_bank         (adapt_prev_bank),
+      .o_evt_capture_done  (evt_capture_done),
+      .o_evt_capture_reject(evt_capture_reject),
+      .o_evt_knot_reject   (evt_knot_reject),
+      .o_evt_solver_reject (evt_solver_reject),
+      .o_evt_round_done    (evt_round_done),
+      .o_evt_rollback      (evt_rollback),
+      .o_evt_adapt_done    (evt_adapt_done),
+      .o_evt_check_failed  (evt_check_failed)
+  );
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -412,6 +604,10 @@ module tdv_top
       .o_kern_wr_data       (kern_wr_data),
       .i_kern_wr_ready      (kern_wr_ready),
       .i_kern_queue_empty   (kern_queue_empty),
+      .o_kern_rd_en         (kern_rd_en),
+      .o_kern_rd_addr       (kern_rd_addr),
+      .i_kern_rd_valid      (kern_rd_valid),
+      .i_kern_rd_data       (kern_rd_data),
       .i_buf_state          (buf_state),
       .i_fill_ptr           (fill_ptr),
       .i_reduce_ptr         (reduce_ptr),
@@ -431,24 +627,42 @@ module tdv_top
       .i_tr_stat_exit       (tr_stat_exit),
       .i_tr_stat_peak_before(tr_stat_peak_before),
       .i_tr_stat_peak_after (tr_stat_peak_after),
-      .i_evt_tr_deadline    (evt_tr_deadline)
+      .i_evt_tr_deadline    (evt_tr_deadline),
+      .i_adapt_coef_wr_en   (adapt_coef_wr_en),
+      .i_adapt_coef_wr_bank (adapt_coef_wr_bank),
+      .i_adapt_coef_wr_index(adapt_coef_wr_index),
+      .i_adapt_coef_wr_data (adapt_coef_wr_data),
+      .i_adapt_switch_req   (adapt_switch_req),
+      .o_sw_coef_wr_en      (sw_coef_wr_en),
+      .o_sw_coef_wr_bank    (sw_coef_wr_bank),
+      .o_adapt_cfg          (adapt_cfg),
+      .o_capture_cfg        (capture_cfg),
+      .o_cmd_start          (cmd_start),
+      .o_cmd_stop           (cmd_stop),
+      .o_cmd_capture        (cmd_capture),
+      .i_adapt_step         (adapt_step),
+      .i_adapt_round_count  (adapt_round_count),
+      .i_adapt_busy         (adapt_busy),
+      .i_adapt_unchecked    (adapt_unchecked),
+      .i_adapt_prev_bank    (adapt_prev_bank),
+      .i_evt_capture_done   (evt_capture_done),
+      .i_evt_capture_reject (evt_capture_reject),
+      .i_evt_knot_reject    (evt_knot_reject),
+      .i_evt_solver_reject  (evt_solver_reject),
+      .i_evt_round_done     (evt_round_done),
+      .i_evt_rollback       (evt_rollback),
+      .i_evt_adapt_done     (evt_adapt_done),
+      .i_evt_check_failed   (evt_check_failed),
+      .i_capture_busy       (capture_busy),
+      .i_capture_done       (capture_done),
+      .i_capture_result     (capture_result),
+      .o_cap_rd_en          (cap_rd_en),
+      .o_cap_rd_sel         (cap_rd_sel),
+      .o_cap_rd_addr        (cap_rd_addr),
+      .i_cap_rd_data        (cap_rd_data),
+      .o_cap_read_active    (cap_read_active)
   );
 
-
-  // ---------------------------------------------------------------------------
-  // Ports of units outside this build
-  // ---------------------------------------------------------------------------
-  // Capture takes these signals once it is integrated. Until then they are
-  // folded into one deliberately unused net, with the engine's busy flag.
-  logic unused_pending_units;
-
-  assign unused_pending_units = ^{i_obs_tvalid,
-                                  i_obs_tdata,
-                                  tr_busy,
-                                  tap_x,
-                                  tap_u,
-                                  tap_valid,
-                                  tap_marker};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -466,6 +680,16 @@ module tdv_top
   ));
   a_dac_valid_out_of_reset :
   assert property (@(posedge i_clk) $past(i_rst_n) && i_rst_n |-> o_dac_tvalid);
+  a_tap_on_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_marker == dac_marker);
+  a_tr_idle_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !tr_busy);
+  a_regress_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) regress_start |-> !regress_busy);
+  a_solver_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_en |-> !solver_busy);
+  a_solver_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) solver_start |-> !solver_busy);
   a_obs_ready_out_of_reset :
   assert property (@(posedge i_clk) $past(i_rst_n) && i_rst_n |-> o_obs_tready);
 `endif

@@ -6,14 +6,14 @@ set -u
 cd "$(dirname "$0")/../../.."
 export TMPDIR=/tmp
 
-build=build/unit_regs
+build=${BUILD:-build}/unit_regs
 mkdir -p "$build"
 
 # Warnings do not stop the build here, because make lint owns them
 if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 0 \
   --x-assign unique --x-initial unique \
   --top-module tdv_regs_tb --Mdir "$build/obj" -o tdv_regs_tb \
-  rtl/common/tdv_pkg.sv -f rtl/regs/regs.f \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv -f rtl/regs/regs.f \
   dv/tb/tdv_tb_pkg.sv dv/tb/tdv_tb_apb_master.sv dv/unit/regs/tdv_regs_tb.sv \
   >"$build/build.log" 2>&1; then
   echo "FAIL build: see $build/build.log"

@@ -4,6 +4,7 @@
 module tdv_regs_tb;
 
   import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Register map and reset values from the interface specification
@@ -47,6 +48,36 @@ module tdv_regs_tb;
 
 
   localparam int BANK_WORDS_TB = 97;
+
+  // Adaptation registers, Table 7.6
+  localparam logic [11:0] A_ADAPT_CTRL = 12'h200;
+  localparam logic [11:0] A_ADAPT_STATUS = 12'h204;
+  localparam logic [11:0] A_ADAPT_ROUNDS = 12'h208;
+  localparam logic [11:0] A_ADAPT_ITERS = 12'h20C;
+  localparam logic [11:0] A_ADAPT_DAMPING = 12'h210;
+  localparam logic [11:0] A_ADAPT_LAMBDA = 12'h214;
+  localparam logic [11:0] A_ADAPT_EPSILON = 12'h218;
+  localparam logic [11:0] A_PIVOT_MIN = 12'h21C;
+  localparam logic [11:0] A_NMSE_MARGIN = 12'h220;
+  localparam logic [11:0] A_CAP_LEN = 12'h224;
+  localparam logic [11:0] A_CORR_LEN = 12'h228;
+  localparam logic [11:0] A_COARSE_DELAY = 12'h22C;
+  localparam logic [11:0] A_CLIP_LIMIT = 12'h230;
+  localparam logic [11:0] A_KNOT_MIN_COUNT = 12'h234;
+  localparam logic [11:0] A_KNOT_MIN_OCCUPIED = 12'h238;
+  localparam logic [11:0] A_CHECK_REJECT_LIMIT = 12'h23C;
+  localparam logic [11:0] A_SETTLE = 12'h240;
+  localparam logic [11:0] A_ERR_LO = 12'h244;
+  localparam logic [11:0] A_ERR_HI = 12'h248;
+  localparam logic [11:0] A_PWR_LO = 12'h24C;
+  localparam logic [11:0] A_PWR_HI = 12'h250;
+  localparam logic [11:0] A_ALIGN = 12'h254;
+  localparam logic [11:0] A_GAIN = 12'h258;
+  localparam logic [11:0] A_CAP_STATUS = 12'h25C;
+  localparam logic [11:0] A_CAP_ADDR = 12'h260;
+  localparam logic [11:0] A_CAP_X = 12'h264;
+  localparam logic [11:0] A_CAP_U = 12'h268;
+  localparam logic [11:0] A_CAP_Y = 12'h26C;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT connections
@@ -111,6 +142,49 @@ module tdv_regs_tb;
   logic        [              1:0] tr_stat_exit = '0;
   logic        [             15:0] tr_stat_peak_before = '0;
   logic        [             15:0] tr_stat_peak_after = '0;
+
+  // Adaptation path
+  logic                       adapt_coef_wr_en = 1'b0;
+  logic                       adapt_coef_wr_bank = 1'b0;
+  logic [ BANK_INDEX_W-1:0]   adapt_coef_wr_index = '0;
+  logic [             31:0]   adapt_coef_wr_data = '0;
+  logic                       adapt_switch_req = 1'b0;
+  logic                       sw_coef_wr_en;
+  logic                       sw_coef_wr_bank;
+  adapt_cfg_t                 adapt_cfg;
+  capture_cfg_t               capture_cfg;
+  logic                       cmd_start;
+  logic                       cmd_stop;
+  logic                       cmd_capture;
+  adapt_step_e                adapt_step = STEP_IDLE;
+  logic [     ROUNDS_W-1:0]   adapt_round_count = '0;
+  logic                       adapt_busy = 1'b0;
+  logic                       adapt_unchecked = 1'b0;
+  logic                       adapt_prev_bank = 1'b0;
+  logic [              7:0]   adapt_events = '0;
+  logic                       capture_busy = 1'b0;
+  logic                       capture_done = 1'b0;
+  capture_result_t            capture_result = '0;
+  logic                       cap_rd_en;
+  logic [              1:0]   cap_rd_sel;
+  logic [      Y_IDX_W-1:0]   cap_rd_addr;
+  logic [             31:0]   cap_rd_data;
+  logic                       cap_read_active;
+  logic [             31:0]   cap_pipe                  [3];
+  int                         cmd_start_count = 0;
+  int                         cmd_stop_count = 0;
+  int                         cmd_capture_count = 0;
+
+  // Capture memory stand-in: word = select, index, valid three cycles later
+  always @(posedge clk) begin
+    cap_pipe[0] <= cap_rd_en ? {6'h2A, 8'(cap_rd_sel), 3'b000, cap_rd_addr} : 32'hDEAD_BEEF;
+    cap_pipe[1] <= cap_pipe[0];
+    cap_pipe[2] <= cap_pipe[1];
+    if (cmd_start) cmd_start_count++;
+    if (cmd_stop) cmd_stop_count++;
+    if (cmd_capture) cmd_capture_count++;
+  end
+  assign cap_rd_data = cap_pipe[2];
 
   initial begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
@@ -203,6 +277,39 @@ module tdv_regs_tb;
   logic [             31:0] kern_data_log  [$];
 
   assign kern_wr_ready = stall_left == 0;
+
+  // Read port: the sample written last at the address, a set delay later
+  logic                     kern_rd_en;
+  logic [KERNEL_ADDR_W-1:0] kern_rd_addr;
+  logic                     kern_rd_valid = 1'b0;
+  logic [    CSAMPLE_W-1:0] kern_rd_data = '0;
+  logic [    CSAMPLE_W-1:0] kern_mem       [logic [KERNEL_ADDR_W-1:0]];
+  int                       kern_rd_delay = 5;
+  int                       kern_rd_left = -1;
+  logic [KERNEL_ADDR_W-1:0] kern_rd_pending;
+  int                       kern_rd_requests = 0;
+
+  always @(posedge clk) begin
+    kern_rd_valid <= 1'b0;
+    if (kern_wr_en && kern_wr_ready) begin
+      kern_mem[kern_wr_addr] = kern_wr_data;
+    end
+    if (kern_rd_en) begin
+      kern_rd_requests++;
+      kern_rd_pending = kern_rd_addr;
+      kern_rd_left    = kern_rd_delay - 2;
+      if (kern_rd_delay == 1) begin
+        kern_rd_valid <= 1'b1;
+        kern_rd_data  <= kern_mem.exists(kern_rd_addr) ? kern_mem[kern_rd_addr] : 32'h0;
+      end
+    end else if (kern_rd_left > 0) begin
+      kern_rd_left--;
+    end else if (kern_rd_left == 0) begin
+      kern_rd_left  = -1;
+      kern_rd_valid <= 1'b1;
+      kern_rd_data  <= kern_mem.exists(kern_rd_pending) ? kern_mem[kern_rd_pending] : 32'h0;
+    end
+  end
 
   always @(posedge clk) begin
     if (kern_wr_en && !kern_wr_ready) begin
@@ -300,6 +407,10 @@ module tdv_regs_tb;
       .o_kern_wr_data       (kern_wr_data),
       .i_kern_wr_ready      (kern_wr_ready),
       .i_kern_queue_empty   (kern_queue_empty),
+      .o_kern_rd_en         (kern_rd_en),
+      .o_kern_rd_addr       (kern_rd_addr),
+      .i_kern_rd_valid      (kern_rd_valid),
+      .i_kern_rd_data       (kern_rd_data),
       .i_buf_state          (buf_state),
       .i_fill_ptr           (fill_ptr),
       .i_reduce_ptr         (reduce_ptr),
@@ -319,7 +430,40 @@ module tdv_regs_tb;
       .i_tr_stat_exit       (tr_stat_exit),
       .i_tr_stat_peak_before(tr_stat_peak_before),
       .i_tr_stat_peak_after (tr_stat_peak_after),
-      .i_evt_tr_deadline    (evt_tr_deadline)
+      .i_evt_tr_deadline    (evt_tr_deadline),
+      .i_adapt_coef_wr_en   (adapt_coef_wr_en),
+      .i_adapt_coef_wr_bank (adapt_coef_wr_bank),
+      .i_adapt_coef_wr_index(adapt_coef_wr_index),
+      .i_adapt_coef_wr_data (adapt_coef_wr_data),
+      .i_adapt_switch_req   (adapt_switch_req),
+      .o_sw_coef_wr_en      (sw_coef_wr_en),
+      .o_sw_coef_wr_bank    (sw_coef_wr_bank),
+      .o_adapt_cfg          (adapt_cfg),
+      .o_capture_cfg        (capture_cfg),
+      .o_cmd_start          (cmd_start),
+      .o_cmd_stop           (cmd_stop),
+      .o_cmd_capture        (cmd_capture),
+      .i_adapt_step         (adapt_step),
+      .i_adapt_round_count  (adapt_round_count),
+      .i_adapt_busy         (adapt_busy),
+      .i_adapt_unchecked    (adapt_unchecked),
+      .i_adapt_prev_bank    (adapt_prev_bank),
+      .i_evt_capture_done   (adapt_events[0]),
+      .i_evt_capture_reject (adapt_events[1]),
+      .i_evt_knot_reject    (adapt_events[2]),
+      .i_evt_solver_reject  (adapt_events[3]),
+      .i_evt_round_done     (adapt_events[4]),
+      .i_evt_rollback       (adapt_events[5]),
+      .i_evt_adapt_done     (adapt_events[6]),
+      .i_evt_check_failed   (adapt_events[7]),
+      .i_capture_busy       (capture_busy),
+      .i_capture_done       (capture_done),
+      .i_capture_result     (capture_result),
+      .o_cap_rd_en          (cap_rd_en),
+      .o_cap_rd_sel         (cap_rd_sel),
+      .o_cap_rd_addr        (cap_rd_addr),
+      .i_cap_rd_data        (cap_rd_data),
+      .o_cap_read_active    (cap_read_active)
   );
 
   // ---------------------------------------------------------------------------
@@ -585,6 +729,9 @@ module tdv_regs_tb;
 
   task automatic test_errors_protocol();
     logic [11:0] unmapped[21] = '{
+        12'h270,
+        12'h300,
+        12'h37C,
         12'h034,
         12'h038,
         12'h03C,
@@ -595,9 +742,6 @@ module tdv_regs_tb;
         12'h0FC,
         12'h160,
         12'h1FC,
-        12'h200,
-        12'h224,
-        12'h26C,
         12'h3FC,
         12'h584,
         12'h5FC,
@@ -825,10 +969,18 @@ module tdv_regs_tb;
     read(A_KADDR, 32'h0000_0009);
     check(kern_addr_log.size() == 11, "stalled kernel writes issued once each");
 
-    // Reads step the address
-    access (1'b0, A_KDATA, '0, 4'h0, 1'b0, data);
-    check(!last_error && last_waits == 0, "KDATA read");
+    // Reads return the stored sample once the store answers and step the address
+    read(A_KDATA, 32'h0, 5);
     read(A_KADDR, 32'h0000_000A);
+    write(A_KADDR, 32'h0000_0001, 1'b0);
+    kern_rd_delay = 1;
+    read(A_KDATA, 32'h2000_0001, 1);
+    kern_rd_delay = 40;
+    read(A_KDATA, 32'h2000_0002, 40, 1'b1);
+    kern_rd_delay = 5;
+    read(A_KADDR, 32'h0000_0003);
+    write(A_KADDR, 32'h0000_000A, 1'b0);
+    check(kern_rd_requests == 3, "kernel read requests");
 
     // Slot 3 is type 0 at 8K: samples 4096 to 12287 with base 4
     write(A_SLOT0 + 12'd12, 32'h8000_0004, 1'b0);
@@ -1070,6 +1222,284 @@ module tdv_regs_tb;
     end_test("random_registers");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Adaptation registers
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] cap_word(input int select, input int index);
+    return {6'h2A, 8'(select), 3'b000, 15'(index)};
+  endfunction
+
+  task automatic test_adapt_reset_values();
+    begin_test();
+    apply_reset(3);
+    read(A_ADAPT_CTRL, 32'h0);
+    read(A_ADAPT_STATUS, 32'h0);
+    read(A_ADAPT_ROUNDS, 32'd8);
+    read(A_ADAPT_ITERS, 32'd1);
+    read(A_ADAPT_DAMPING, 32'h6000);
+    read(A_ADAPT_LAMBDA, 32'h0010);
+    read(A_ADAPT_EPSILON, 32'h0100);
+    read(A_PIVOT_MIN, 32'h40);
+    read(A_NMSE_MARGIN, 32'h0800);
+    read(A_CAP_LEN, 32'd16384);
+    read(A_CORR_LEN, 32'd4096);
+    read(A_COARSE_DELAY, 32'd16);
+    read(A_CLIP_LIMIT, 32'd0);
+    read(A_KNOT_MIN_COUNT, 32'd16);
+    read(A_KNOT_MIN_OCCUPIED, 32'd8);
+    read(A_CHECK_REJECT_LIMIT, 32'd2);
+    read(A_SETTLE, 32'd0);
+    for (logic [11:0] a = A_ERR_LO; a <= A_CAP_ADDR; a += 4) begin
+      read(a, 32'h0);
+    end
+    check(adapt_cfg.rounds == 8 && adapt_cfg.iters == 1 && adapt_cfg.damping == 16'h6000,
+          "sequencer settings at reset");
+    check(capture_cfg.cap_len == 16384 && capture_cfg.corr_len == 4096 &&
+          capture_cfg.coarse_delay == 16 && capture_cfg.clip_limit == 0,
+          "capture settings at reset");
+    end_test("adapt_reset_values");
+  endtask
+
+  task automatic test_adapt_settings();
+    logic [11:0] read_only[] = '{A_ADAPT_STATUS, A_ERR_LO, A_ERR_HI, A_PWR_LO, A_PWR_HI, A_ALIGN,
+                                 A_GAIN, A_CAP_STATUS, A_CAP_X, A_CAP_U, A_CAP_Y};
+    begin_test();
+    // Legal values are stored and reach the units
+    write(A_ADAPT_ROUNDS, 32'd255, 1'b0);
+    write(A_ADAPT_ITERS, 32'd15, 1'b0);
+    write(A_ADAPT_DAMPING, 32'h8000, 1'b0);
+    write(A_ADAPT_LAMBDA, 32'h1234, 1'b0);
+    write(A_ADAPT_EPSILON, 32'h5678, 1'b0);
+    write(A_PIVOT_MIN, 32'hDEAD_BEEF, 1'b0);
+    write(A_NMSE_MARGIN, 32'hFFFF, 1'b0);
+    write(A_CAP_LEN, 32'd64, 1'b0);  // below CORR_LEN is legal for CAP_LEN itself
+    write(A_CORR_LEN, 32'd64, 1'b0);
+    write(A_CAP_LEN, 32'd64, 1'b0);
+    write(A_COARSE_DELAY, 32'd65535, 1'b0);
+    write(A_CLIP_LIMIT, 32'd1234, 1'b0);
+    write(A_KNOT_MIN_COUNT, 32'd32767, 1'b0);
+    write(A_KNOT_MIN_OCCUPIED, 32'd32, 1'b0);
+    write(A_CHECK_REJECT_LIMIT, 32'd15, 1'b0);
+    write(A_SETTLE, 32'hFFFF_FFFF, 1'b0);
+    write(A_CAP_ADDR, 32'd100, 1'b0);
+    read(A_ADAPT_ROUNDS, 32'd255);
+    read(A_ADAPT_ITERS, 32'd15);
+    read(A_ADAPT_DAMPING, 32'h8000);
+    read(A_ADAPT_LAMBDA, 32'h1234);
+    read(A_ADAPT_EPSILON, 32'h5678);
+    read(A_PIVOT_MIN, 32'hDEAD_BEEF);
+    read(A_NMSE_MARGIN, 32'hFFFF);
+    read(A_CAP_LEN, 32'd64);
+    read(A_CORR_LEN, 32'd64);
+    read(A_COARSE_DELAY, 32'd65535);
+    read(A_CLIP_LIMIT, 32'd1234);
+    read(A_KNOT_MIN_COUNT, 32'd32767);
+    read(A_KNOT_MIN_OCCUPIED, 32'd32);
+    read(A_CHECK_REJECT_LIMIT, 32'd15);
+    read(A_SETTLE, 32'hFFFF_FFFF);
+    read(A_CAP_ADDR, 32'd100);
+    check(adapt_cfg.lambda == 16'h1234 && adapt_cfg.epsilon == 16'h5678 &&
+          adapt_cfg.pivot_min == 32'hDEAD_BEEF && adapt_cfg.settle == 32'hFFFF_FFFF,
+          "solver settings output");
+    check(capture_cfg.cap_len == 64 && capture_cfg.coarse_delay == 16'hFFFF &&
+          capture_cfg.clip_limit == 1234, "capture settings output");
+
+    // Out of range values error and change nothing
+    write(A_ADAPT_ROUNDS, 32'd0, 1'b1);
+    write(A_ADAPT_ROUNDS, 32'd256, 1'b1);
+    write(A_ADAPT_ITERS, 32'd0, 1'b1);
+    write(A_ADAPT_ITERS, 32'd16, 1'b1);
+    write(A_ADAPT_DAMPING, 32'h8001, 1'b1);
+    write(A_CAP_LEN, 32'd63, 1'b1);
+    write(A_CAP_LEN, 32'd16385, 1'b1);
+    write(A_CORR_LEN, 32'd63, 1'b1);
+    write(A_CORR_LEN, 32'd65, 1'b1);  // above CAP_LEN
+    write(A_COARSE_DELAY, 32'd3, 1'b1);
+    write(A_COARSE_DELAY, 32'h0001_0000, 1'b1);
+    write(A_KNOT_MIN_OCCUPIED, 32'd1, 1'b1);
+    write(A_KNOT_MIN_OCCUPIED, 32'd33, 1'b1);
+    write(A_CHECK_REJECT_LIMIT, 32'd0, 1'b1);
+    write(A_ADAPT_ROUNDS, 32'd7, 1'b1, 4'h1);
+    read(A_ADAPT_ROUNDS, 32'd255);
+    read(A_ADAPT_ITERS, 32'd15);
+    read(A_ADAPT_DAMPING, 32'h8000);
+    read(A_CAP_LEN, 32'd64);
+    read(A_CORR_LEN, 32'd64);
+    read(A_COARSE_DELAY, 32'd65535);
+    read(A_KNOT_MIN_OCCUPIED, 32'd32);
+    read(A_CHECK_REJECT_LIMIT, 32'd15);
+
+    // Read-only registers refuse writes
+    foreach (read_only[n]) begin
+      write(read_only[n], 32'h1, 1'b1);
+    end
+    // Unmapped words past the block
+    read_error(12'h270);
+    read_error(12'h3FC);
+    end_test("adapt_settings");
+  endtask
+
+  task automatic test_adapt_commands();
+    begin_test();
+    write(A_CTRL, 32'h0000_0005, 1'b0);  // frozen
+    cmd_start_count   = 0;
+    cmd_stop_count    = 0;
+    cmd_capture_count = 0;
+    write(A_ADAPT_CTRL, 32'h1, 1'b1);
+    cycles(2);
+    check(cmd_start_count == 0, "START outside adaptive mode reached the sequencer");
+    write(A_ADAPT_CTRL, 32'h6, 1'b0);
+    cycles(2);
+    check(cmd_stop_count == 1 && cmd_capture_count == 1, "STOP and CAPTURE outside adaptive");
+    write(A_CTRL, 32'h0000_0006, 1'b0);  // adaptive
+    write(A_ADAPT_CTRL, 32'h1, 1'b0);
+    cycles(2);
+    check(cmd_start_count == 1, "START in adaptive mode");
+    read(A_ADAPT_CTRL, 32'h0);
+
+    // Software writes and switch requests are refused in adaptive mode
+    write(A_BANK0 + 12'(4 * 3), 32'h1, 1'b1);
+    write(A_BANK1 + 12'(4 * 3), 32'h1, 1'b1);
+    write(A_DPD_SWITCH, 32'h1, 1'b1);
+
+    // Sequencer status
+    adapt_step        = STEP_WRITE;
+    adapt_round_count = 8'd37;
+    adapt_busy        = 1'b1;
+    adapt_unchecked   = 1'b1;
+    adapt_prev_bank   = 1'b1;
+    read(A_ADAPT_STATUS, 32'h0007_2509);
+    adapt_step        = STEP_IDLE;
+    adapt_round_count = '0;
+    adapt_busy        = 1'b0;
+    adapt_unchecked   = 1'b0;
+    adapt_prev_bank   = 1'b0;
+
+    // The sequencer owns the bank port in adaptive mode
+    @(negedge clk);
+    adapt_coef_wr_en    = 1'b1;
+    adapt_coef_wr_bank  = 1'b1;
+    adapt_coef_wr_index = 7'd5;
+    adapt_coef_wr_data  = 32'h0000_1234;
+    @(negedge clk);
+    adapt_coef_wr_en = 1'b0;
+    check(bank_mem[1][5] == 32'h0000_1234, "sequencer write did not reach the bank");
+    check(!sw_coef_wr_en, "sequencer write reported as a software write");
+    @(negedge clk);
+    adapt_switch_req = 1'b1;
+    @(negedge clk);
+    adapt_switch_req = 1'b0;
+    check(pending_m, "sequencer switch request lost");
+    pulse_marker_leave();
+    write(A_CTRL, 32'h0000_0004, 1'b0);
+    end_test("adapt_commands");
+  endtask
+
+  task automatic pulse_marker_leave();
+    @(negedge clk);
+    marker_pulse = 1'b1;
+    @(negedge clk);
+    marker_pulse = 1'b0;
+    leave_pulse  = 1'b1;
+    @(negedge clk);
+    leave_pulse = 1'b0;
+  endtask
+
+  task automatic test_adapt_events();
+    begin_test();
+    write(A_STATUS, 32'hFFFF_FFFF, 1'b0);
+    for (int e = 0; e < 8; e++) begin
+      @(negedge clk);
+      adapt_events[e] = 1'b1;
+      @(negedge clk);
+      adapt_events[e] = 1'b0;
+      read(A_STATUS, 32'(1 << (16 + e)));
+      write(A_STATUS, 32'(1 << (16 + e)), 1'b0);
+    end
+    read(A_STATUS, 32'h0);
+    end_test("adapt_events");
+  endtask
+
+  task automatic test_capture_results();
+    capture_result_t result;
+    begin_test();
+    // Accepted capture
+    result            = '0;
+    result.bank       = 1'b1;
+    result.delay      = 6'd45;
+    result.frac       = -16'sd1234;
+    result.gain.i     = 16'sh1000;
+    result.gain.q     = -16'sh0100;
+    result.err        = 48'hABCD_1234_5678;
+    result.pwr        = 48'h0123_8765_4321;
+    result.clip_count = 15'd3;
+    @(negedge clk);
+    capture_result = result;
+    capture_done   = 1'b1;
+    @(negedge clk);
+    capture_done = 1'b0;
+    read(A_ERR_LO, 32'h1234_5678);
+    read(A_ERR_HI, 32'h0000_ABCD);
+    read(A_PWR_LO, 32'h8765_4321);
+    read(A_PWR_HI, 32'h0000_0123);
+    read(A_ALIGN, {16'hFB2E, 16'd45});
+    read(A_GAIN, 32'hFF00_1000);
+    read(A_CAP_STATUS, 32'h0003_0100);
+
+    // A rejected capture changes the causes only
+    result.cause      = 4'b0101;
+    result.bank       = 1'b0;
+    result.err        = 48'h1;
+    result.clip_count = 15'd9;
+    @(negedge clk);
+    capture_result = result;
+    capture_done   = 1'b1;
+    @(negedge clk);
+    capture_done = 1'b0;
+    read(A_ERR_LO, 32'h1234_5678);
+    read(A_CAP_STATUS, 32'h0009_0005);
+    capture_busy = 1'b1;
+    read(A_CAP_STATUS, 32'h0009_0085);
+    capture_busy = 1'b0;
+    end_test("capture_results");
+  endtask
+
+  task automatic test_capture_readback();
+    begin_test();
+    write(A_CAP_LEN, 32'd128, 1'b0);
+    write(A_CAP_ADDR, 32'd7, 1'b0);
+    read(A_CAP_X, cap_word(0, 7), 3);
+    read(A_CAP_U, cap_word(1, 7), 3);
+    read(A_CAP_ADDR, 32'd7);
+    read(A_CAP_Y, cap_word(2, 7), 3);
+    read(A_CAP_Y, cap_word(2, 8), 3, 1'b1);
+    read(A_CAP_ADDR, 32'd9);
+
+    // Index limits: x and u below CAP_LEN, y below CAP_LEN + 72
+    write(A_CAP_ADDR, 32'd127, 1'b0);
+    read(A_CAP_X, cap_word(0, 127), 3);
+    write(A_CAP_ADDR, 32'd128, 1'b0);
+    read_error(A_CAP_X);
+    check(last_waits == 0, "erroring capture read waited");
+    read_error(A_CAP_U);
+    read(A_CAP_Y, cap_word(2, 128), 3);
+    write(A_CAP_ADDR, 32'd199, 1'b0);
+    read(A_CAP_Y, cap_word(2, 199), 3);
+    read_error(A_CAP_Y);
+    read(A_CAP_ADDR, 32'd200);
+
+    // Refused while the capture memories are busy, and no increment
+    write(A_CAP_ADDR, 32'd3, 1'b0);
+    capture_busy = 1'b1;
+    read_error(A_CAP_Y);
+    read_error(A_CAP_X);
+    capture_busy = 1'b0;
+    read(A_CAP_ADDR, 32'd3);
+    write(A_CAP_LEN, 32'd16384, 1'b0);
+    end_test("capture_readback");
+  endtask
+
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
     bit error;
@@ -1135,6 +1565,12 @@ module tdv_regs_tb;
     test_bank_window();
     test_switch_request();
     test_random();
+    test_adapt_reset_values();
+    test_adapt_settings();
+    test_adapt_commands();
+    test_adapt_events();
+    test_capture_results();
+    test_capture_readback();
     test_reset_mid_traffic();
 
     if (failed_tests == 0 && errors == 0) begin
