@@ -196,9 +196,10 @@ module tdv_regress_sched
   assign o_lane_tap[0] = pair_a_r;
   assign o_lane_tap[1] = pair_b_r;
 
-  // Set once the entries of the pass being filled are the last ones
+  // Read while the last slot of a pass is filled, so the entry going into that
+  // slot counts as placed
   assign o_finished = (i_problem == PROB_HIN) ? (pair_a_r == TAP_LAST - TAP_IDX_W'(1))
-      : (row_r >= i_size);
+      : (row_r >= i_size) || (row_r + UNKNOWN_CNT_W'(1) == i_size && col_r == i_size);
 
   // ---------------------------------------------------------------------------
   // Assertions

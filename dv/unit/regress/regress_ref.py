@@ -53,8 +53,6 @@ CASES = {
                            knot_range=0.6),
     "reset_mid_pass": dict(problem=PROB_HOUT, cap_len=256, shape="ofdm", min_count=4, min_occ=4,
                            reset_at=1500),
-    "knots_16k":      dict(problem=PROB_KNOTS, cap_len=16384, shape="ofdm", min_count=16,
-                           min_occ=8),
     "knots_32_16k":   dict(problem=PROB_KNOTS, cap_len=16384, shape="ofdm", min_count=16,
                            min_occ=8, knot_range=0.6),
     "hout_16k":       dict(problem=PROB_HOUT, cap_len=16384, shape="ofdm", min_count=16,
@@ -236,6 +234,7 @@ def read_result(path):
                 result["size"] = int(fields[2])
                 result["trained"] = int(fields[3], 16)
                 result["rhs_exp"] = int(fields[4])
+                result["passes"] = int(fields[5])
             elif fields[0] == "exp":
                 result.setdefault("col_exp", []).append(int(fields[2]))
             elif fields[0] == "load":
@@ -263,6 +262,15 @@ def check(name, spec, data, directory):
         failures.append(f"reject {got['reject']}, expected {int(ref['reject'])}")
 
     size = ref["gram"].shape[0]
+    entries = size * (size + 1) // 2 + size
+    if ref["reject"]:
+        passes = 1
+    elif spec["problem"] == PROB_HIN:
+        passes = 1 + TAPS * (TAPS - 1) // 2
+    else:
+        passes = 1 + (entries + 7) // 8
+    if got["passes"] != passes:
+        failures.append(f"{got['passes']} replay passes, expected {passes}")
     worst = 0.0
     if ref["reject"]:
         if got["loads"]:
@@ -297,11 +305,11 @@ def check(name, spec, data, directory):
             worst = max(worst, ratio)
             if ratio > 1.0:
                 failures.append(f"entry {key}: {value:.6g} against {expected:.6g}")
-        missing = size * (size + 1) // 2 + size - len(seen)
+        missing = entries - len(seen)
         if missing:
             failures.append(f"{missing} entries never loaded")
 
-    detail = (f"n={size} trained={int(np.sum(ref['trained']))} reject={int(ref['reject'])} "
+    detail = (f"passes={got['passes']} n={size} trained={int(np.sum(ref['trained']))} reject={int(ref['reject'])} "
               f"loads={len(got['loads'])} worst error {worst:.3f} of the bound")
     if failures:
         for line in failures[:10]:

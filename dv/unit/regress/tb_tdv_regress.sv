@@ -179,6 +179,7 @@ module tb_tdv_regress;
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_active = 1'b0;
+      passes      = 0;
       replay_valid <= 1'b0;
       replay       <= replay_t'({$urandom, $urandom, $urandom});
       if (replay_ready) fail("replay ready in reset");
@@ -230,7 +231,7 @@ module tb_tdv_regress;
   task automatic write_result();
     int handle;
     handle = $fopen({base, ".result"}, "w");
-    $fdisplay(handle, "done %0d %0d %08x %0d", knot_reject, size, trained, rhs_exp);
+    $fdisplay(handle, "done %0d %0d %08x %0d %0d", knot_reject, size, trained, rhs_exp, passes);
     for (int j = 0; j < MAX_UNKNOWNS; j++) begin
       $fdisplay(handle, "exp %0d %0d", j, col_exp[j]);
     end
