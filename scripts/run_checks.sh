@@ -61,7 +61,7 @@ for step in "$@"; do
     test)
       run_suite model python3 dv/model/test_model.py
       run_suite filters python3 dv/model/check_filters.py
-      for unit in intake guard interp regs dpd_smoke tr solver align adapt; do
+      for unit in intake guard interp regs dpd_smoke tr solver align adapt regress; do
         run_suite "unit_$unit" "dv/unit/$unit/run.sh"
       done
       run_suite dpd dv/unit/dpd/run.sh
