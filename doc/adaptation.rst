@@ -553,9 +553,9 @@ L by columns.
 
 A solve of n unknowns takes
 
-``sum over j = 0 to n - 1 of (max(j, 1) (n - j + 2) + n - 1 - j) + 95 n + 110``
+``sum over j = 0 to n - 1 of (max(j, 1) (n - j + 2) + n - 1 - j) + 98 n + 110``
 
-cycles from the start pulse to done, within 20 cycles. That is 10,148 cycles
+cycles from the start pulse to done, within 25 cycles. That is 10,230 cycles
 at n = 32.
 
 4.6 Pivot check
@@ -589,7 +589,7 @@ from ``make solver-figures``, are given in the table below.
      - 2^-26.9
      - 2^-18
    * - Worst cycle count, n = 32
-     - 10,148
+     - 10,230
      - 50,000
 
 5 Sequencer

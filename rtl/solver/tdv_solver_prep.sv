@@ -49,6 +49,8 @@ module tdv_solver_prep
   logic                             done_r;
 
   logic signed [        SUM_W-1:0]  sum_r;
+  logic signed [       DIAG_W-1:0]  sum_term_r;
+  logic                             sum_valid_r;
   logic        [         LE_W-1:0]  le_r;
   logic        [      BOOST_W-1:0]  boost_r;
   logic        [      FLOOR_W-1:0]  mcand_r;
@@ -126,8 +128,19 @@ module tdv_solver_prep
       le_r    <= i_lambda * i_epsilon;
       boost_r <= {1'b1, i_lambda};
     end
-    if (state_r == PR_SUM) begin
-      sum_r <= sum_r + SUM_W'(i_diag[index_r[UNKNOWN_IDX_W-1:0]]);
+    sum_term_r <= i_diag[index_r[UNKNOWN_IDX_W-1:0]];
+    if (sum_valid_r) begin
+      sum_r <= sum_r + SUM_W'(sum_term_r);
+    end
+  end
+
+  // The last term is added in the first cycle of PR_RATIO, long before the
+  // sum is used.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= (state_r == PR_SUM);
     end
   end
 

@@ -182,32 +182,67 @@ module tdv_solver_scale
   localparam logic signed [MANT_W-1:0] MANT_POS = {1'b0, {(MANT_W - 1) {1'b1}}};
   localparam logic signed [MANT_W-1:0] MANT_NEG = -(2 ** (MANT_W - 1));
 
-  function automatic mant_t round_fixed(input product_t value, input exp_t exp);
-    exp_t                      right;
-    logic signed [ROUND_W-1:0] wide;
-    logic signed [ROUND_W-1:0] rounded;
+  typedef logic signed [ROUND_W-1:0] round_t;
+  typedef logic signed [MANT_W+1:0] float_round_t;
+
+  // The shifts are registered ahead of the rounding adders for timing. The
+  // fixed value keeps one bit below its last place for rounding.
+  function automatic round_t shift_fixed(input product_t value, input exp_t exp);
+    exp_t right;
     right = exp_t'(MANT_FRAC) - exp;
-    wide  = ROUND_W'(value);
-    if (right < 1) begin
-      return value[MULT_OUT_W-1] ? MANT_NEG : MANT_POS;
-    end
-    if (right > exp_t'(MULT_OUT_W)) begin
-      return '0;
-    end
-    rounded = ((wide >>> (right - 1)) + 1) >>> 1;
+    if (right < 1) return value[MULT_OUT_W-1] ? round_t'(MANT_NEG) <<< 1 : round_t'(MANT_POS) <<< 1;
+    if (right > exp_t'(MULT_OUT_W)) return '0;
+    return ROUND_W'(value) >>> (right - 1);
+  endfunction
+
+  function automatic mant_t round_fixed(input round_t shifted);
+    round_t rounded;
+    rounded = (shifted + 1) >>> 1;
     if (rounded > ROUND_W'(MANT_POS)) return MANT_POS;
     if (rounded < ROUND_W'(MANT_NEG)) return MANT_NEG;
     return MANT_W'(rounded);
   endfunction
 
-  function automatic mant_t round_float(input product_t value, input logic [LZ_W-1:0] lz);
-    product_t                  shifted;
-    logic signed [MANT_W+1:0] rounded;
+  function automatic float_round_t shift_float(input product_t value, input logic [LZ_W-1:0] lz);
+    product_t shifted;
     shifted = value <<< lz;
-    rounded = ((MANT_W + 2)'(shifted >>> (FLOAT_DROP - 1)) + 1) >>> 1;
+    return (MANT_W + 2)'(shifted >>> (FLOAT_DROP - 1));
+  endfunction
+
+  function automatic mant_t round_float(input float_round_t shifted);
+    float_round_t rounded;
+    rounded = (shifted + 1) >>> 1;
     if (rounded > (MANT_W + 2)'(MANT_POS)) return MANT_POS;
     return MANT_W'(rounded);
   endfunction
+
+  logic         shift_valid_r;
+  dest_t        shift_tag_r;
+  logic         shift_zero_r;
+  exp_t         shift_exp_r;
+  round_t       shift_fixed_i_r;
+  round_t       shift_fixed_q_r;
+  float_round_t shift_float_i_r;
+  float_round_t shift_float_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_valid_r <= 1'b0;
+    end else begin
+      shift_valid_r <= post_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shift_tag_r     <= post_tag_r;
+    shift_zero_r    <= post_zero_r;
+    shift_exp_r     <= post_exp_r + exp_t'(MULT_OUT_W - MANT_W - 2 * MANT_FRAC + MANT_FRAC)
+                       - exp_t'(post_lz_r);
+    shift_fixed_i_r <= shift_fixed(post_i_r, post_exp_r);
+    shift_fixed_q_r <= shift_fixed(post_q_r, post_exp_r);
+    shift_float_i_r <= shift_float(post_i_r, post_lz_r);
+    shift_float_q_r <= shift_float(post_q_r, post_lz_r);
+  end
 
   logic      out_valid_r;
   dest_t     out_tag_r;
@@ -218,23 +253,22 @@ module tdv_solver_scale
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= post_valid_r;
+      out_valid_r <= shift_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    out_tag_r <= post_tag_r;
-    if (post_zero_r) begin
+    out_tag_r <= shift_tag_r;
+    if (shift_zero_r) begin
       out_fixed_r        <= '0;
       out_float_r.mant   <= '0;
       out_float_r.exp    <= EXP_MIN;
     end else begin
-      out_fixed_r.i      <= round_fixed(post_i_r, post_exp_r);
-      out_fixed_r.q      <= round_fixed(post_q_r, post_exp_r);
-      out_float_r.mant.i <= round_float(post_i_r, post_lz_r);
-      out_float_r.mant.q <= round_float(post_q_r, post_lz_r);
-      out_float_r.exp    <= post_exp_r + exp_t'(MULT_OUT_W - MANT_W - 2 * MANT_FRAC + MANT_FRAC)
-                            - exp_t'(post_lz_r);
+      out_fixed_r.i      <= round_fixed(shift_fixed_i_r);
+      out_fixed_r.q      <= round_fixed(shift_fixed_q_r);
+      out_float_r.mant.i <= round_float(shift_float_i_r);
+      out_float_r.mant.q <= round_float(shift_float_q_r);
+      out_float_r.exp    <= shift_exp_r;
     end
   end
 
