@@ -196,7 +196,7 @@ module tdv_align_gain
       end
       GAIN_INV: begin
         wp_i_r <= GP_W'(gm_i_r) * GP_W'($signed({1'b0, recip}));
-        wp_q_r <= -(GP_W'(gm_q_r) * GP_W'($signed({1'b0, recip})));
+        wp_q_r <= GP_W'(gm_q_r) * GP_W'($signed({1'b0, recip}));
       end
       GAIN_OUT: begin
         if (zero_r) begin
@@ -206,7 +206,8 @@ module tdv_align_gain
           z_shift_r <= ZSHIFT_W'(1);
         end else begin
           inv_i_r <= INV_W'(wp_i_r >>> MANT_FRAC);
-          inv_q_r <= INV_W'(wp_q_r >>> MANT_FRAC);
+          // The conjugate is taken here, after the product.
+          inv_q_r <= INV_W'(-(wp_q_r >>> MANT_FRAC));
           if (z_shift < 1) begin
             z_shift_r <= ZSHIFT_W'(1);
           end else if (z_shift > $signed(EXP_W'(SHIFT_MAX))) begin
