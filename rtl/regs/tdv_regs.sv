@@ -402,25 +402,31 @@ module tdv_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r       <= 1'b0;
-      pready_r       <= 1'b0;
-      error_r        <= 1'b0;
-      pslverr_r      <= 1'b0;
-      refused_r      <= 1'b0;
-      prdata_r       <= '0;
-      coef_wait_r    <= 1'b0;
-      kern_wait_r    <= 1'b0;
+      active_r    <= 1'b0;
+      pready_r    <= 1'b0;
+      error_r     <= 1'b0;
+      pslverr_r   <= 1'b0;
+      refused_r   <= 1'b0;
+      prdata_r    <= '0;
+      coef_wait_r <= 1'b0;
+      kern_wait_r <= 1'b0;
+    end else begin
+      active_r    <= active_nxt;
+      pready_r    <= pready_nxt;
+      error_r     <= error_nxt;
+      pslverr_r   <= pslverr_nxt;
+      refused_r   <= refused_nxt;
+      prdata_r    <= prdata_nxt;
+      coef_wait_r <= coef_wait_nxt;
+      kern_wait_r <= kern_wait_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       cap_wait_r     <= '0;
       kern_rd_wait_r <= 1'b0;
     end else begin
-      active_r       <= active_nxt;
-      pready_r       <= pready_nxt;
-      error_r        <= error_nxt;
-      pslverr_r      <= pslverr_nxt;
-      refused_r      <= refused_nxt;
-      prdata_r       <= prdata_nxt;
-      coef_wait_r    <= coef_wait_nxt;
-      kern_wait_r    <= kern_wait_nxt;
       cap_wait_r     <= cap_wait_nxt;
       kern_rd_wait_r <= kern_rd_wait_nxt;
     end
@@ -681,6 +687,9 @@ module tdv_regs
   assign o_coef_wr_data = i_adapt_coef_wr_en ? i_adapt_coef_wr_data : i_apb_pwdata;
   assign o_sw_coef_wr_en = apb_coef_wr_en;
   assign o_sw_coef_wr_bank = bank_select;
+  assign o_coef_rd_en = coef_rd_issue;
+  assign o_coef_rd_bank = bank_select;
+  assign o_coef_rd_index = bank_index;
 
   // ---------------------------------------------------------------------------
   // Adaptation registers
@@ -719,9 +728,6 @@ module tdv_regs
   assign o_kern_rd_addr    = kaddr_r;
   assign o_cap_rd_en       = cap_rd_issue;
   assign o_cap_read_active = cap_rd_issue || |cap_wait_r;
-  assign o_coef_rd_en      = coef_rd_issue;
-  assign o_coef_rd_bank    = bank_select;
-  assign o_coef_rd_index   = bank_index;
 
   // A kernel write is offered from the cycle the transfer is decided and held
   // until the store takes it, so a store that is not full costs no wait state.
