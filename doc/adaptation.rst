@@ -371,8 +371,8 @@ problem takes one pair of taps a < b per pass, which gives the four Gram
 entries between their unknowns and up to four of the entries within a or b or
 with the target that no earlier pass has computed.
 
-A pass takes ``CAP_LEN`` transfers and 84 more cycles (request, pipeline
-drain, load and set-up). The counts for a full problem are listed below.
+A pass takes ``CAP_LEN`` transfers and about 85 more cycles (request,
+pipeline drain, load and set-up). The counts for a full problem are listed below.
 
 .. list-table:: Passes per problem
    :header-rows: 1
