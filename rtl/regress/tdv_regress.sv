@@ -44,6 +44,7 @@ module tdv_regress
   localparam int DRAIN_CYCLES = 1 + INVERSE_LAT + COLUMNS_LAT + ACCUM_LAT + 1;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int STATE_W = 3;
+  localparam int CAP_MIN = 64;
 
   typedef enum logic [STATE_W-1:0] {
     ST_IDLE     = 3'd0,
@@ -410,7 +411,7 @@ module tdv_regress
 
   a_cap_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> i_cap_len >= CAP_LEN_W'(NUM_LANES * FIR_TAPS * 2)
+      i_start |-> i_cap_len >= CAP_LEN_W'(CAP_MIN)
       && i_cap_len <= CAP_LEN_W'(CAP_MAX));
 
   a_drained :
