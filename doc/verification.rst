@@ -202,6 +202,10 @@ the model.
    * - ``capture_read_errors``
      - ``CAP_X``, ``CAP_U`` and ``CAP_Y`` while busy, at and past their limits,
        and after a new capture starts
+   * - ``capture_align_time``
+     - captures at d0 from 0 to 63 with ``STATUS`` polled every cycle, so that
+       the end of each is held to the cycle counts of section 2.8 of the
+       adaptation specification
    * - ``adapt_reactive_switch``
      - the testbench's reactive operations against switch requests, with
        bank dumps and scheduled gaps and stalls

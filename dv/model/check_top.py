@@ -65,10 +65,13 @@ CAPTURE_SEARCH = 64
 TAP_LATENCY = 0
 TAP_LATENCY_SEARCH = 256
 
-# Cycles from the start pulse to CAPTURE_DONE: COARSE_DELAY + 3 CAP_LEN +
-# 9 CORR_LEN + 330, and COARSE_DELAY + CAP_LEN + 72 for a rejection
+# Cycles from the start pulse to the done pulse: COARSE_DELAY + 3 CAP_LEN +
+# 9 CORR_LEN + 330, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
+# status bit is allowed a few cycles more to reach a STATUS read, because the
+# specification does not state that path.
 ALIGN_TIME_BASE = 330
 REJECT_TIME_BASE = 72
+STATUS_VISIBLE = 8
 
 # TR figures of the requirements, applied to cases that ask for them
 TARGET_DATA_ERROR_DB = -55.0
@@ -508,15 +511,25 @@ class AdaptChecks:
                 start = transfer["cycle"]
         return start
 
-    def dac_match(self, capture):
-        """DAC index of u(0) where u is a run of consecutive DAC samples, or None."""
+    def dac_match(self, capture, start):
+        """DAC index of u(0) where u is a run of consecutive DAC samples, or None.
+
+        With a known start the run must begin within the search span after
+        it. A capture of zeros only is never placed, because it matches
+        anywhere in a silent stream.
+        """
         words = self.words
         length = capture.length
         if length == 0 or len(words) < length:
             return None
         u_words = np.array([word_of(value) for value in capture.u], dtype=np.int64)
+        if not np.any(u_words):
+            return None
         head = min(length, 32)
         candidates = np.nonzero(words[:len(words) - length + 1] == u_words[0])[0]
+        if start is not None:
+            cycles = self.dac_cycles[candidates]
+            candidates = candidates[(cycles >= start) & (cycles <= start + CAPTURE_LEAD + CAPTURE_SEARCH)]
         for index in candidates:
             if np.array_equal(words[index:index + head], u_words[:head]) and \
                     np.array_equal(words[index:index + length], u_words):
@@ -594,17 +607,25 @@ class AdaptChecks:
         entry = seen[-1]
         operation = self.operation(entry["op"]) or {}
         poll = int(operation.get("poll", 0))
-        reads = [transfer["cycle"] for transfer in self.events["reactive"]
-                 if transfer.get("op") == entry["op"] and not transfer["write"]]
-        last_miss = max([cycle for cycle in reads if cycle < entry["cycle"]], default=None)
+        # The last read of the wait saw the bit and the one before it did not
+        reads = sorted(transfer["cycle"] for transfer in self.events["reactive"]
+                       if transfer.get("op") == entry["op"] and not transfer["write"]
+                       and transfer["cycle"] <= entry["cycle"])
+        if not reads:
+            return
+        seen_at = reads[-1]
+        last_miss = reads[-2] if len(reads) > 1 else None
         done = pulse + length
-        if entry["cycle"] < done:
-            self.report.error(f"{label}: the capture ended by cycle {entry['cycle']}, "
-                              f"{done - entry['cycle']} cycles before the specification's count")
-        elif last_miss is not None and last_miss > done + 2:
+        if seen_at < done:
+            self.report.error(f"{label}: the capture ended by cycle {seen_at}, "
+                              f"{done - seen_at} cycles before the specification's count")
+        elif last_miss is not None and last_miss > done + STATUS_VISIBLE:
             self.report.error(f"{label}: the capture had not ended at cycle {last_miss}, "
-                              f"{last_miss - done} cycles after the specification's count")
-        return poll
+                              f"{last_miss - done} cycles after the specification's count "
+                              f"({length} from the start pulse)")
+        else:
+            self.report.note(f"{label}: STATUS shows the end between {last_miss - done if last_miss else '?'} "
+                             f"and {seen_at - done} cycles after the specification's count")
 
     def check_captures(self):
         last_accepted = None
@@ -628,7 +649,7 @@ class AdaptChecks:
 
             # Place the capture in the recorded streams
             start = self.capture_start(capture.begin)
-            dac_index = self.dac_match(capture)
+            dac_index = self.dac_match(capture, start)
             x_note = ""
             if dac_index is not None and self.expected_lim is not None:
                 lim_i, lim_q = self.expected_lim
@@ -690,7 +711,8 @@ class AdaptChecks:
                                   f"{int(self.sample_bank[dac_index])}")
 
             accepted = causes == 0
-            if causes is not None and c0 is not None and start is not None:
+            if causes is not None and c0 is not None and start is not None and \
+                    self.checker.expected.get("check_capture_time"):
                 self.check_capture_time(label, capture, c0, coarse, corr_len, accepted)
             if accepted:
                 for line in align_model.compare_results(reference, observed):

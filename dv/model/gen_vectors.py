@@ -98,6 +98,10 @@ Test case (dv/tests/cases/NAME.json)
 ``tr_targets``
     When true, the checker also holds the TR results to the accuracy and
     PAPR targets of the requirements.
+``check_capture_time``
+    When true, the checker also holds the end of every capture, as seen by
+    the STATUS wait that follows it, to the cycle counts of the adaptation
+    specification.
 ``dac_ready_pct``, ``run_after_last``, ``reset_at_beat``, ``reset_cycles``, ``end_reads``
     DAC ready probability in percent, cycles to run after the last beat, an
     optional reset before that beat (a symbol that it cuts is abandoned and
@@ -924,6 +928,7 @@ class Generator:
             "symbols": self.symbols,
             "kernels": self.kernels,
             "tr_targets": bool(self.case.get("tr_targets", False)),
+            "check_capture_time": bool(self.case.get("check_capture_time", False)),
             "observation": self.case.get("observation", {}),
             "amplifier": self.case.get("amplifier", {}),
             "apb": self.operations,
