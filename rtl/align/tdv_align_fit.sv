@@ -266,10 +266,10 @@ module tdv_align_fit
         sixth_2_r  <= SIXTH_PROD_W'(POLY_W'(prod_2_r >>> H_FRAC)) * SIXTH_PROD_W'(SIXTH);
       end
       FIT_COEF: begin
-        coef_r[0] <= H_W'(sixth_m1_r >>> 18);
+        coef_r[0] <= H_W'(sixth_m1_r >>> SIXTH_FRAC);
         coef_r[1] <= H_W'(prod_0_r >>> (H_FRAC + 1));
         coef_r[2] <= H_W'(prod_1_r >>> (H_FRAC + 1));
-        coef_r[3] <= H_W'(sixth_2_r >>> 18);
+        coef_r[3] <= H_W'(sixth_2_r >>> SIXTH_FRAC);
       end
       default: ;
     endcase

@@ -56,6 +56,7 @@ package tdv_align_pkg;
   localparam int H_W = 18;  // Farrow coefficient, signed, 16 fraction bits
   localparam int H_FRAC = 16;
   localparam int POLY_W = 19;  // polynomial factors, signed, 16 fraction bits
+  localparam int SIXTH_FRAC = 18;
   localparam int SIXTH = 43691;  // 2^18 / 6, rounded
   localparam int SIXTH_W = 17;
   localparam int SHIFT_OFFSET_W = 8;  // signed, m from -1 to 63
