@@ -90,3 +90,5 @@ The mutants are listed in the following table.
 | M38 | tr | rtl/tr/tdv_tr_peak.sv:143 | datapath | swap > and >= | `assign upper_beats_peak = level3[1].power > peak_r.power;` | `assign upper_beats_peak = level3[1].power >= peak_r.power;` | dv/unit/tr/run.sh | killed by the bit-exact symbol check |
 | M39 | tr | rtl/tr/tdv_tr_peak.sv:73 | datapath | constant off by one | `pair_r[s] <= pair_r[s-1];` | `pair_r[s] <= pair_r[s-0];` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
 | M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
+| M41 | adapt | rtl/adapt/tdv_adapt.sv:489 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
+| M42 | adapt | rtl/adapt/tdv_adapt.sv:337 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
