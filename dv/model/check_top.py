@@ -490,6 +490,24 @@ class AdaptChecks:
                              f"DPD_SWITCH {start_switch if start_switch is None else f'{start_switch:08x}'}, "
                              f"CNT_SWITCH {count}")
 
+    def check_switch_events(self):
+        """Every ROUND_DONE and ROLLBACK seen follows a switch found in the stream."""
+        if not self.sequencer or not self.plan or self.expected_dac is None:
+            return
+        positions = [first - self.offset for first in self.plan.get("sequencer_switches", [])]
+        switch_cycles = sorted(int(self.dac_cycles[index]) for index in positions
+                               if 0 <= index < len(self.dac_cycles))
+        events = 0
+        for entry in self.events["status"]:
+            if entry["timeout"]:
+                continue
+            events += bin(entry["seen"] & ((1 << 20) | (1 << 21))).count("1")
+            found = sum(1 for cycle in switch_cycles if cycle <= entry["cycle"])
+            if events > found:
+                self.report.error(f"{self.tag}: {events} ROUND_DONE or ROLLBACK events seen by cycle "
+                                  f"{entry['cycle']}, {found} sequencer switches reached the DAC before it")
+                return
+
     def active_at(self, cycle):
         """Bank in use at the DPD output for the DAC sample of a cycle, if settled."""
         if self.sample_bank is None or not len(self.dac_cycles):
@@ -781,6 +799,7 @@ class Epoch(AdaptChecks):
         self.check_apb()
         self.check_bank_dumps()
         self.check_captures()
+        self.check_switch_events()
 
     # APB transfers against the operations
     def match_apb(self):
