@@ -139,8 +139,8 @@ capture by no more than the bounds below.
 
 The G bound applies to the value in ``GAIN``, whose rounding to 12 fraction
 bits is up to 2^-13 per part. For abs(G) below 0.71 that rounding alone can
-exceed the bound, so the bound is verified with abs(G) of 0.9 or more. z uses
-the unrounded gain.
+exceed the bound, which is an open conflict between this bound and the
+register format. z uses the unrounded gain.
 
 2.7 Internal formats
 --------------------

@@ -245,6 +245,8 @@ CASES = [
          gain=1.0, phase=-60.0),
     dict(name="tie_periodic", cap_len=1024, corr_len=1024, coarse=16, delay=5,
          gain=1.0, phase=0.0, period=16),
+    dict(name="flat_fit", cap_len=2048, corr_len=2048, coarse=40, delay=-12.0,
+         gain=1.0, phase=0.0),
 ]
 
 
