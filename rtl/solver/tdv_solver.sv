@@ -298,6 +298,17 @@ module tdv_solver
   // ---------------------------------------------------------------------------
   csolution_t sol_r[MAX_UNKNOWNS];
   csolution_t sol_out_r;
+  csolution_t sol_read;
+  select_t    sol_sel;
+
+  assign sol_sel = one_hot(i_sol_idx);
+
+  always_comb begin
+    sol_read = '0;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      sol_read |= sol_r[index] & {$bits(csolution_t){sol_sel[index]}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +316,7 @@ module tdv_solver
       sol_out_r <= '0;
     end else begin
       if (sol_wr) sol_r[sol_wr_index] <= sol_wr_data;
-      sol_out_r <= sol_r[i_sol_idx];
+      sol_out_r <= sol_read;
     end
   end
 

@@ -116,6 +116,9 @@ module tdv_solver_ctrl
   exp_t                              min_exp_r;
   logic        [       NORM_W-1:0]   max_norm_r;
   exp_t                              max_exp_r;
+  acc_t                              col_diag_r;
+  scale_t                            col_scale_r;
+  rfloat_t                           col_recip_r;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -123,6 +126,7 @@ module tdv_solver_ctrl
   logic   stall;
   logic   issuing;
   logic   fire;
+  logic   gap_r;
   issue_t issue;
   index_t term_first;
   index_t term_final;
@@ -173,7 +177,7 @@ module tdv_solver_ctrl
       term_first = term_r;
       term_final = term_r;
     end
-    fire        = issuing && !stall;
+    fire        = issuing && !stall && !gap_r;
     issue.valid = fire;
     issue.row   = row_r;
     issue.term  = term_r;
@@ -377,6 +381,16 @@ module tdv_solver_ctrl
     end
   end
 
+  // The multiply-accumulate pipeline takes one term every other cycle, so
+  // every issue is followed by one empty cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= 1'b0;
+    end else begin
+      gap_r <= fire;
+    end
+  end
+
   // Dot products in flight, from their last term to their result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -392,9 +406,21 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
   // One above the largest exponent in the row, so the sum of up to 32
   // products and the initial value stays inside the accumulator.
+  select_t row_sel;
+  exp_t    row_vec_exp;
+
+  assign row_sel = one_hot(row_r);
+
+  always_comb begin
+    row_vec_exp = '0;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      row_vec_exp |= vec_r[index].exp & $signed({EXP_W{row_sel[index]}});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     exp_t largest;
-    largest = (vec_r[row_r].exp > run_max_r) ? vec_r[row_r].exp : run_max_r;
+    largest = (row_vec_exp > run_max_r) ? row_vec_exp : run_max_r;
     if (state_r == ST_FWD_START || state_r == ST_BACK_START) begin
       row_exp_r <= largest + exp_t'(1);
     end
@@ -406,9 +432,15 @@ module tdv_solver_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Operand gather, two cycles after the store reads
+  // Operand fetch, one cycle after issue
   // ---------------------------------------------------------------------------
-  issue_t issue_r[GATHER_DELAY];
+  // The flop arrays are read through registered one-hot selects and their
+  // data registered, so no index register drives the wide read muxes. A read
+  // here sees every array write that a drain wait has ordered before it.
+  issue_t  issue_r[GATHER_DELAY];
+  select_t fetch_row_sel_r;
+  select_t fetch_term_sel_r;
+  select_t gather_term_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,6 +449,12 @@ module tdv_solver_ctrl
       issue_r[0] <= issue;
       for (int stage = 1; stage < GATHER_DELAY; stage++) issue_r[stage] <= issue_r[stage-1];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_row_sel_r   <= one_hot(row_r);
+    fetch_term_sel_r  <= one_hot(term_r);
+    gather_term_sel_r <= fetch_term_sel_r;
   end
 
   // The exponent of a zero element is EXP_MIN, so the difference is taken
@@ -429,6 +467,72 @@ module tdv_solver_ctrl
     return SHIFT_W'(unsigned'(amount));
   endfunction
 
+  cfloat_t fetch_row_vec;
+  cfloat_t fetch_term_vec;
+  cmant_t  fetch_buf;
+  rfloat_t fetch_recip;
+  scale_t  fetch_scale;
+
+  always_comb begin
+    fetch_row_vec  = '0;
+    fetch_term_vec = '0;
+    fetch_buf      = '0;
+    fetch_recip    = '0;
+    fetch_scale    = '0;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      fetch_row_vec  |= vec_r[index] & {$bits(cfloat_t){fetch_row_sel_r[index]}};
+      fetch_term_vec |= vec_r[index] & {$bits(cfloat_t){fetch_term_sel_r[index]}};
+      fetch_buf      |= row_buf_r[index] & {$bits(cmant_t){fetch_term_sel_r[index]}};
+      fetch_recip    |= recip_r[index] & {$bits(rfloat_t){fetch_row_sel_r[index]}};
+      fetch_scale    |= scale_r[index] & $signed({SCALE_W{fetch_row_sel_r[index]}});
+    end
+  end
+
+  cmant_t             fetch_row_mant_r;
+  cmant_t             fetch_term_mant_r;
+  cmant_t             fetch_buf_r;
+  rfloat_t            fetch_recip_r;
+  scale_t             fetch_scale_r;
+  logic [SHIFT_W-1:0] fetch_row_shift_r;
+  logic [SHIFT_W-1:0] fetch_term_shift_r;
+  exp_t               fetch_entry_left_r;
+
+  always_ff @(posedge i_clk) begin
+    fetch_row_mant_r   <= fetch_row_vec.mant;
+    fetch_term_mant_r  <= fetch_term_vec.mant;
+    fetch_buf_r        <= fetch_buf;
+    fetch_recip_r      <= fetch_recip;
+    fetch_scale_r      <= fetch_scale;
+    fetch_row_shift_r  <= saturate_shift(row_exp_r, fetch_row_vec.exp);
+    fetch_term_shift_r <= saturate_shift(row_exp_r, fetch_term_vec.exp);
+    fetch_entry_left_r <= exp_t'(ACC_FRAC) - exp_t'(fetch_scale) - exp_t'(col_scale_r);
+  end
+
+  // Column values, steady from the column's first issue
+  select_t col_sel;
+  acc_t    col_diag;
+  scale_t  col_scale;
+
+  assign col_sel = one_hot(col_r);
+
+  always_comb begin
+    col_diag  = '0;
+    col_scale = '0;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      col_diag  |= diag_hat_r[index] & $signed({ACC_W{col_sel[index]}});
+      col_scale |= scale_r[index] & $signed({SCALE_W{col_sel[index]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    col_diag_r  <= col_diag;
+    col_scale_r <= col_scale;
+    if (state_r == ST_PIVOT && i_pivot_valid) col_recip_r <= i_pivot_recip;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand gather, two cycles after issue with the store data
+  // ---------------------------------------------------------------------------
   // m(j, i) as a scaled entry of the lower triangle, saturated at +-2 because
   // only an indefinite matrix reaches that far
   function automatic acc_t scale_entry(input logic signed [GRAM_W-1:0] value, input exp_t left);
@@ -448,7 +552,10 @@ module tdv_solver_ctrl
     return (acc_t'(mant) <<< (ACC_FRAC - MANT_FRAC)) >>> right;
   endfunction
 
+  // The term index of the gather stage is carried by its one-hot select.
+  /* verilator lint_off UNUSEDSIGNAL */
   issue_t    gather;
+  /* verilator lint_on UNUSEDSIGNAL */
   cmant_t    gather_a;
   cmant_t    gather_b;
   cacc_t     gather_init;
@@ -457,9 +564,7 @@ module tdv_solver_ctrl
   assign gather = issue_r[GATHER_DELAY-1];
 
   always_comb begin
-    exp_t                        entry_left;
-    logic signed [GRAM_W-1:0]    conj_q;
-    entry_left             = exp_t'(ACC_FRAC) - exp_t'(scale_r[gather.row]) - exp_t'(scale_r[col_r]);
+    logic signed [GRAM_W-1:0] conj_q;
     // Negating the most negative mantissa wraps, so it is held one step in.
     conj_q                 = (i_m_rd_data.q == GRAM_MIN) ? GRAM_MAX : -i_m_rd_data.q;
     gather_a               = gather.zero ? '0 : i_l_rdata;
@@ -474,40 +579,32 @@ module tdv_solver_ctrl
     gather_tag.scale       = UNIT_SCALE;
     case (gather.op)
       OP_RHS: begin
-        gather_init.i       = acc_t'(i_m_rd_data.i);
-        gather_init.q       = acc_t'(i_m_rd_data.q);
-        gather_tag.exp      = exp_t'(ACC_FRAC);
-        gather_tag.scale.exp = -exp_t'(scale_r[gather.row]);
+        gather_init.i        = acc_t'(i_m_rd_data.i);
+        gather_init.q        = acc_t'(i_m_rd_data.q);
+        gather_tag.exp       = exp_t'(ACC_FRAC);
+        gather_tag.scale.exp = -exp_t'(fetch_scale_r);
       end
       OP_DIAG: begin
-        gather_b            = i_l_rdata;
-        gather_tag.conj_b   = 1'b1;
-        gather_init.i       = diag_hat_r[col_r];
-        gather_tag.scale    = UNIT_SCALE;
+        gather_b          = i_l_rdata;
+        gather_tag.conj_b = 1'b1;
+        gather_init.i     = col_diag_r;
+        gather_tag.scale  = UNIT_SCALE;
       end
       OP_COLUMN: begin
-        gather_b            = row_buf_r[gather.term];
-        gather_tag.conj_b   = 1'b1;
-        gather_init.i       = scale_entry(i_m_rd_data.i, entry_left);
-        gather_init.q       = scale_entry(conj_q, entry_left);
-        gather_tag.scale    = recip_r[col_r];
-      end
-      OP_FWD: begin
-        gather_b            = vec_r[gather.term].mant;
-        gather_tag.shift    = saturate_shift(row_exp_r, vec_r[gather.term].exp);
-        gather_init.i       = float_init(vec_r[gather.row].mant.i, saturate_shift(row_exp_r, vec_r[gather.row].exp));
-        gather_init.q       = float_init(vec_r[gather.row].mant.q, saturate_shift(row_exp_r, vec_r[gather.row].exp));
-        gather_tag.exp      = row_exp_r;
-        gather_tag.scale    = recip_r[gather.row];
+        gather_b          = fetch_buf_r;
+        gather_tag.conj_b = 1'b1;
+        gather_init.i     = scale_entry(i_m_rd_data.i, fetch_entry_left_r);
+        gather_init.q     = scale_entry(conj_q, fetch_entry_left_r);
+        gather_tag.scale  = col_recip_r;
       end
       default: begin
-        gather_b            = vec_r[gather.term].mant;
-        gather_tag.conj_a   = 1'b1;
-        gather_tag.shift    = saturate_shift(row_exp_r, vec_r[gather.term].exp);
-        gather_init.i       = float_init(vec_r[gather.row].mant.i, saturate_shift(row_exp_r, vec_r[gather.row].exp));
-        gather_init.q       = float_init(vec_r[gather.row].mant.q, saturate_shift(row_exp_r, vec_r[gather.row].exp));
-        gather_tag.exp      = row_exp_r;
-        gather_tag.scale    = recip_r[gather.row];
+        gather_b          = fetch_term_mant_r;
+        gather_tag.conj_a = (gather.op == OP_BACK);
+        gather_tag.shift  = fetch_term_shift_r;
+        gather_init.i     = float_init(fetch_row_mant_r.i, fetch_row_shift_r);
+        gather_init.q     = float_init(fetch_row_mant_r.q, fetch_row_shift_r);
+        gather_tag.exp    = row_exp_r;
+        gather_tag.scale  = fetch_recip_r;
       end
     endcase
   end
@@ -547,8 +644,10 @@ module tdv_solver_ctrl
       diag_hat_r[i_prep_wr_index] <= i_prep_wr_diag;
       scale_r[i_prep_wr_index]    <= i_prep_wr_scale;
     end
-    if (gather.valid && gather.op == OP_DIAG && !gather.zero) begin
-      row_buf_r[gather.term] <= i_l_rdata;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      if (gather.valid && gather.op == OP_DIAG && !gather.zero && gather_term_sel_r[index]) begin
+        row_buf_r[index] <= i_l_rdata;
+      end
     end
     if (i_scale_valid && i_scale_op != OP_COLUMN) begin
       vec_r[i_scale_row] <= i_scale_float;
@@ -569,7 +668,7 @@ module tdv_solver_ctrl
 
   always_ff @(posedge i_clk) begin
     exp_t true_exp;
-    true_exp = i_pivot_norm_exp + (exp_t'(scale_r[col_r]) <<< 1);
+    true_exp = i_pivot_norm_exp + (exp_t'(col_scale_r) <<< 1);
     if (state_r == ST_PIVOT && i_pivot_valid && !i_pivot_bad) begin
       if (col_r == '0 || true_exp < min_exp_r || (true_exp == min_exp_r && i_pivot_norm < min_norm_r)) begin
         min_exp_r  <= true_exp;
@@ -617,11 +716,23 @@ module tdv_solver_ctrl
     end
   end
 
+  cfloat_t commit_value;
+  scale_t  commit_scale;
+
+  always_comb begin
+    commit_value = '0;
+    commit_scale = '0;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      commit_value |= vec_r[index] & {$bits(cfloat_t){row_sel[index]}};
+      commit_scale |= scale_r[index] & $signed({SCALE_W{row_sel[index]}});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     commit_index_r <= row_r;
     commit_live_r  <= (row_r <= last_index_r);
-    commit_value_r <= vec_r[row_r];
-    commit_scale_r <= scale_r[row_r];
+    commit_value_r <= commit_value;
+    commit_scale_r <= commit_scale;
   end
 
   typedef logic signed [EXP_W+1:0] wide_exp_t;

@@ -17,77 +17,102 @@ module tdv_solver_mac
 );
 
   localparam int MULT_LATENCY = 2;
+  localparam int TAG_DELAY = MULT_LATENCY;
   localparam int DROP = PROD_FRAC - ACC_FRAC;
 
   typedef logic signed [MULT_OUT_W-1:0] product_t;
 
   // ---------------------------------------------------------------------------
+  // Operands, two cycles a term
+  // ---------------------------------------------------------------------------
+  // A term is taken at most every other cycle. The real part of a goes to the
+  // multipliers in the first cycle and the imaginary part in the second.
+  logic      half_valid_r;
+  logic      second_r;
+  mant_t     a_part_r;
+  mant_t     a_imag_r;
+  cmant_t    b_r;
+  term_tag_t term_tag_r;
+  cacc_t     term_init_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_valid_r <= 1'b0;
+      second_r     <= 1'b0;
+    end else begin
+      half_valid_r <= i_valid;
+      second_r     <= half_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      a_part_r    <= i_a.i;
+      a_imag_r    <= i_a.q;
+      b_r         <= i_b;
+      term_tag_r  <= i_tag;
+      term_init_r <= i_init;
+    end else begin
+      a_part_r <= a_imag_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Real products
   // ---------------------------------------------------------------------------
-  product_t prod_rr;
-  product_t prod_ii;
-  product_t prod_ri;
-  product_t prod_ir;
+  product_t prod_real;
+  product_t prod_imag;
 
   tdv_solver_mult #(
       .IN_W(MULT_IN_W)
-  ) u_mult_rr (
+  ) u_mult_real (
       .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(i_a.i)),
-      .i_b      (MULT_IN_W'(i_b.i)),
-      .o_product(prod_rr)
+      .i_a      (MULT_IN_W'(a_part_r)),
+      .i_b      (MULT_IN_W'(b_r.i)),
+      .o_product(prod_real)
   );
 
   tdv_solver_mult #(
       .IN_W(MULT_IN_W)
-  ) u_mult_ii (
+  ) u_mult_imag (
       .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(i_a.q)),
-      .i_b      (MULT_IN_W'(i_b.q)),
-      .o_product(prod_ii)
-  );
-
-  tdv_solver_mult #(
-      .IN_W(MULT_IN_W)
-  ) u_mult_ri (
-      .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(i_a.i)),
-      .i_b      (MULT_IN_W'(i_b.q)),
-      .o_product(prod_ri)
-  );
-
-  tdv_solver_mult #(
-      .IN_W(MULT_IN_W)
-  ) u_mult_ir (
-      .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(i_a.q)),
-      .i_b      (MULT_IN_W'(i_b.i)),
-      .o_product(prod_ir)
+      .i_a      (MULT_IN_W'(a_part_r)),
+      .i_b      (MULT_IN_W'(b_r.q)),
+      .o_product(prod_imag)
   );
 
   // ---------------------------------------------------------------------------
   // Side band through the multipliers
   // ---------------------------------------------------------------------------
-  logic      valid_r[MULT_LATENCY];
-  term_tag_t tag_r  [MULT_LATENCY];
-  cacc_t     init_r [MULT_LATENCY];
+  logic      valid_r[TAG_DELAY];
+  term_tag_t tag_r  [TAG_DELAY];
+  cacc_t     init_r [TAG_DELAY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 0; stage < MULT_LATENCY; stage++) valid_r[stage] <= 1'b0;
+      for (int stage = 0; stage < TAG_DELAY; stage++) valid_r[stage] <= 1'b0;
     end else begin
-      valid_r[0] <= i_valid;
-      for (int stage = 1; stage < MULT_LATENCY; stage++) valid_r[stage] <= valid_r[stage-1];
+      valid_r[0] <= second_r;
+      for (int stage = 1; stage < TAG_DELAY; stage++) valid_r[stage] <= valid_r[stage-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tag_r[0]  <= i_tag;
-    init_r[0] <= i_init;
-    for (int stage = 1; stage < MULT_LATENCY; stage++) begin
+    tag_r[0]  <= term_tag_r;
+    init_r[0] <= term_init_r;
+    for (int stage = 1; stage < TAG_DELAY; stage++) begin
       tag_r[stage]  <= tag_r[stage-1];
       init_r[stage] <= init_r[stage-1];
     end
+  end
+
+  // Products of the real part of a, one cycle ahead of the imaginary ones
+  product_t prod_rr_r;
+  product_t prod_ri_r;
+
+  always_ff @(posedge i_clk) begin
+    prod_rr_r <= prod_real;
+    prod_ri_r <= prod_imag;
   end
 
   // ---------------------------------------------------------------------------
@@ -100,39 +125,43 @@ module tdv_solver_mac
   logic               comb_first_r;
   logic               comb_last_r;
   result_tag_t        comb_result_r;
-  cacc_t     comb_init_r;
-  product_t  comb_i_r;
-  product_t  comb_q_r;
-  product_t  comb_i_nxt;
-  product_t  comb_q_nxt;
+  cacc_t              comb_init_r;
+  product_t           comb_i_r;
+  product_t           comb_q_r;
+  product_t           comb_i_nxt;
+  product_t           comb_q_nxt;
+  product_t           prod_ir;
+  product_t           prod_ii;
 
   logic conj_a;
   logic conj_b;
   logic zero;
 
-  assign conj_a = tag_r[MULT_LATENCY-1].conj_a;
-  assign conj_b = tag_r[MULT_LATENCY-1].conj_b;
-  assign zero   = tag_r[MULT_LATENCY-1].zero;
+  assign prod_ir = prod_real;
+  assign prod_ii = prod_imag;
+  assign conj_a  = tag_r[TAG_DELAY-1].conj_a;
+  assign conj_b  = tag_r[TAG_DELAY-1].conj_b;
+  assign zero    = tag_r[TAG_DELAY-1].zero;
 
   always_comb begin
     case ({
       conj_a, conj_b
     })
       2'b00: begin
-        comb_i_nxt = prod_rr - prod_ii;
-        comb_q_nxt = prod_ri + prod_ir;
+        comb_i_nxt = prod_rr_r - prod_ii;
+        comb_q_nxt = prod_ri_r + prod_ir;
       end
       2'b10: begin
-        comb_i_nxt = prod_rr + prod_ii;
-        comb_q_nxt = prod_ri - prod_ir;
+        comb_i_nxt = prod_rr_r + prod_ii;
+        comb_q_nxt = prod_ri_r - prod_ir;
       end
       2'b01: begin
-        comb_i_nxt = prod_rr + prod_ii;
-        comb_q_nxt = prod_ir - prod_ri;
+        comb_i_nxt = prod_rr_r + prod_ii;
+        comb_q_nxt = prod_ir - prod_ri_r;
       end
       default: begin
-        comb_i_nxt = prod_rr - prod_ii;
-        comb_q_nxt = -(prod_ri + prod_ir);
+        comb_i_nxt = prod_rr_r - prod_ii;
+        comb_q_nxt = -(prod_ri_r + prod_ir);
       end
     endcase
     if (zero) begin
@@ -145,21 +174,21 @@ module tdv_solver_mac
     if (!i_rst_n) begin
       comb_valid_r <= 1'b0;
     end else begin
-      comb_valid_r <= valid_r[MULT_LATENCY-1];
+      comb_valid_r <= valid_r[TAG_DELAY-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    comb_shift_r        <= tag_r[MULT_LATENCY-1].shift;
-    comb_first_r        <= tag_r[MULT_LATENCY-1].first;
-    comb_last_r         <= tag_r[MULT_LATENCY-1].last;
-    comb_result_r.op    <= tag_r[MULT_LATENCY-1].op;
-    comb_result_r.row   <= tag_r[MULT_LATENCY-1].row;
-    comb_result_r.exp   <= tag_r[MULT_LATENCY-1].exp;
-    comb_result_r.scale <= tag_r[MULT_LATENCY-1].scale;
-    comb_init_r <= init_r[MULT_LATENCY-1];
-    comb_i_r    <= comb_i_nxt;
-    comb_q_r    <= comb_q_nxt;
+    comb_shift_r        <= tag_r[TAG_DELAY-1].shift;
+    comb_first_r        <= tag_r[TAG_DELAY-1].first;
+    comb_last_r         <= tag_r[TAG_DELAY-1].last;
+    comb_result_r.op    <= tag_r[TAG_DELAY-1].op;
+    comb_result_r.row   <= tag_r[TAG_DELAY-1].row;
+    comb_result_r.exp   <= tag_r[TAG_DELAY-1].exp;
+    comb_result_r.scale <= tag_r[TAG_DELAY-1].scale;
+    comb_init_r         <= init_r[TAG_DELAY-1];
+    comb_i_r            <= comb_i_nxt;
+    comb_q_r            <= comb_q_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -249,6 +278,8 @@ module tdv_solver_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_tag.first == !open_r));
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  a_two_cycle_terms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
 `endif
 
 endmodule

@@ -58,6 +58,9 @@ package tdv_solver_pkg;
     cmant_t mant;
   } cfloat_t;
 
+  // One bit per unknown, for array reads without a wide index mux
+  typedef logic [MAX_UNKNOWNS-1:0] select_t;
+
   // Reciprocal square root: mant x 2^(exp - 38), mant in [1, 2]
   typedef struct packed {
     exp_t                       exp;
@@ -145,6 +148,10 @@ package tdv_solver_pkg;
   // ---------------------------------------------------------------------------
   // Constant tables
   // ---------------------------------------------------------------------------
+  function automatic select_t one_hot(input logic [UNKNOWN_IDX_W-1:0] index);
+    return select_t'(1) << index;
+  endfunction
+
   // Row start of the packed strict lower triangle, i (i - 1) / 2
   function automatic logic [RAM_ADDR_W-1:0] lower_base(input logic [UNKNOWN_IDX_W-1:0] row);
     logic [RAM_ADDR_W-1:0] base;

@@ -43,13 +43,13 @@ module tdv_solver_prep
   prep_state_e                      state_r;
   logic        [UNKNOWN_CNT_W-1:0]  size_r;
   logic        [UNKNOWN_CNT_W-1:0]  index_r;
+  select_t                          pick_sel_r;
   logic        [      COUNT_W-1:0]  count_r;
   logic        [  DIAG_STAGES-1:0]  stage_valid_r;
   logic                             bad_r;
   logic                             done_r;
 
   logic signed [        SUM_W-1:0]  sum_r;
-  logic signed [       DIAG_W-1:0]  sum_term_r;
   logic                             sum_valid_r;
   logic        [         LE_W-1:0]  le_r;
   logic        [      BOOST_W-1:0]  boost_r;
@@ -68,21 +68,24 @@ module tdv_solver_prep
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= PR_IDLE;
-      index_r <= '0;
-      count_r <= '0;
-      done_r  <= 1'b0;
+      state_r    <= PR_IDLE;
+      index_r    <= '0;
+      pick_sel_r <= '0;
+      count_r    <= '0;
+      done_r     <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
         PR_IDLE: begin
           if (i_start) begin
-            state_r <= PR_SUM;
-            index_r <= '0;
+            state_r    <= PR_SUM;
+            index_r    <= '0;
+            pick_sel_r <= select_t'(1);
           end
         end
         PR_SUM: begin
-          index_r <= index_r + 1'b1;
+          index_r    <= index_r + 1'b1;
+          pick_sel_r <= pick_sel_r << 1;
           if (index_r + 1'b1 >= size_r) begin
             state_r <= PR_RATIO;
             count_r <= COUNT_W'(LE_W - 1);
@@ -98,13 +101,15 @@ module tdv_solver_prep
         PR_FLOOR: begin
           count_r <= count_r - 1'b1;
           if (serial_last) begin
-            state_r <= PR_DIAG;
-            index_r <= '0;
+            state_r    <= PR_DIAG;
+            index_r    <= '0;
+            pick_sel_r <= select_t'(1);
           end
         end
         PR_DIAG: begin
           if (diag_issue) begin
-            index_r <= index_r + 1'b1;
+            index_r    <= index_r + 1'b1;
+            pick_sel_r <= pick_sel_r << 1;
           end else if (stage_valid_r == '0) begin
             state_r <= PR_DONE;
           end
@@ -119,6 +124,23 @@ module tdv_solver_prep
   end
 
   // ---------------------------------------------------------------------------
+  // Diagonal read through a one-hot select
+  // ---------------------------------------------------------------------------
+  logic signed [DIAG_W-1:0] pick;
+  logic signed [DIAG_W-1:0] pick_r;
+
+  always_comb begin
+    pick = '0;
+    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
+      pick |= i_diag[index] & $signed({DIAG_W{pick_sel_r[index]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_r <= pick;
+  end
+
+  // ---------------------------------------------------------------------------
   // Sum of the diagonal and lambda * epsilon
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -128,9 +150,8 @@ module tdv_solver_prep
       le_r    <= i_lambda * i_epsilon;
       boost_r <= {1'b1, i_lambda};
     end
-    sum_term_r <= i_diag[index_r[UNKNOWN_IDX_W-1:0]];
     if (sum_valid_r) begin
-      sum_r <= sum_r + SUM_W'(sum_term_r);
+      sum_r <= sum_r + SUM_W'(pick_r);
     end
   end
 
@@ -176,7 +197,6 @@ module tdv_solver_prep
   // Diagonal pipeline, one unknown a cycle
   // ---------------------------------------------------------------------------
   logic        [UNKNOWN_IDX_W-1:0] stage_index_r[DIAG_STAGES];
-  logic signed [       DIAG_W-1:0] diag_r;
   logic signed [PIECE_W+BOOST_W:0] part_low_r;
   logic signed [PIECE_W+BOOST_W:0] part_high_r;
   logic        [      XDIAG_W-1:0] xdiag_r;
@@ -213,9 +233,8 @@ module tdv_solver_prep
 
   // (1 + lambda) m_jj as two registered partial products
   always_ff @(posedge i_clk) begin
-    diag_r      <= i_diag[index_r[UNKNOWN_IDX_W-1:0]];
-    part_low_r  <= $signed({1'b0, diag_r[PIECE_W-1:0]}) * $signed({1'b0, boost_r});
-    part_high_r <= $signed(diag_r[DIAG_W-1:PIECE_W]) * $signed({1'b0, boost_r});
+    part_low_r  <= $signed({1'b0, pick_r[PIECE_W-1:0]}) * $signed({1'b0, boost_r});
+    part_high_r <= $signed(pick_r[DIAG_W-1:PIECE_W]) * $signed({1'b0, boost_r});
   end
 
   always_ff @(posedge i_clk) begin

@@ -18,6 +18,7 @@ module tdv_solver_scale
 );
 
   localparam int MULT_LATENCY = 2;
+  localparam int TAG_DELAY = MULT_LATENCY + 1;
   localparam int LZ_W = 7;
   localparam int ROUND_W = MULT_OUT_W + 2;
 
@@ -86,51 +87,54 @@ module tdv_solver_scale
     end
   end
 
+  // Held for the two multiplier cycles of a result
   always_ff @(posedge i_clk) begin
-    norm_dest_r      <= count_dest_r;
-    norm_rmant_r     <= count_scale_r.mant;
-    norm_mant_r.i    <= MANT_W'((count_sum_r.i <<< count_lz_r) >>> (ACC_W - MANT_W));
-    norm_mant_r.q    <= MANT_W'((count_sum_r.q <<< count_lz_r) >>> (ACC_W - MANT_W));
-    norm_exp_r       <= count_exp_r + exp_t'(ACC_W - MANT_W - ACC_FRAC + MANT_FRAC)
-                        - exp_t'(count_lz_r) + count_scale_r.exp;
-    norm_zero_r      <= (count_sum_r.i == '0) && (count_sum_r.q == '0);
+    if (count_valid_r) begin
+      norm_dest_r   <= count_dest_r;
+      norm_rmant_r  <= count_scale_r.mant;
+      norm_mant_r.i <= MANT_W'((count_sum_r.i <<< count_lz_r) >>> (ACC_W - MANT_W));
+      norm_mant_r.q <= MANT_W'((count_sum_r.q <<< count_lz_r) >>> (ACC_W - MANT_W));
+      norm_exp_r    <= count_exp_r + exp_t'(ACC_W - MANT_W - ACC_FRAC + MANT_FRAC)
+                       - exp_t'(count_lz_r) + count_scale_r.exp;
+      norm_zero_r   <= (count_sum_r.i == '0) && (count_sum_r.q == '0);
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Scale by the reciprocal pivot
   // ---------------------------------------------------------------------------
-  product_t prod_i;
-  product_t prod_q;
+  // Results are at least two cycles apart, so one multiplier takes the real
+  // part in the first cycle and the imaginary part in the second.
+  product_t prod;
+  product_t prod_i_r;
+  mant_t    mult_a;
+
+  assign mult_a = norm_valid_r ? norm_mant_r.i : norm_mant_r.q;
 
   tdv_solver_mult #(
       .IN_W(MULT_IN_W)
-  ) u_mult_i (
+  ) u_mult (
       .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(norm_mant_r.i)),
+      .i_a      (MULT_IN_W'(mult_a)),
       .i_b      (MULT_IN_W'(norm_rmant_r)),
-      .o_product(prod_i)
+      .o_product(prod)
   );
 
-  tdv_solver_mult #(
-      .IN_W(MULT_IN_W)
-  ) u_mult_q (
-      .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(norm_mant_r.q)),
-      .i_b      (MULT_IN_W'(norm_rmant_r)),
-      .o_product(prod_q)
-  );
+  always_ff @(posedge i_clk) begin
+    prod_i_r <= prod;
+  end
 
-  logic      mult_valid_r[MULT_LATENCY];
-  dest_t     mult_tag_r  [MULT_LATENCY];
-  exp_t      mult_exp_r  [MULT_LATENCY];
-  logic      mult_zero_r [MULT_LATENCY];
+  logic  mult_valid_r[TAG_DELAY];
+  dest_t mult_tag_r  [TAG_DELAY];
+  exp_t  mult_exp_r  [TAG_DELAY];
+  logic  mult_zero_r [TAG_DELAY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 0; stage < MULT_LATENCY; stage++) mult_valid_r[stage] <= 1'b0;
+      for (int stage = 0; stage < TAG_DELAY; stage++) mult_valid_r[stage] <= 1'b0;
     end else begin
       mult_valid_r[0] <= norm_valid_r;
-      for (int stage = 1; stage < MULT_LATENCY; stage++) mult_valid_r[stage] <= mult_valid_r[stage-1];
+      for (int stage = 1; stage < TAG_DELAY; stage++) mult_valid_r[stage] <= mult_valid_r[stage-1];
     end
   end
 
@@ -138,7 +142,7 @@ module tdv_solver_scale
     mult_tag_r[0]  <= norm_dest_r;
     mult_exp_r[0]  <= norm_exp_r;
     mult_zero_r[0] <= norm_zero_r;
-    for (int stage = 1; stage < MULT_LATENCY; stage++) begin
+    for (int stage = 1; stage < TAG_DELAY; stage++) begin
       mult_tag_r[stage]  <= mult_tag_r[stage-1];
       mult_exp_r[stage]  <= mult_exp_r[stage-1];
       mult_zero_r[stage] <= mult_zero_r[stage-1];
@@ -160,17 +164,17 @@ module tdv_solver_scale
     if (!i_rst_n) begin
       post_valid_r <= 1'b0;
     end else begin
-      post_valid_r <= mult_valid_r[MULT_LATENCY-1];
+      post_valid_r <= mult_valid_r[TAG_DELAY-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    post_tag_r  <= mult_tag_r[MULT_LATENCY-1];
-    post_i_r    <= prod_i;
-    post_q_r    <= prod_q;
-    post_exp_r  <= mult_exp_r[MULT_LATENCY-1];
-    post_zero_r <= mult_zero_r[MULT_LATENCY-1];
-    post_lz_r   <= min_run(sign_run(prod_i, MULT_OUT_W), sign_run(prod_q, MULT_OUT_W));
+    post_tag_r  <= mult_tag_r[TAG_DELAY-1];
+    post_i_r    <= prod_i_r;
+    post_q_r    <= prod;
+    post_exp_r  <= mult_exp_r[TAG_DELAY-1];
+    post_zero_r <= mult_zero_r[TAG_DELAY-1];
+    post_lz_r   <= min_run(sign_run(prod_i_r, MULT_OUT_W), sign_run(prod, MULT_OUT_W));
   end
 
   // ---------------------------------------------------------------------------
@@ -283,6 +287,8 @@ module tdv_solver_scale
 `ifndef SYNTHESIS
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  a_two_cycle_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
   a_scale_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_scale.mant > 0));
 `endif
