@@ -115,19 +115,22 @@ still to be built, and each has its planned test.
      - high
      - Unchecked flag kept until a capture judges the bank, no shadow write
        while it is set, rollback after ``CHECK_REJECT_LIMIT`` rejected checks.
-     - Planned: switch to a worse bank followed by one rejected capture.
+     - ``unit_adapt`` cases ``check_reject_limit`` (rejected checks up to the
+       limit, then ``CHECK_FAILED`` and rollback) and ``stop_every_step``.
+       Planned: switch to a worse bank followed by one rejected capture.
    * - A2
      - The bank written by the last counted round is never measured.
      - high
      - A final check with rollback runs before ``ADAPT_DONE``.
-     - Planned: a bad last round must be rolled back.
+     - ``unit_adapt`` case ``final_rollback``. Planned: a bad last round must
+       be rolled back at the top level.
    * - A3
      - Amplifier with 15% compression, limiter at 1.0, knot range 1.03. Knots
        28 to 31 never see samples, so peaks stay uncorrected near -36 dB NMSE.
      - high
      - Sparse knots above the highest trained knot take its solved gain.
-     - Planned: the closed-loop case of the finding, against the -40 dB
-       target.
+     - ``unit_adapt`` case ``knot_extension`` for the rule. Planned: the
+       closed-loop case of the finding, against the -40 dB target.
    * - A4
      - Bank A identity, bank B with h_in = j and h_out = -j. At a switch, old
        samples already past the input filter meet B's output filter and leave
@@ -143,4 +146,6 @@ still to be built, and each has its planned test.
      - high
      - Rollback waits for its switch-done, and every E/P is tagged with the
        bank its capture recorded.
-     - Planned: rollback at 32K with markers far apart.
+     - ``unit_adapt`` case ``rollback_per_bank`` (two rounds, a late marker,
+       a capture monitor for switch-done plus settling). Planned: rollback at
+       32K with markers far apart.
