@@ -539,23 +539,26 @@ store holds the strict lower triangle of L by rows (entry (i, k) at
 i (i - 1) / 2 + k). Each store is a pair of ``tdv_ram_1p`` 1024 x 64 macros,
 four macros in all. The diagonal of M is also kept in flops as it is loaded.
 The reciprocal pivots, the scaling exponents, the scaled diagonal, one row of
-L and the working vector are kept in flops. Both stores and the diagonal keep
-their contents through reset.
+L and the working vector are kept in flops, and they are read one cycle ahead
+of the store data through registered one-hot selects. Both stores and the
+diagonal keep their contents through reset.
 
 The factor is left-looking. For column j, the solver reads row j of L once to
 form the pivot ``a'_jj - sum |L_jk|^2`` and keeps that row in flops. After the
 pivot's reciprocal square root it streams ``a'_ij - sum L_ik conj(L_jk)``
-for every row below, one complex product per cycle, and scales each by
-``1/L_jj``. A write of L takes the store for one cycle, in which no read is
+for every row below and scales each by ``1/L_jj``. The multiply-accumulate
+pipeline has two real multipliers and takes one complex product every two
+cycles, and the scaling stage shares one multiplier between the two parts of a
+result. A write of L takes the store for one cycle, in which no read is
 issued. Column j + 1 starts when the column's last write is done. The forward
 substitution runs row by row, and so does the back substitution, which reads
 L by columns.
 
 A solve of n unknowns takes
 
-``sum over j = 0 to n - 1 of (max(j, 1) (n - j + 2) + n - 1 - j) + 98 n + 110``
+``sum over j = 0 to n - 1 of (2 max(j, 1) (n - j + 2) + n - 1 - j) + 102 n + 127``
 
-cycles from the start pulse to done, within 25 cycles. That is 10,230 cycles
+cycles from the start pulse to done, within 15 cycles. That is 16,841 cycles
 at n = 32.
 
 4.6 Pivot check
@@ -589,7 +592,7 @@ from ``make solver-figures``, are given in the table below.
      - 2^-26.9
      - 2^-18
    * - Worst cycle count, n = 32
-     - 10,230
+     - 16,841
      - 50,000
 
 5 Sequencer
