@@ -197,10 +197,11 @@ each of ``CORR_LEN`` + 14 cycles. The fit, the gain pass, the gain solution and
 the error pass follow. The cycles from the start pulse to the done pulse of an
 accepted capture are
 
-``COARSE_DELAY + 3 CAP_LEN + 9 CORR_LEN + 330``
+``COARSE_DELAY + 3 CAP_LEN + 9 CORR_LEN + 329``
 
-which is 86,362 cycles (1.18 ms) for a 16K capture with the reset settings and
-196,978 cycles (2.69 ms) with ``CORR_LEN`` = 16384. A replay pass offers its
+on every accepted capture, whether delta is fitted, clamped or zero. That is
+86,361 cycles (1.18 ms) for a 16K capture with the reset settings and 196,953
+cycles (2.69 ms) with ``CORR_LEN`` = 16384. A replay pass offers its
 first triple 17 cycles after the request and, with ready held high, delivers
 one triple a cycle. ``o_busy`` falls within four cycles of the last transfer.
 

@@ -107,17 +107,19 @@ module tdv_align_fit
   // ---------------------------------------------------------------------------
   // delta = (c - a) / (2 (2b - a - c))
   // ---------------------------------------------------------------------------
-  logic signed [FIT_DIFF_W-1:0] diff_r;
-  logic signed [ FIT_DEN_W-1:0] den_r;
-  logic        [      LZ_W-1:0] shift_r;
-  logic        [    MANT_W-1:0] den_mant_r;
-  logic signed [    MANT_W-1:0] diff_mant_r;
-  logic signed [   SCALE_W-1:0] scaled_r;
-  logic signed [    FRAC_W-1:0] frac_r;
-  logic signed [ FIT_DEN_W-1:0] diff_twice;
-  logic        [ FIT_DEN_W-1:0] diff_abs_twice;
-  logic                         recip_valid;
-  logic        [    MANT_W-1:0] recip;
+  logic signed [   FIT_DIFF_W-1:0] diff_r;
+  logic signed [    FIT_DEN_W-1:0] den_r;
+  logic        [         LZ_W-1:0] shift_r;
+  logic                            fixed_r;
+  logic        [RECIP_LATENCY-1:0] seed_pipe_r;
+  logic        [       MANT_W-1:0] den_mant_r;
+  logic signed [       MANT_W-1:0] diff_mant_r;
+  logic signed [      SCALE_W-1:0] scaled_r;
+  logic signed [       FRAC_W-1:0] frac_r;
+  logic signed [    FIT_DEN_W-1:0] diff_twice;
+  logic        [    FIT_DEN_W-1:0] diff_abs_twice;
+  logic                            recip_valid;
+  logic        [       MANT_W-1:0] recip;
 
   always_comb begin
     diff_twice     = FIT_DEN_W'(diff_r) <<< 1;
@@ -127,7 +129,7 @@ module tdv_align_fit
   tdv_align_recip u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(step_r == FIT_SEED),
+      .i_valid(step_r == FIT_SEED && !fixed_r),
       .i_mant (den_mant_r),
       .o_valid(recip_valid),
       .o_recip(recip)
@@ -181,17 +183,11 @@ module tdv_align_fit
         end
         FIT_NORM:   step_r <= FIT_ROOT;
         FIT_DIFF:   step_r <= FIT_CHECK;
-        FIT_CHECK: begin
-          if (den_r <= 0 || diff_abs_twice >= $unsigned(den_r)) begin
-            step_r <= FIT_TOTAL;
-          end else begin
-            step_r <= FIT_SHIFT;
-          end
-        end
+        FIT_CHECK:  step_r <= FIT_SHIFT;
         FIT_SHIFT:  step_r <= FIT_SEED;
         FIT_SEED:   step_r <= FIT_RECIP;
         FIT_RECIP: begin
-          if (recip_valid) begin
+          if (seed_pipe_r[RECIP_LATENCY-1]) begin
             step_r <= FIT_SCALE;
           end
         end
@@ -205,6 +201,16 @@ module tdv_align_fit
         FIT_COEF:   step_r <= FIT_IDLE;
         default:    step_r <= FIT_IDLE;
       endcase
+    end
+  end
+
+  // A clamped or zero delta still waits out the reciprocal, so the fit takes
+  // the same number of cycles on every capture.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_pipe_r <= '0;
+    end else begin
+      seed_pipe_r <= {seed_pipe_r[RECIP_LATENCY-2:0], step_r == FIT_SEED};
     end
   end
 
@@ -225,6 +231,7 @@ module tdv_align_fit
       end
       FIT_CHECK: begin
         shift_r <= leading_zeros($unsigned(64'(den_r)) << (64 - FIT_DEN_W));
+        fixed_r <= den_r <= 0 || diff_abs_twice >= $unsigned(den_r);
         if (den_r <= 0) begin
           frac_r <= '0;
         end else if (diff_abs_twice >= $unsigned(den_r)) begin
@@ -239,7 +246,9 @@ module tdv_align_fit
         scaled_r <= SCALE_W'(diff_mant_r) * SCALE_W'($signed({1'b0, recip}));
       end
       FIT_ROUND: begin
-        frac_r <= FRAC_W'((scaled_r + (SCALE_W'(1) <<< (MANT_W - 1))) >>> MANT_W);
+        if (!fixed_r) begin
+          frac_r <= FRAC_W'((scaled_r + (SCALE_W'(1) <<< (MANT_W - 1))) >>> MANT_W);
+        end
       end
       FIT_TOTAL: begin
         offset_r <= SHIFT_OFFSET_W'(total >>> FRAC_W);
@@ -301,7 +310,7 @@ module tdv_align_fit
       done_r |-> offset_r >= -1 && offset_r <= SHIFT_OFFSET_W'(NUM_LAGS - 1));
   a_recip_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r == FIT_SEED |-> ##RECIP_LATENCY recip_valid);
+      step_r == FIT_SEED && !fixed_r |-> ##RECIP_LATENCY recip_valid);
   int coef_sum;
 
   always_comb begin

@@ -16,6 +16,8 @@ module tb_align;
   localparam real E_RELATIVE = 0.02;
   localparam real E_POWER = 1.0 / 4194304.0;
   localparam int REPLAY_FIRST = 17;
+  localparam int REJECT_CYCLES = 72;
+  localparam int ALIGN_CYCLES = 329;
   localparam real GAIN_FORMAT_LIMIT = 0.7071;
   localparam real GAIN_ROUNDING = 1.4143 / 8192.0;
   localparam int REPLAY_TAIL_MAX = 4;
@@ -500,6 +502,7 @@ module tb_align;
   // One capture with its checks, replay and readback
   task automatic run_case(input int index, input int ready_percent);
     int cycles;
+    int expected_cycles;
     int pulses_before;
     load_stimulus(index);
     unwritten_reads = 0;
@@ -509,7 +512,20 @@ module tb_align;
     @(negedge clk);
     #1;
     check_result(index);
-    $display("INFO %s: %0d cycles from start to done", case_name[index], cycles + 1);
+    // The done pulse is seen in the cycle after the edge that counted it.
+    expected_cycles = case_coarse[index] + case_cap[index] + REJECT_CYCLES;
+    if (exp_cause[index] == 0) begin
+      expected_cycles = case_coarse[index] + 3 * case_cap[index] + 9 * case_corr[index] +
+          ALIGN_CYCLES;
+    end
+    $display("INFO %s: done %0d cycles after the start", case_name[index], cycles);
+    if (cycles != expected_cycles)
+      fail($sformatf(
+           "%s: done %0d cycles after the start, expected %0d",
+           case_name[index],
+           cycles,
+           expected_cycles
+           ));
     if (done_pulses != pulses_before + 1)
       fail($sformatf("%s: %0d done pulses", case_name[index], done_pulses - pulses_before));
     if (busy) fail($sformatf("%s: busy after done", case_name[index]));
