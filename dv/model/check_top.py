@@ -48,7 +48,8 @@ STATUS_BITS = {
     "TR_DEADLINE": 8, "KERNEL_REFUSED": 9,
 }
 ADAPT_STATUS_MASK = 0x00FF0000
-REACTIVE_KINDS = ("wait_status", "wait_register", "dump_capture", "dump_banks", "obs_gap", "dac_stall", "idle")
+REACTIVE_KINDS = ("wait_status", "wait_register", "dump_capture", "dump_banks", "obs_gap", "dac_stall", "idle",
+                  "amplifier")
 CAPTURE_START = 1 << 2
 ADAPT_START = 1 << 0
 

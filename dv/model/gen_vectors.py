@@ -18,9 +18,10 @@ Test case (dv/tests/cases/NAME.json)
     (``length`` beats, default 1024, with size code 6 or guard code 7 unless
     the codes given are already invalid). N is taken from ``FRAME`` when
     ``CTRL.SB_OVERRIDE`` is set at the first beat.
-    ``content`` is ``"ofdm"``, ``"random"`` or ``"ramp"``, or an object with
-    ``type`` and its parameters (ofdm: ``occupied``, ``rms``, ``qam``; random:
-    ``amplitude``; ramp: ``start``). Any content may also take ``peak_at``
+    ``content`` is ``"ofdm"``, ``"random"``, ``"ramp"`` or ``"tone"``, or an
+    object with ``type`` and its parameters (ofdm: ``occupied``, ``rms``,
+    ``qam``; random: ``amplitude``; ramp: ``start``; tone: ``bin`` and
+    ``rms``, the magnitude of a constant-envelope tone). Any content may also take ``peak_at``
     (rotate the symbol circularly so that its largest sample lands on that
     index), ``peak_value`` (replace the largest sample by the given I and Q
     codes) and ``copy_peak_to`` (copy the largest sample to that index too).
@@ -58,6 +59,9 @@ Test case (dv/tests/cases/NAME.json)
       low for ``length`` cycles, starting ``delay`` cycles (at least 2) after
       the operation runs. The APB master goes on at once.
     * ``idle``: the APB master waits ``cycles`` cycles.
+    * ``amplifier``: changes amplifier settings at once (``saturation``,
+      ``smoothness``, ``am_pm_deg``, ``delay``, ``gain``, ``phase_deg``,
+      ``noise_db``, ``reference_rms``, ``cubic``).
     * ``repeat``: runs the operations in ``ops`` ``count`` times. A tag in
       round r gets the suffix ``_r``.
 
@@ -73,7 +77,9 @@ Test case (dv/tests/cases/NAME.json)
     (or ``knee``), ``am_pm_deg``, ``delay`` (cycles from the DAC to the
     output, with a fraction), ``gain``, ``phase_deg``, ``noise_db``
     (observation noise relative to ``reference_rms``), ``reference_rms``,
-    ``seed``, and ``in_taps`` and ``out_taps`` (three [re, im] pairs each).
+    ``seed``, ``cubic`` (when non-zero the compression is u (1 - cubic
+    abs(u)^2) with no AM/PM), and ``in_taps`` and ``out_taps`` (three
+    [re, im] pairs each).
 ``observation``
     Observation receiver: ``gap_pct`` (random valid-low cycles in percent),
     ``full_scale`` (the amplifier amplitude that maps to code 32768) and
@@ -124,9 +130,9 @@ Run folder, written here
     ``W|R addr_hex data_hex8 expect_err strobe_hex`` (expect_err 0, 1 or
     ``-``), ``WAIT mask_hex8 timeout poll``,
     ``WAITREG addr_hex mask_hex8 value_hex8 timeout poll``, ``DUMPCAP tag``,
-    ``DUMPBANKS tag``, ``OBSGAP delay length``, ``DACSTALL delay length``
-    and ``IDLE cycles 0``. Operations with at_beat equal to the number of
-    beats run after ``run_after_last`` cycles.
+    ``DUMPBANKS tag``, ``OBSGAP delay length``, ``DACSTALL delay length``,
+    ``IDLE cycles 0`` and ``AMP setting value``. Operations with at_beat
+    equal to the number of beats run after ``run_after_last`` cycles.
 ``config.txt``
     ``key value`` lines: seed, dac_ready_pct, run_after_last,
     watchdog_cycles, reset_at_beat (-1 for none), reset_cycles, and the
@@ -153,7 +159,8 @@ Run folder, written by the testbench
     transfers between belong to it), ``status <cycle> <index> <status_hex8>
     <seen_hex8>`` or ``status <cycle> <index> timeout <mask_hex8>`` per
     status wait, ``regwait <cycle> <index> <value_hex8>`` (or ``timeout``)
-    per register wait, and ``obs_gap <first_cycle> <length>`` and
+    per register wait, ``amp <cycle> <setting> <value>`` per amplifier
+    change, and ``obs_gap <first_cycle> <length>`` and
     ``dac_stall <first_cycle> <length>`` per scheduled gap or stall.
     The cycle counts clocks from the start and is the same count in every
     file. The timestamp counts DAC transfers since the last reset.
@@ -243,7 +250,10 @@ REACTIVE_OPS = {
     "obs_gap": "OBSGAP",
     "dac_stall": "DACSTALL",
     "idle": "IDLE",
+    "amplifier": "AMP",
 }
+AMPLIFIER_LIVE = ("saturation", "smoothness", "knee", "am_pm_deg", "delay", "gain", "phase_deg",
+                  "noise_db", "reference_rms", "cubic")
 WAIT_TIMEOUT = 4_000_000
 WAIT_POLL = 200
 SCHEDULE_DELAY_MIN = 2
@@ -264,6 +274,7 @@ AMPLIFIER_KEYS = {
     "noise_db": "obs_noise_db",
     "reference_rms": "obs_reference_rms",
     "seed": "amp_seed",
+    "cubic": "amp_cubic",
     "in_taps": "amp_in_taps",
     "out_taps": "amp_out_taps",
 }
@@ -343,6 +354,19 @@ def _expand_entry(entry, order, rng, kernels, inherited_beat, suffix):
         return _bank_writes(entry, at_beat, rng, order)
     if op == "kernel":
         return _kernel_ops(entry, at_beat, order, kernels)
+    if op == "amplifier":
+        operations = []
+        for step, (key, value) in enumerate(sorted(entry.items())):
+            if key in ("op", "at_beat", "at_cycle"):
+                continue
+            if key not in AMPLIFIER_LIVE:
+                raise ValueError(f"amplifier setting {key} cannot change in mid-run")
+            operations.append({
+                "at_beat": at_beat, "at_cycle": None if at_cycle is None else int(at_cycle),
+                "kind": op, "write": None, "addr": None, "data": None, "expect_err": None,
+                "order": order + step * REPEAT_ORDER_STEP, "key": key, "value": float(value),
+            })
+        return operations
     if op in REACTIVE_OPS:
         operation = {
             "at_beat": at_beat,
@@ -509,6 +533,12 @@ def content_samples(spec, seed, index, n_points, n_beats, reserved=None):
         codes_i, codes_q = model.random_symbol(rng, length, float(spec.get("amplitude", 1.0)))
     elif kind == "ramp":
         codes_i, codes_q = model.ramp_symbol(length, int(spec.get("start", 0)))
+    elif kind == "tone":
+        # Constant envelope at one FFT bin
+        phase = 2.0 * np.pi * int(spec.get("bin", 1)) * np.arange(length) / n_points
+        scale = float(spec.get("rms", 0.25)) * (1 << model.SAMPLE_FRAC)
+        codes_i = np.clip(np.round(scale * np.cos(phase)), -32768, 32767).astype(np.int64)
+        codes_q = np.clip(np.round(scale * np.sin(phase)), -32768, 32767).astype(np.int64)
     else:
         raise ValueError(f"unknown content {kind}")
 
@@ -954,6 +984,8 @@ def apb_line(operation):
             fields = operation["tag"]
         elif kind in ("obs_gap", "dac_stall"):
             fields = f"{operation['delay']} {operation['length']}"
+        elif kind == "amplifier":
+            fields = f"{operation['key']} {operation['value']:.9g}"
         else:
             fields = f"{operation['cycles']} 0"
         return f"{head} {keyword} {fields}"

@@ -37,6 +37,9 @@ module tdv_tb_amplifier
   real gain = 0.8;
   real phase_rad = 25.0 * PI / 180.0;
   real noise_rms = 0.0;  // complex noise, total over I and Q
+  real noise_db = -55.0;
+  real reference_rms = 0.2;
+  real cubic = 0.0;  // u (1 - cubic |u|^2) in place of the Rapp curve when non-zero
 
   int unsigned noise_state = 5;
 
@@ -51,16 +54,38 @@ module tdv_tb_amplifier
   // Noise level in dB relative to a reference rms amplitude
   task automatic configure(input real sat_level, input real knee, input real am_pm_deg,
                            input real delay_cycles, input real out_gain, input real phase_deg,
-                           input real noise_db, input real reference_rms, input int seed);
+                           input real noise_level_db, input real noise_reference_rms,
+                           input real cubic_term, input int seed);
     saturation = sat_level;
     smoothness = knee;
     am_pm_rad = am_pm_deg * PI / 180.0;
     delay = delay_cycles;
     gain = out_gain;
     phase_rad = phase_deg * PI / 180.0;
+    noise_db = noise_level_db;
+    reference_rms = noise_reference_rms;
     noise_rms = reference_rms * $pow(10.0, noise_db / 20.0);
+    cubic = cubic_term;
     noise_state = seed_state(seed, 4);
   endtask
+
+  // One setting changed in mid-run, by its case name
+  function automatic bit set_value(input string key, input real value);
+    case (key)
+      "saturation": saturation = value;
+      "smoothness", "knee": smoothness = value;
+      "am_pm_deg": am_pm_rad = value * PI / 180.0;
+      "delay": delay = value;
+      "gain": gain = value;
+      "phase_deg": phase_rad = value * PI / 180.0;
+      "noise_db": noise_db = value;
+      "reference_rms": reference_rms = value;
+      "cubic": cubic = value;
+      default: return 1'b0;
+    endcase
+    noise_rms = reference_rms * $pow(10.0, noise_db / 20.0);
+    return 1'b1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -135,6 +160,10 @@ module tdv_tb_amplifier
     ratio = magnitude / saturation;
     compress = 1.0 / $pow(1.0 + $pow(ratio, 2.0 * smoothness), 1.0 / (2.0 * smoothness));
     turn = am_pm_rad * ratio * ratio / (1.0 + ratio * ratio);
+    if (cubic != 0.0) begin
+      compress = 1.0 - cubic * magnitude * magnitude;
+      turn = 0.0;
+    end
     c_i = compress * (u_i * $cos(turn) - u_q * $sin(turn));
     c_q = compress * (u_i * $sin(turn) + u_q * $cos(turn));
     for (int k = FILTER_TAPS - 1; k > 0; k--) begin

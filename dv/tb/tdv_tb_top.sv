@@ -165,7 +165,8 @@ module tdv_tb_top;
     OP_DUMP_BANKS,
     OP_OBS_GAP,
     OP_DAC_STALL,
-    OP_IDLE
+    OP_IDLE,
+    OP_AMPLIFIER
   } op_kind_e;
 
   typedef struct {
@@ -182,6 +183,7 @@ module tdv_tb_top;
     logic [31:0] mask;
     longint      amount;
     int          length;
+    real         value;
   } apb_op_t;
 
   string                run_dir = ".";
@@ -287,7 +289,8 @@ module tdv_tb_top;
     int index, at_beat, sync, fields;
     longint at_cycle, amount;
     int length;
-    logic [31:0] addr, data, strb;
+    real value;
+    logic [31:0] addr, data, strb, mask;
     apb_op_t op;
     int fd = open_input("apb.txt");
     if (fd == 0) return;
@@ -340,18 +343,24 @@ module tdv_tb_top;
         end
         "WAITREG": begin
           fields = $sscanf(
-              line, "%d %d %d %d %s %h %h %h %d %d", index, at_beat, at_cycle, sync, kind, addr, strb,
+              line, "%d %d %d %d %s %h %h %h %d %d", index, at_beat, at_cycle, sync, kind, addr, mask,
               data, amount, length) - 2;
           op.kind = OP_WAIT_REGISTER;
           op.addr = addr[11:0];
           op.data = data;
-          op.mask = strb;
+          op.mask = mask;
           op.amount = amount;
           op.length = length;
         end
         "DUMPCAP", "DUMPBANKS": begin
           fields = $sscanf(line, "%d %d %d %d %s %s", index, at_beat, at_cycle, sync, kind, tag) + 2;
           op.kind = kind == "DUMPCAP" ? OP_DUMP_CAPTURE : OP_DUMP_BANKS;
+        end
+        "AMP": begin
+          fields = $sscanf(line, "%d %d %d %d %s %s %f", index, at_beat, at_cycle, sync, kind, tag, value)
+              + 1;
+          op.kind = OP_AMPLIFIER;
+          op.value = value;
         end
         "OBSGAP", "DACSTALL", "IDLE": begin
           fields = $sscanf(
@@ -513,7 +522,7 @@ module tdv_tb_top;
       "DPD_SWITCH"
   };
 
-  task automatic capture_read(input logic [11:0] addr, input int fd, output string text);
+  task automatic capture_read(input logic [11:0] addr, output string text);
     logic [31:0] rdata;
     bit slverr;
     int waits;
@@ -550,10 +559,10 @@ module tdv_tb_top;
       x_text = "-";
       u_text = "-";
       if (k < length) begin
-        capture_read(REG_CAP_X, fd, x_text);
-        capture_read(REG_CAP_U, fd, u_text);
+        capture_read(REG_CAP_X, x_text);
+        capture_read(REG_CAP_U, u_text);
       end
-      capture_read(REG_CAP_Y, fd, y_text);
+      capture_read(REG_CAP_Y, y_text);
       $fdisplay(fd, "row %0d %s %s %s", k, x_text, u_text, y_text);
     end
     $fdisplay(fd, "end %0d", cycle);
@@ -612,6 +621,11 @@ module tdv_tb_top;
       OP_OBS_GAP:      u_obs.schedule_gap(cycle + op.amount, op.length);
       OP_DAC_STALL:    u_sink.schedule_stall(cycle + op.amount, op.length);
       OP_IDLE:         repeat (op.amount) tick();
+      OP_AMPLIFIER: begin
+        if (!u_amplifier.set_value(op_tag[op.index], op.value))
+          tb_error($sformatf("amplifier setting %s unknown", op_tag[op.index]));
+        log_event($sformatf("amp %0d %s %g", cycle, op_tag[op.index], op.value));
+      end
       default:         ;
     endcase
     log_event($sformatf("op %0d %0d end", cycle, op.index));
@@ -756,7 +770,7 @@ module tdv_tb_top;
                           setting_real("amp_am_pm_deg", 10.0), setting_real("amp_delay", 9.3),
                           setting_real("amp_gain", 0.8), setting_real("amp_phase_deg", 25.0),
                           setting_real("obs_noise_db", -55.0), setting_real("obs_reference_rms", 0.2
-                          ), int'(setting_int("amp_seed", seed)));
+                          ), setting_real("amp_cubic", 0.0), int'(setting_int("amp_seed", seed)));
     u_obs.configure(int'(setting_int("obs_gap_pct", 0)), setting_real("obs_full_scale", 1.0),
                     obs_fd, seed);
     started = 1'b1;
