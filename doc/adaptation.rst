@@ -194,12 +194,11 @@ the same capture.
 
 The correlator runs nine passes of eight lags (lags -4 to 67) over the capture,
 each of ``CORR_LEN`` + 14 cycles. The fit, the gain pass, the gain solution and
-the error pass follow. The cycles from the start pulse to the done pulse of an
-accepted capture are
+the error pass follow. The done pulse of an accepted capture comes
 
 ``COARSE_DELAY + 3 CAP_LEN + 9 CORR_LEN + 329``
 
-on every accepted capture, whether delta is fitted, clamped or zero. That is
+cycles after the start pulse, whether delta is fitted, clamped or zero. That is
 86,361 cycles (1.18 ms) for a 16K capture with the reset settings and 196,953
 cycles (2.69 ms) with ``CORR_LEN`` = 16384. A replay pass offers its
 first triple 17 cycles after the request and, with ready held high, delivers
