@@ -67,10 +67,10 @@ TAP_LATENCY = 0
 TAP_LATENCY_SEARCH = 256
 
 # Cycles from the start pulse to the done pulse: COARSE_DELAY + 3 CAP_LEN +
-# 9 CORR_LEN + 330, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
+# 9 CORR_LEN + 329, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
 # status bit is allowed a few cycles more to reach a STATUS read, because the
 # specification does not state that path.
-ALIGN_TIME_BASE = 330
+ALIGN_TIME_BASE = 329
 REJECT_TIME_BASE = 72
 STATUS_VISIBLE = 8
 
