@@ -150,7 +150,9 @@ module tdv_adapt_coef
   // Update pipeline
   // ---------------------------------------------------------------------------
   // Stage 0 presents the index, stage 1 sees the solution, stage 2 holds the
-  // shift, stage 3 the shifted mantissa and stage 4 the rounded change.
+  // shift, stage 3 the shifted mantissa and stage 4 the rounded change with
+  // the old word. Items of one pass touch different words, so the old word
+  // read a stage early is never stale.
   logic                            s0_valid_r;
   word_idx_t                       s0_word_r;
   logic                            s0_complex_r;
@@ -183,6 +185,8 @@ module tdv_adapt_coef
   logic                            s4_complex_r;
   logic signed [       COEF_W-1:0] s4_delta_i_r;
   logic signed [       COEF_W-1:0] s4_delta_q_r;
+  logic signed [       COEF_W-1:0] s4_old_i_r;
+  logic signed [       COEF_W-1:0] s4_old_q_r;
 
   assign shift_sum = SHIFT_W'(i_sol.exp) + SHIFT_W'(i_rhs_exp) - SHIFT_W'(i_col_exp[s1_index_r]) +
       SHIFT_W'(COEF_FRAC);
@@ -234,6 +238,8 @@ module tdv_adapt_coef
       s4_complex_r  <= 1'b0;
       s4_delta_i_r  <= '0;
       s4_delta_q_r  <= '0;
+      s4_old_i_r    <= '0;
+      s4_old_q_r    <= '0;
     end else begin
       s0_valid_r <= issue;
       if (issue) begin
@@ -269,9 +275,16 @@ module tdv_adapt_coef
       s4_complex_r  <= s3_complex_r;
       s4_delta_i_r  <= saturate((s3_scaled_i_r + WIDE_W'(1)) >>> 1);
       s4_delta_q_r  <= saturate((s3_scaled_q_r + WIDE_W'(1)) >>> 1);
+      s4_old_i_r    <= work_r[s3_word_r];
+      s4_old_q_r    <= work_r[s3_word_r+1];
     end
   end
 
+  logic signed [COEF_W:0] updated_i;
+  logic signed [COEF_W:0] updated_q;
+
+  assign updated_i   = (COEF_W + 1)'(s4_old_i_r) + (COEF_W + 1)'(s4_delta_i_r);
+  assign updated_q   = (COEF_W + 1)'(s4_old_q_r) + (COEF_W + 1)'(s4_delta_q_r);
   assign o_sol_idx   = s0_index_r;
   assign stage_valid = {s4_valid_r, s3_valid_r, s2_valid_r, s1_valid_r, s0_valid_r};
 
@@ -441,9 +454,9 @@ module tdv_adapt_coef
       scale_r <= i_load_bank.knot_scale;
     end else begin
       if (s4_valid_r) begin
-        work_r[s4_word_r] <= saturate(WIDE_W'(work_r[s4_word_r]) + WIDE_W'(s4_delta_i_r));
+        work_r[s4_word_r] <= saturate(WIDE_W'(updated_i));
         if (s4_complex_r) begin
-          work_r[s4_word_r+1] <= saturate(WIDE_W'(work_r[s4_word_r+1]) + WIDE_W'(s4_delta_q_r));
+          work_r[s4_word_r+1] <= saturate(WIDE_W'(updated_q));
         end
       end
 
