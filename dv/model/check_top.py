@@ -37,6 +37,7 @@ ARCH_DOC = os.path.join(REPO_ROOT, "doc", "architecture.rst")
 # the DAC, used only while L_TX is not documented.
 LATENCY_BOUND = 512
 REPORT_MISMATCHES = 5
+DAC_BLOCK = 1 << 16
 MAX_HYPOTHESES = 256
 
 # Limiter look-ahead plus the half-band reach of an unseen next symbol
@@ -119,22 +120,48 @@ def read_lines(path):
 
 
 def read_beats(run_dir):
-    return [(int(gap), int(word, 16), int(tlast), int(user, 16))
-            for gap, word, tlast, user in read_lines(os.path.join(run_dir, "beats.txt"))]
+    beats = []
+    with open(os.path.join(run_dir, "beats.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields:
+                beats.append((int(fields[0]), int(fields[1], 16), int(fields[2]), int(fields[3], 16)))
+    return beats
 
 
 def read_dac(run_dir):
     """DAC transfers split at reset lines, and whether any reset line was seen.
 
-    A transfer is (word, marker, cycle), the cycle -1 where the line has none.
+    Each segment is an array of rows (word, marker, cycle), the cycle -1
+    where the line has none. Lines are converted in blocks, so that the long
+    closed-loop runs fit in memory.
     """
-    segments = [[]]
-    for fields in read_lines(os.path.join(run_dir, "dac.txt")):
-        if fields[0] == "reset":
-            segments.append([])
-        else:
-            cycle = int(fields[2]) if len(fields) > 2 else -1
-            segments[-1].append((int(fields[0], 16), int(fields[1]), cycle))
+    segments = []
+    parts = []
+    block = []
+
+    def flush():
+        if block:
+            parts.append(np.array(block, dtype=np.int64))
+            block.clear()
+
+    def close():
+        flush()
+        segments.append(np.concatenate(parts) if parts else np.zeros((0, 3), dtype=np.int64))
+        parts.clear()
+
+    with open(os.path.join(run_dir, "dac.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "reset":
+                close()
+                continue
+            block.append((int(fields[0], 16), int(fields[1]), int(fields[2]) if len(fields) > 2 else -1))
+            if len(block) >= DAC_BLOCK:
+                flush()
+    close()
     return segments, len(segments) > 1
 
 
@@ -249,12 +276,12 @@ class TopChecker:
             self.report.error(f"{len(dac_segments) - 1} resets recorded, {wanted - 1} mid-traffic reset expected")
             return []
         for dac, events in zip(dac_segments[:-wanted], event_segments[:-wanted]):
-            if events["marker"] or any(marker for _, marker, _ in dac):
+            if events["marker"] or dac[:, 1].any():
                 self.report.error("markers before the reset that starts the test")
         return list(zip(dac_segments[-wanted:], event_segments[-wanted:]))
 
     def _split_dac(self, lines, event_segments):
-        markers = [index for index, (_, marker, _) in enumerate(lines) if marker]
+        markers = np.nonzero(lines[:, 1])[0].tolist()
         bounds = []
         seen = len(event_segments[0]["marker"])
         for events in event_segments[1:]:
@@ -325,12 +352,22 @@ def read_obs(run_dir):
     path = os.path.join(run_dir, "obs.txt")
     if not os.path.exists(path):
         return None
+    parts = []
+    block = []
     with open(path) as handle:
-        fields = handle.read().split()
-    if len(fields) < 3:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 3:
+                block.append((int(fields[0]), int(fields[1]), int(fields[2], 16)))
+            if len(block) >= DAC_BLOCK:
+                parts.append(np.array(block, dtype=np.int64))
+                block = []
+    if block:
+        parts.append(np.array(block, dtype=np.int64))
+    if not parts:
         return None
-    return (np.array(fields[0::3], dtype=np.int64), np.array(fields[1::3], dtype=np.int64),
-            np.array([int(word, 16) for word in fields[2::3]], dtype=np.int64))
+    rows = np.concatenate(parts)
+    return rows[:, 0], rows[:, 1], rows[:, 2]
 
 
 def word_of(value):
@@ -769,9 +806,9 @@ class Epoch(AdaptChecks):
         self.symbols = symbols
         self.operations = operations
         self.tag = f"epoch {number}"
-        self.words = np.array([word for word, _, _ in dac], dtype=np.int64)
-        self.marker_flags = np.array([marker for _, marker, _ in dac], dtype=bool)
-        self.dac_cycles = np.array([cycle for _, _, cycle in dac], dtype=np.int64)
+        self.words = dac[:, 0]
+        self.marker_flags = dac[:, 1].astype(bool)
+        self.dac_cycles = dac[:, 2]
         self.marker_pos = np.nonzero(self.marker_flags)[0]
         self.sent = []
         self.underflows = 0
