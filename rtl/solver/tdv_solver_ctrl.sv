@@ -56,8 +56,8 @@ module tdv_solver_ctrl
 );
 
   localparam int OUTSTANDING_W = 7;
-  localparam int CHECK_WAIT = 3;
-  localparam int CHECK_W = 2;
+  localparam int CHECK_WAIT = PIVOT_W + 1;
+  localparam int CHECK_W = 6;
   localparam int GATHER_DELAY = 2;
   localparam int SOL_DROP = MANT_W - SOL_MANT_W;
   localparam int SAT_SHIFT = 127;
@@ -99,6 +99,7 @@ module tdv_solver_ctrl
   exp_t                              row_exp_r;
   exp_t                              run_max_r;
   logic                              commit_valid_r;
+  logic                              round_valid_r;
   index_t                            commit_index_r;
   logic                              commit_live_r;
   cfloat_t                           commit_value_r;
@@ -371,7 +372,7 @@ module tdv_solver_ctrl
           if (row_r == index_t'(MAX_UNKNOWNS - 1)) state_r <= ST_DONE;
         end
         ST_DONE: begin
-          if (pipe_empty && !commit_valid_r) begin
+          if (pipe_empty && !commit_valid_r && !round_valid_r) begin
             state_r <= ST_IDLE;
             done_r  <= 1'b1;
           end
@@ -681,14 +682,25 @@ module tdv_solver_ctrl
     end
   end
 
-  tdv_solver_mult #(
-      .IN_W(MULT_IN_W)
-  ) u_ratio_mult (
-      .i_clk    (i_clk),
-      .i_a      ($signed(MULT_IN_W'(i_pivot_min))),
-      .i_b      ($signed(MULT_IN_W'(max_norm_r))),
-      .o_product(ratio_rhs)
-  );
+  // PIVOT_MIN times the largest pivot, by shift and add over the check wait
+  logic [MULT_OUT_W-1:0] ratio_mcand_r;
+  logic [   PIVOT_W-1:0] ratio_mplier_r;
+  logic [MULT_OUT_W-1:0] ratio_product_r;
+  logic signed [MULT_OUT_W-1:0] ratio_lhs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CHECK && check_count_r == '0) begin
+      ratio_mcand_r   <= MULT_OUT_W'(max_norm_r);
+      ratio_mplier_r  <= i_pivot_min;
+      ratio_product_r <= '0;
+    end else begin
+      ratio_mcand_r   <= ratio_mcand_r << 1;
+      ratio_mplier_r  <= ratio_mplier_r >> 1;
+      if (ratio_mplier_r[0]) ratio_product_r <= ratio_product_r + ratio_mcand_r;
+    end
+  end
+
+  assign ratio_rhs = $signed(ratio_product_r);
 
   always_comb begin
     ratio_shift = min_exp_r - max_exp_r + exp_t'(PIVOT_W);
@@ -701,7 +713,11 @@ module tdv_solver_ctrl
     end
   end
 
-  assign check_reject = (ratio_lhs < ratio_rhs);
+  always_ff @(posedge i_clk) begin
+    ratio_lhs_r <= ratio_lhs;
+  end
+
+  assign check_reject = (ratio_lhs_r < ratio_rhs);
 
   // ---------------------------------------------------------------------------
   // Solution commit
@@ -750,32 +766,57 @@ module tdv_solver_ctrl
   localparam wide_exp_t SOL_EXP_LOW = wide_exp_t'(-(2 ** (SOL_EXP_W - 1)));
   localparam wide_exp_t SOL_EXP_HIGH = wide_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
 
-  always_comb begin
+  // Exponent first, then the shift and rounding one cycle later
+  index_t    round_index_r;
+  logic      round_live_r;
+  logic      round_high_r;
+  sol_exp_t  round_exp_r;
+  wide_exp_t round_right_r;
+  cmant_t    round_mant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_valid_r <= 1'b0;
+    end else begin
+      round_valid_r <= commit_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     wide_exp_t out_exp;
     wide_exp_t right;
     out_exp = wide_exp_t'(commit_value_r.exp) - wide_exp_t'(MANT_FRAC - SOL_DROP)
               - wide_exp_t'(commit_scale_r);
     right   = '0;
-    o_sol_wr_data = '0;
     if (out_exp < SOL_EXP_LOW) begin
       right   = SOL_EXP_LOW - out_exp;
       out_exp = SOL_EXP_LOW;
     end
-    if (!commit_live_r) begin
+    round_index_r <= commit_index_r;
+    round_live_r  <= commit_live_r;
+    round_high_r  <= (out_exp > SOL_EXP_HIGH);
+    round_exp_r   <= sol_exp_t'(out_exp);
+    round_right_r <= right;
+    round_mant_r  <= commit_value_r.mant;
+  end
+
+  always_comb begin
+    o_sol_wr_data = '0;
+    if (!round_live_r) begin
       o_sol_wr_data = '0;
-    end else if (out_exp > SOL_EXP_HIGH) begin
+    end else if (round_high_r) begin
       o_sol_wr_data.exp = sol_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
-      o_sol_wr_data.i   = commit_value_r.mant.i[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
-      o_sol_wr_data.q   = commit_value_r.mant.q[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
+      o_sol_wr_data.i   = round_mant_r.i[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
+      o_sol_wr_data.q   = round_mant_r.q[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
     end else begin
-      o_sol_wr_data.exp = sol_exp_t'(out_exp);
-      o_sol_wr_data.i   = round_solution(commit_value_r.mant.i, right);
-      o_sol_wr_data.q   = round_solution(commit_value_r.mant.q, right);
+      o_sol_wr_data.exp = round_exp_r;
+      o_sol_wr_data.i   = round_solution(round_mant_r.i, round_right_r);
+      o_sol_wr_data.q   = round_solution(round_mant_r.q, round_right_r);
     end
   end
 
-  assign o_sol_wr       = commit_valid_r;
-  assign o_sol_wr_index = commit_index_r;
+  assign o_sol_wr       = round_valid_r;
+  assign o_sol_wr_index = round_index_r;
 
   // ---------------------------------------------------------------------------
   // Status
