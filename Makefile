@@ -33,9 +33,8 @@ dpd-figures:
 
 # Closed-loop figures: eight adaptation rounds against the testbench amplifier
 adapt-figures:
-	@SECONDS=0; dv/tests/run_top.sh loop_8rounds; sim=$$?; \
-	python3 dv/model/check_adapt.py $(BUILD)/tb_top/runs/loop_8rounds; check=$$?; \
-	echo "wall time $$SECONDS s"; [ $$sim -eq 0 ] && [ $$check -eq 0 ]
+	@SECONDS=0; LOOP_BUILD=$(BUILD)/tb_top dv/tests/run_loop.sh loop_8rounds; status=$$?; \
+	echo "commit $$(git rev-parse --short HEAD 2>/dev/null), wall time $$SECONDS s"; exit $$status
 
 # Solver figures: worst relative error against SciPy and worst cycle count
 solver-figures:

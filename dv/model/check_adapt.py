@@ -7,7 +7,7 @@
 Usage: check_adapt.py RUN_DIR [CASE.json]
 
 The case is RUN_DIR/case.json when present, otherwise the case of the same
-name in dv/tests/cases. Its ``loop_checks`` object selects the checks:
+name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
 
 ``figures``
     The three closed-loop figures of the requirements from the captures
@@ -466,7 +466,8 @@ def main(argv):
     elif (run_dir / "case.json").exists():
         case_path = run_dir / "case.json"
     else:
-        case_path = Path(__file__).resolve().parents[1] / "tests" / "cases" / f"{run_dir.name}.json"
+        case_path = (Path(__file__).resolve().parents[1] / "tests" / "cases" / "loop"
+                     / f"{run_dir.name}.json")
     return Checker(run_dir, case_path).run()
 
 
