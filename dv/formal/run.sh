@@ -6,7 +6,8 @@ set -u
 cd "$(dirname "$0")"
 export TMPDIR=/tmp
 
-build=../../build/formal
+build=${FORMAL_BUILD:-build/formal}
+case $build in /*) ;; *) build=../../$build ;; esac
 mkdir -p "$build"
 limit=120
 failures=0
@@ -17,6 +18,8 @@ proofs=(
   "intake_buffers cover cover 24"
   "dpd_switch     prove k-induction 4"
   "dpd_switch     cover cover 30"
+  "adapt          prove k-induction 4"
+  "adapt          live  k-induction 4"
 )
 
 for entry in "${proofs[@]}"; do

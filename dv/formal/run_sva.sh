@@ -5,18 +5,19 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-build=build/formal/sva
+build=${FORMAL_BUILD:-build/formal}/sva
 mkdir -p "$build"
 failures=0
 
-# Harness, RTL files
+# Harness, random cycles of its driver, RTL files
 benches=(
-  "intake_buffers rtl/intake/tdv_intake_buffers.sv"
-  "dpd_switch rtl/dpd/tdv_dpd_switch.sv rtl/dpd/tdv_dpd_bank.sv"
+  "intake_buffers 200000 rtl/intake/tdv_intake_buffers.sv"
+  "dpd_switch     200000 rtl/dpd/tdv_dpd_switch.sv rtl/dpd/tdv_dpd_bank.sv"
+  "adapt          400000 rtl/common/tdv_adapt_pkg.sv -f rtl/adapt/adapt.f"
 )
 
 for entry in "${benches[@]}"; do
-  read -r name sources <<<"$entry"
+  read -r name cycles sources <<<"$entry"
   top="tdv_${name}_formal_tb"
   obj="$build/$name"
 
@@ -33,9 +34,9 @@ for entry in "${benches[@]}"; do
   rc=$?
   elapsed=$((SECONDS - start))
   if [ $rc -eq 0 ] && grep -qx "PASS" "$build/$name.run.log" && ! grep -q "Assertion failed" "$build/$name.run.log"; then
-    echo "PASS $name: concurrent assertions, 200000 random cycles, ${elapsed} s"
+    echo "PASS $name: concurrent assertions, $cycles random cycles, ${elapsed} s"
   else
-    reason=$(grep -m1 -i "assert\|error" "$build/$name.run.log")
+    reason=$(grep -m1 -i "assert\|error\|^FAIL" "$build/$name.run.log")
     echo "FAIL $name: ${reason:-simulation exit $rc}"
     failures=$((failures + 1))
   fi

@@ -1,0 +1,68 @@
+// =============================================================================
+// tdv_adapt_coef_stub.sv : free working set for the sequencer proof
+// =============================================================================
+module tdv_adapt_coef
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_load,
+    input dpd_bank_t i_load_bank,
+
+    input  logic                            i_update_start,
+    input  problem_e                        i_problem,
+    input  logic        [    NUM_KNOTS-1:0] i_trained,
+    input  logic signed [    BFP_EXP_W-1:0] i_col_exp     [MAX_UNKNOWNS],
+    input  logic signed [    BFP_EXP_W-1:0] i_rhs_exp,
+    output logic        [UNKNOWN_IDX_W-1:0] o_sol_idx,
+    input  csolution_t                      i_sol,
+
+    input logic                          i_damp_start,
+    input dpd_bank_t [DPD_NUM_BANKS-1:0] i_banks,
+    input logic                          i_live_bank,
+    input logic      [    DAMPING_W-1:0] i_damping,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic      o_done,
+    output dpd_bank_t o_work
+);
+
+  localparam int RESPONSE = 3;
+  localparam int AGE_W = 3;
+
+  // Left undriven on purpose: the script turns them into free values
+  logic                          free_done;
+  logic      [UNKNOWN_IDX_W-1:0] free_idx;
+  dpd_bank_t                     free_work;
+
+  logic                          busy_r;
+  logic      [        AGE_W-1:0] age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      age_r  <= '0;
+    end else if (i_update_start || i_damp_start) begin
+      busy_r <= 1'b1;
+      age_r  <= '0;
+    end else if (o_done) begin
+      busy_r <= 1'b0;
+    end else if (busy_r) begin
+      age_r <= age_r + 1'b1;
+    end
+  end
+
+  assign o_done    = busy_r && free_done;
+  assign o_sol_idx = free_idx;
+  assign o_work    = free_work;
+
+`ifdef FORMAL_BOUNDED
+  always_comb begin
+    if (busy_r && age_r == AGE_W'(RESPONSE)) assume (free_done);
+  end
+`endif
+
+endmodule
