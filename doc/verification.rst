@@ -338,12 +338,23 @@ The three properties that carry the design are covered as follows.
 4 Formal Proofs
 ===============
 
-SymbiYosys proves the properties below on the buffer rotation of intake and on
-the bank switch and lock logic of the predistorter, at small sizes (a 4-bit
-switch timer held constant after reset, and a 4-stage model of the sample
-sideband in place of the 34-stage datapath). The same properties run as
-concurrent SVA in Verilator for 200,000 random cycles per block. ``make
+SymbiYosys proves the properties below on the buffer rotation of intake, on
+the bank switch and lock logic of the predistorter and on the adaptation
+sequencer, at small sizes (a 4-bit switch timer held constant after reset, a
+4-stage model of the sample sideband in place of the 34-stage datapath, and
+``COARSE_DELAY`` and ``SETTLE`` of at most 3). The same properties run as
+concurrent SVA in Verilator under random stimulus, for 200,000 cycles on
+intake and the predistorter and 400,000 cycles on the sequencer. ``make
 formal`` runs both.
+
+The sequencer proof takes ``tdv_adapt`` with its writer. Capture, regression,
+solver and the DPD switch are free inputs, constrained only by the handshakes
+of section 6 of the adaptation specification, and software writes and switch
+requests happen only outside adaptive mode. The E/P comparison and the
+coefficient arithmetic are replaced by free verdicts and free working
+coefficients with the same start and done pulses. The simulation run keeps the
+real comparison and coefficient modules and fails unless shadow writes,
+sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -393,11 +404,43 @@ formal`` runs both.
      - cover
      - 24 and 30
      - all reached
+   * - Sequencer writes only an unlocked bank that is not in use, only in
+       adaptive mode without ``STOP``, and never while the unchecked flag is
+       set
+     - k-induction
+     - 4
+     - proved
+   * - No capture while a sequencer switch is pending or in transition, and
+       no sequencer capture until the settling time of section 5.1 of the
+       adaptation specification has passed since its switch-done or
+       ``START``
+     - k-induction
+     - 4
+     - proved
+   * - Switch, capture, regression and solver starts only while the unit is
+       free
+     - k-induction
+     - 4
+     - proved
+   * - Every sequencer state ends within its bound when each neighbour
+       answers within 3 cycles
+     - k-induction
+     - 4
+     - proved
 
 The intake proof assumes the start rule of the front end (a first beat only at
 the fill pointer or the one after it), which is checked in simulation but not
 proved. The predistorter proof does not cover the wiring of the full 34-stage
 datapath.
+
+The sequencer progress proof leaves out software captures and switch requests,
+and its free coefficient and comparison steps also answer within 3 cycles. It
+shows that every state ends, not that a sequence ends, since rounds repeat by
+design after a rejection. Its induction rests on lemmas about the sequencer's own
+states and counters, so a change to the state machine can leave the proof
+undecided, which counts as a failure, even where the properties still hold.
+The comparison and the coefficient arithmetic are checked by ``unit_adapt``,
+not by the proof.
 
 5 Planned Tests
 ===============
