@@ -439,43 +439,42 @@ module tdv_tb_top;
     return slverr ? "err" : $sformatf("%08h", value);
   endfunction
 
+  // Poll a register until its masked value matches, or with any_bit until
+  // a masked bit is set. Returns the last value read.
+  task automatic poll_register(input logic [11:0] addr, input logic [31:0] mask,
+                               input logic [31:0] value, input bit any_bit, input longint timeout,
+                               input int interval, output logic [31:0] rdata, output bit matched);
+    bit slverr;
+    int waits;
+    longint deadline = cycle + timeout;
+    forever begin
+      bus_read(addr, rdata, slverr, waits);
+      matched = !slverr && (any_bit ? (rdata & mask) != '0 : (rdata & mask) == value);
+      if (matched || cycle >= deadline) break;
+      repeat (interval) tick();
+    end
+  endtask
+
   // Poll STATUS until a masked bit is set, then clear the bits seen
   task automatic wait_status(input apb_op_t op);
     logic [31:0] rdata;
-    logic [31:0] seen = '0;
-    bit slverr;
-    int waits;
-    longint deadline = cycle + op.amount;
-    forever begin
-      bus_read(REG_STATUS, rdata, slverr, waits);
-      if (!slverr) seen = rdata & op.data;
-      if (seen != '0 || cycle >= deadline) break;
-      repeat (op.length) tick();
-    end
-    if (seen == '0) begin
+    bit matched, slverr;
+    poll_register(REG_STATUS, op.data, '0, 1'b1, op.amount, op.length, rdata, matched);
+    if (!matched) begin
       log_event($sformatf("status %0d %0d timeout %08h", cycle, op.index, op.data));
       tb_error($sformatf(
                "wait_status %0d: no STATUS bit of %08h within %0d cycles", op.index, op.data, op.amount
                ));
       return;
     end
-    log_event($sformatf("status %0d %0d %08h %08h", cycle, op.index, rdata, seen));
-    bus_write(REG_STATUS, seen, slverr);
+    log_event($sformatf("status %0d %0d %08h %08h", cycle, op.index, rdata, rdata & op.data));
+    bus_write(REG_STATUS, rdata & op.data, slverr);
   endtask
 
-  // Poll a register until its masked value matches
   task automatic wait_register(input apb_op_t op);
     logic [31:0] rdata;
-    bit slverr, matched;
-    int waits;
-    longint deadline = cycle + op.amount;
-    matched = 1'b0;
-    forever begin
-      bus_read(op.addr, rdata, slverr, waits);
-      matched = !slverr && (rdata & op.mask) == op.data;
-      if (matched || cycle >= deadline) break;
-      repeat (op.length) tick();
-    end
+    bit matched;
+    poll_register(op.addr, op.mask, op.data, 1'b0, op.amount, op.length, rdata, matched);
     if (!matched) begin
       log_event($sformatf("regwait %0d %0d timeout %08h", cycle, op.index, rdata));
       tb_error($sformatf(
