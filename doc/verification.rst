@@ -293,9 +293,20 @@ the cases read both banks after every ``ROUND_DONE``, ``ROLLBACK`` and
 stayed or was replaced by a content that a dump read back, taking the first
 choice that reproduces the whole segment up to the next marker exactly. The
 whole DAC stream is still compared sample by sample, and the switches found
-must agree with ``CNT_SWITCH`` and ``DPD_SWITCH.ACTIVE``. A bank that is
-switched in and replaced before any dump reads it cannot be found, and its
+must agree with ``CNT_SWITCH`` and ``DPD_SWITCH.ACTIVE``, with a switch at the
+DAC ahead of every ``ROUND_DONE`` and ``ROLLBACK`` that a wait saw. A bank that
+is switched in and replaced before any dump reads it cannot be found, and its
 samples are reported as mismatches.
+
+The last run of these cases on the integrated top passed all of them. The
+captures matched the model with d0 from 0 to 63, delta within 2^-16, c0 four
+cycles after the ``CAPTURE`` write and u(0) the DAC sample of cycle c0, and
+``STATUS`` showed the end of every capture three cycles after the count of
+section 2.8. The sequencer cases found six, two and one sequencer switches
+(including rollbacks) and compared every DAC sample. The capture cases run
+0.15 to 0.73 million cycles each and the sequencer cases 0.47 to 1.35 million,
+about 50 minutes of simulation together on a loaded host, or about six
+minutes of the suite on eight cores.
 
 2.3 Coverage
 ------------
