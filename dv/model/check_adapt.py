@@ -4,7 +4,10 @@
 # =============================================================================
 """Check a closed-loop run from its capture and bank dumps.
 
-Usage: check_adapt.py RUN_DIR [CASE.json]
+Usage: check_adapt.py [--partial] RUN_DIR [CASE.json]
+
+With ``--partial`` only the E/P of each round capture dumped so far is
+printed, next to the floating-point loop on the same captures.
 
 The case is RUN_DIR/case.json when present, otherwise the case of the same
 name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
@@ -25,8 +28,9 @@ name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
     above it must follow the damped gain of that knot.
 ``rejected``
     Capture tag and the rejection causes expected in its ``CAP_STATUS``.
-``never_seen``
-    Status bits that no ``wait_status`` may have logged.
+``never_seen``, ``seen``
+    Status bits that no ``wait_status`` may have logged, or that one must
+    have logged.
 ``nmse_max_db``
     Limit on the E/P of the ``final`` capture, aligned here.
 """
@@ -359,6 +363,42 @@ class Checker:
         if gain < ACLR_GAIN_DB:
             self.error(f"ACLR gain {gain:.2f} dB below {ACLR_GAIN_DB} dB")
 
+    def trajectory(self):
+        """E/P of every round capture dumped so far, next to the float loop.
+
+        The capture of round r measures the bank that round r - 1 left in
+        use, so the float bank of that round is run through the model
+        amplifier on the same x.
+        """
+        start = self.banks("start")
+        written = [start.in_use().to_words()]
+        float_banks = [start.coefs()]
+        in_use = 0
+        for index in range(1, self.settings.rounds + 2):
+            tag = f"round{index}" if index <= self.settings.rounds else "check"
+            if not (self.run_dir / f"capture_{tag}.txt").exists():
+                break
+            dump = self.capture(tag)
+            if dump.causes:
+                self.note(f"ROUND {index}: capture {tag} rejected (causes {dump.causes:#x})")
+                break
+            alignment = als.align(dump.capture(), self.settings.corr_len)
+            float_db = als.evaluate_bank(dump.x, float_banks[in_use], self.amp, self.settings,
+                                         False, EVAL_SEED).nmse_db
+            reported_db = 10.0 * math.log10(max(dump.err, 1) / max(dump.pwr, 1))
+            self.note(f"ROUND {index}: capture {tag} E/P {alignment.nmse_db:7.2f} dB (reported "
+                      f"{reported_db:7.2f} dB), float loop {float_db:7.2f} dB")
+            banks_path = self.run_dir / f"banks_{tag}.txt"
+            if tag == "check" or not banks_path.exists():
+                break
+            after = self.banks(tag)
+            source = self._bank_source(after.bank(1 - after.active).to_words(), written)
+            new, _ = als.adapt_round(alignment.z, dump.u, float_banks[source], self.settings,
+                                     fixed=False)
+            float_banks.append(new if new is not None else float_banks[source])
+            written.append(after.in_use().to_words())
+            in_use = self._bank_source(after.in_use().to_words(), written)
+
     def _bank_source(self, words, written):
         """Index of the round that wrote these bank words, 0 for the start."""
         for index in range(len(written) - 1, -1, -1):
@@ -412,6 +452,7 @@ class Checker:
             for tag in checks.get("alignment", []):
                 self.check_alignment(tag)
             if checks.get("figures"):
+                self.trajectory()
                 self.figures()
             elif "nmse_max_db" in checks:
                 reference = als.align(self.capture("final").capture(), self.settings.corr_len)
@@ -436,13 +477,16 @@ class Checker:
                 dump = self.capture(tag)
                 if dump.causes & causes != causes:
                     self.error(f"capture {tag} causes {dump.causes:#x}, expected {causes:#x}")
-            if checks.get("never_seen"):
+            if checks.get("never_seen") or checks.get("seen"):
                 seen = self.seen_bits()
                 if seen is None:
                     self.error("no event log to check status bits against")
                 for name in checks.get("never_seen", []):
                     if seen is not None and seen >> STATUS_BITS[name] & 1:
                         self.error(f"{name} was set")
+                for name in checks.get("seen", []):
+                    if seen is not None and not seen >> STATUS_BITS[name] & 1:
+                        self.error(f"{name} was never seen")
         except (OSError, ValueError, KeyError) as problem:
             self.error(f"cannot check: {problem}")
 
@@ -457,6 +501,8 @@ class Checker:
 
 
 def main(argv):
+    partial = "--partial" in argv
+    argv = [arg for arg in argv if arg != "--partial"]
     if not argv:
         print(__doc__)
         return 2
@@ -468,7 +514,15 @@ def main(argv):
     else:
         case_path = (Path(__file__).resolve().parents[1] / "tests" / "cases" / "loop"
                      / f"{run_dir.name}.json")
-    return Checker(run_dir, case_path).run()
+    checker = Checker(run_dir, case_path)
+    if partial:
+        try:
+            checker.trajectory()
+        except (OSError, ValueError, KeyError) as problem:
+            print(f"cannot follow the rounds: {problem}")
+            return 1
+        return 0
+    return checker.run()
 
 
 if __name__ == "__main__":
