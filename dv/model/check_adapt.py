@@ -256,7 +256,7 @@ class Checker:
     def __init__(self, run_dir, case_path):
         self.run_dir = Path(run_dir)
         self.case = json.loads(Path(case_path).read_text())
-        self.name = Path(case_path).stem
+        self.name = self.run_dir.name if Path(case_path).name == "case.json" else Path(case_path).stem
         self.checks = self.case.get("loop_checks", {})
         self.settings = adapt_settings(self.case)
         self.amp = amplifier_settings(self.case)
