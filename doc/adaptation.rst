@@ -556,9 +556,9 @@ L by columns.
 
 A solve of n unknowns takes
 
-``sum over j = 0 to n - 1 of (2 max(j, 1) (n - j + 2) + n - 1 - j) + 102 n + 157``
+``2 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 2 n^2 + 110 n + 150``
 
-cycles from the start pulse to done, within 15 cycles. That is 16,872 cycles
+cycles from the start pulse to done, within one cycle. That is 16,695 cycles
 at n = 32.
 
 4.6 Pivot check
@@ -592,7 +592,7 @@ from ``make solver-figures``, are given in the table below.
      - 2^-26.9
      - 2^-18
    * - Worst cycle count, n = 32
-     - 16,872
+     - 16,695
      - 50,000
 
 5 Sequencer

@@ -100,6 +100,7 @@ module tdv_solver_ctrl
   exp_t                              run_max_r;
   logic                              commit_valid_r;
   logic                              round_valid_r;
+  logic                              shift_valid_r;
   index_t                            commit_index_r;
   logic                              commit_live_r;
   cfloat_t                           commit_value_r;
@@ -372,7 +373,7 @@ module tdv_solver_ctrl
           if (row_r == index_t'(MAX_UNKNOWNS - 1)) state_r <= ST_DONE;
         end
         ST_DONE: begin
-          if (pipe_empty && !commit_valid_r && !round_valid_r) begin
+          if (pipe_empty && !commit_valid_r && !round_valid_r && !shift_valid_r) begin
             state_r <= ST_IDLE;
             done_r  <= 1'b1;
           end
@@ -755,10 +756,11 @@ module tdv_solver_ctrl
 
   localparam logic signed [MANT_W:0] SOL_LIMIT = (MANT_W + 1)'((64'sd1 <<< (SOL_MANT_W - 1)) - 1);
 
-  function automatic sol_mant_t round_solution(input mant_t mant, input wide_exp_t right);
-    logic signed [MANT_W:0] rounded;
-    if (right > wide_exp_t'(MANT_W)) return '0;
-    rounded = (((MANT_W + 1)'(mant) >>> (wide_exp_t'(SOL_DROP - 1) + right)) + 1) >>> 1;
+  typedef logic signed [MANT_W:0] sol_shift_t;
+
+  function automatic sol_mant_t round_solution(input sol_shift_t shifted);
+    sol_shift_t rounded;
+    rounded = (shifted + 1) >>> 1;
     if (rounded > SOL_LIMIT) return SOL_MANT_W'(SOL_LIMIT);
     return SOL_MANT_W'(rounded);
   endfunction
@@ -766,19 +768,22 @@ module tdv_solver_ctrl
   localparam wide_exp_t SOL_EXP_LOW = wide_exp_t'(-(2 ** (SOL_EXP_W - 1)));
   localparam wide_exp_t SOL_EXP_HIGH = wide_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
 
-  // Exponent first, then the shift and rounding one cycle later
-  index_t    round_index_r;
-  logic      round_live_r;
-  logic      round_high_r;
-  sol_exp_t  round_exp_r;
-  wide_exp_t round_right_r;
-  cmant_t    round_mant_r;
+  // Exponent, then shift, then rounding, one stage each
+  index_t             round_index_r;
+  logic               round_live_r;
+  logic               round_high_r;
+  logic               round_flush_r;
+  sol_exp_t           round_exp_r;
+  logic [SHIFT_W-1:0] round_amount_r;
+  cmant_t             round_mant_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       round_valid_r <= 1'b0;
+      shift_valid_r <= 1'b0;
     end else begin
       round_valid_r <= commit_valid_r;
+      shift_valid_r <= round_valid_r;
     end
   end
 
@@ -792,31 +797,57 @@ module tdv_solver_ctrl
       right   = SOL_EXP_LOW - out_exp;
       out_exp = SOL_EXP_LOW;
     end
-    round_index_r <= commit_index_r;
-    round_live_r  <= commit_live_r;
-    round_high_r  <= (out_exp > SOL_EXP_HIGH);
-    round_exp_r   <= sol_exp_t'(out_exp);
-    round_right_r <= right;
-    round_mant_r  <= commit_value_r.mant;
+    round_index_r  <= commit_index_r;
+    round_live_r   <= commit_live_r;
+    round_high_r   <= (out_exp > SOL_EXP_HIGH);
+    round_flush_r  <= (right > wide_exp_t'(MANT_W));
+    round_exp_r    <= sol_exp_t'(out_exp);
+    round_amount_r <= SHIFT_W'(unsigned'(wide_exp_t'(SOL_DROP - 1) + right));
+    round_mant_r   <= commit_value_r.mant;
+  end
+
+  index_t     shift_index_r;
+  logic       shift_live_r;
+  logic       shift_high_r;
+  sol_exp_t   shift_exp_r;
+  logic       shift_neg_i_r;
+  logic       shift_neg_q_r;
+  sol_shift_t shift_i_r;
+  sol_shift_t shift_q_r;
+
+  always_ff @(posedge i_clk) begin
+    shift_index_r <= round_index_r;
+    shift_live_r  <= round_live_r;
+    shift_high_r  <= round_high_r;
+    shift_exp_r   <= round_exp_r;
+    shift_neg_i_r <= (round_mant_r.i < 0);
+    shift_neg_q_r <= (round_mant_r.q < 0);
+    if (round_flush_r) begin
+      shift_i_r <= '0;
+      shift_q_r <= '0;
+    end else begin
+      shift_i_r <= sol_shift_t'(round_mant_r.i) >>> round_amount_r;
+      shift_q_r <= sol_shift_t'(round_mant_r.q) >>> round_amount_r;
+    end
   end
 
   always_comb begin
     o_sol_wr_data = '0;
-    if (!round_live_r) begin
+    if (!shift_live_r) begin
       o_sol_wr_data = '0;
-    end else if (round_high_r) begin
+    end else if (shift_high_r) begin
       o_sol_wr_data.exp = sol_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
-      o_sol_wr_data.i   = round_mant_r.i[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
-      o_sol_wr_data.q   = round_mant_r.q[MANT_W-1] ? SOL_MANT_MIN : SOL_MANT_MAX;
+      o_sol_wr_data.i   = shift_neg_i_r ? SOL_MANT_MIN : SOL_MANT_MAX;
+      o_sol_wr_data.q   = shift_neg_q_r ? SOL_MANT_MIN : SOL_MANT_MAX;
     end else begin
-      o_sol_wr_data.exp = round_exp_r;
-      o_sol_wr_data.i   = round_solution(round_mant_r.i, round_right_r);
-      o_sol_wr_data.q   = round_solution(round_mant_r.q, round_right_r);
+      o_sol_wr_data.exp = shift_exp_r;
+      o_sol_wr_data.i   = round_solution(shift_i_r);
+      o_sol_wr_data.q   = round_solution(shift_q_r);
     end
   end
 
-  assign o_sol_wr       = round_valid_r;
-  assign o_sol_wr_index = round_index_r;
+  assign o_sol_wr       = shift_valid_r;
+  assign o_sol_wr_index = shift_index_r;
 
   // ---------------------------------------------------------------------------
   // Status

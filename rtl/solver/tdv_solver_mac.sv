@@ -116,10 +116,81 @@ module tdv_solver_mac
   end
 
   // ---------------------------------------------------------------------------
-  // Complex combine
+  // Complex combine, low half then high half
   // ---------------------------------------------------------------------------
   // Conjugates are taken here by the signs of the cross products, so no
-  // operand is ever negated.
+  // operand is ever negated. Both operands of a conjugate pair are never
+  // conjugated together, so each part is one sum or one difference, and the
+  // 84-bit adders are split into two registered halves with the carry between.
+  localparam int HALF_W = MULT_OUT_W / 2;
+  localparam int HIGH_W = MULT_OUT_W - HALF_W;
+
+  typedef struct packed {
+    logic [HIGH_W-1:0] x_high;
+    logic [HIGH_W-1:0] y_high;
+    logic [HALF_W-1:0] low;
+    logic              carry;
+  } split_sum_t;
+
+  function automatic split_sum_t low_half(input product_t x, input product_t y, input logic subtract);
+    split_sum_t                  result;
+    logic       [MULT_OUT_W-1:0] x_bits;
+    logic       [MULT_OUT_W-1:0] operand;
+    logic       [    HALF_W:0]   low;
+    x_bits          = unsigned'(x);
+    operand         = subtract ? ~unsigned'(y) : unsigned'(y);
+    low             = (HALF_W + 1)'(x_bits[HALF_W-1:0]) + (HALF_W + 1)'(operand[HALF_W-1:0])
+                      + (HALF_W + 1)'(subtract);
+    result.x_high   = x_bits[MULT_OUT_W-1:HALF_W];
+    result.y_high   = operand[MULT_OUT_W-1:HALF_W];
+    result.low      = low[HALF_W-1:0];
+    result.carry    = low[HALF_W];
+    return result;
+  endfunction
+
+  product_t prod_ir;
+  product_t prod_ii;
+  logic     conj_a;
+  logic     conj_b;
+  logic     zero;
+
+  assign prod_ir = prod_real;
+  assign prod_ii = prod_imag;
+  assign conj_a = tag_r[TAG_DELAY-1].conj_a;
+  assign conj_b = tag_r[TAG_DELAY-1].conj_b;
+  assign zero   = tag_r[TAG_DELAY-1].zero;
+
+  // Real part rr -+ ii, imaginary part ri +- ir, or ir - ri for a conjugate b
+  logic       half_valid_sum_r;
+  // The conjugate and zero flags are spent in the low half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  term_tag_t  half_tag_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cacc_t      half_init_r;
+  split_sum_t half_i_r;
+  split_sum_t half_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_valid_sum_r <= 1'b0;
+    end else begin
+      half_valid_sum_r <= valid_r[TAG_DELAY-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    half_tag_r  <= tag_r[TAG_DELAY-1];
+    half_init_r <= init_r[TAG_DELAY-1];
+    if (zero) begin
+      half_i_r <= '0;
+      half_q_r <= '0;
+    end else begin
+      half_i_r <= low_half(prod_rr_r, prod_ii, !(conj_a ^ conj_b));
+      if (conj_b) half_q_r <= low_half(prod_ir, prod_ri_r, 1'b1);
+      else half_q_r <= low_half(prod_ri_r, prod_ir, conj_a);
+    end
+  end
+
   logic               comb_valid_r;
   logic [SHIFT_W-1:0] comb_shift_r;
   logic               comb_first_r;
@@ -128,67 +199,32 @@ module tdv_solver_mac
   cacc_t              comb_init_r;
   product_t           comb_i_r;
   product_t           comb_q_r;
-  product_t           comb_i_nxt;
-  product_t           comb_q_nxt;
-  product_t           prod_ir;
-  product_t           prod_ii;
 
-  logic conj_a;
-  logic conj_b;
-  logic zero;
-
-  assign prod_ir = prod_real;
-  assign prod_ii = prod_imag;
-  assign conj_a  = tag_r[TAG_DELAY-1].conj_a;
-  assign conj_b  = tag_r[TAG_DELAY-1].conj_b;
-  assign zero    = tag_r[TAG_DELAY-1].zero;
-
-  always_comb begin
-    case ({
-      conj_a, conj_b
-    })
-      2'b00: begin
-        comb_i_nxt = prod_rr_r - prod_ii;
-        comb_q_nxt = prod_ri_r + prod_ir;
-      end
-      2'b10: begin
-        comb_i_nxt = prod_rr_r + prod_ii;
-        comb_q_nxt = prod_ri_r - prod_ir;
-      end
-      2'b01: begin
-        comb_i_nxt = prod_rr_r + prod_ii;
-        comb_q_nxt = prod_ir - prod_ri_r;
-      end
-      default: begin
-        comb_i_nxt = prod_rr_r - prod_ii;
-        comb_q_nxt = -(prod_ri_r + prod_ir);
-      end
-    endcase
-    if (zero) begin
-      comb_i_nxt = '0;
-      comb_q_nxt = '0;
-    end
-  end
+  function automatic product_t high_half(input split_sum_t half);
+    logic [HIGH_W-1:0] high;
+    high = half.x_high + half.y_high + HIGH_W'(half.carry);
+    return $signed({high, half.low});
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comb_valid_r <= 1'b0;
     end else begin
-      comb_valid_r <= valid_r[TAG_DELAY-1];
+      comb_valid_r <= half_valid_sum_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    comb_shift_r        <= tag_r[TAG_DELAY-1].shift;
-    comb_first_r        <= tag_r[TAG_DELAY-1].first;
-    comb_last_r         <= tag_r[TAG_DELAY-1].last;
-    comb_result_r.op    <= tag_r[TAG_DELAY-1].op;
-    comb_result_r.row   <= tag_r[TAG_DELAY-1].row;
-    comb_result_r.exp   <= tag_r[TAG_DELAY-1].exp;
-    comb_result_r.scale <= tag_r[TAG_DELAY-1].scale;
-    comb_init_r         <= init_r[TAG_DELAY-1];
-    comb_i_r            <= comb_i_nxt;
-    comb_q_r            <= comb_q_nxt;
+    comb_shift_r        <= half_tag_r.shift;
+    comb_first_r        <= half_tag_r.first;
+    comb_last_r         <= half_tag_r.last;
+    comb_result_r.op    <= half_tag_r.op;
+    comb_result_r.row   <= half_tag_r.row;
+    comb_result_r.exp   <= half_tag_r.exp;
+    comb_result_r.scale <= half_tag_r.scale;
+    comb_init_r         <= half_init_r;
+    comb_i_r            <= high_half(half_i_r);
+    comb_q_r            <= high_half(half_q_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -278,6 +314,8 @@ module tdv_solver_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_tag.first == !open_r));
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  a_one_conjugate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(i_tag.conj_a && i_tag.conj_b));
   a_two_cycle_terms :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
 `endif
