@@ -69,6 +69,7 @@ Yosys with `read_slang`, Verible and the IHP SG13G2 kit under `PDK_ROOT`.
 | `make mutants` | the mutant table, each row against its unit test |
 | `make dpd-figures` | DPD bit-exactness and NMSE against the floating-point model |
 | `make synth DESIGN=tdv_dpd` | OpenROAD flow synthesis of one module and its slow-corner timing before placement |
+| `make place DESIGN=tdv_guard` | OpenROAD flow to global placement and `repair_design` of one module, then its setup slack with estimated parasitics |
 
 ## Measured results
 
@@ -90,6 +91,21 @@ The figures below were measured by the make target named with each.
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
+Setup slack at 13.672 ns is listed below for each unit that was placed, on
+the synthesized netlist (the timing of `make synth`) and after global
+placement and `repair_design` (`make place`). Cells are counted after
+placement. A unit is judged on the placed figure, because the synthesized
+netlist has no buffers.
+
+| Unit | Cells | Unplaced | Placed | Worst placed path |
+| --- | --- | --- | --- | --- |
+| `tdv_guard` | 8,112 | +1.157 ns | +0.145 ns | `i_drain_ptr` to the TR deadline register |
+| `tdv_tr_step` | 15,586 | +3.062 ns | +1.044 ns | `i_timestamp` to the statistics register |
+| `tdv_interp` | 63,677 | +2.756 ns | +2.286 ns | `i_enable` to the limiter tag register |
+| `tdv_regs` | 6,057 | +2.735 ns | +1.353 ns | `i_apb_paddr` to `o_kern_wr_en` |
+| `tdv_dpd_gain` (knot fetch) | 44,510 | -0.280 ns | +0.792 ns | `i_scale` to the knot position register |
+| `tdv_intake` | 75,407 | +5.477 ns | -7.254 ns | `i_cfg` to the descriptor registers |
+
 ## Known issues
 
 The list below gives every known failing test, missed target and feature not
@@ -98,9 +114,10 @@ yet built.
 | Item | Reason |
 | --- | --- |
 | Adaptation path not built | capture, alignment, regression, solver and sequencer are specified but absent; the adaptation registers at 0x200 to 0x26C answer PSLVERR, and the closed-loop and solver targets are not measured |
-| Predistorter timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_dpd` gave -50.2 ns on the unplaced, unbuffered netlist, on the knot fetch whose select drives 478 loads; the fetch has since been given its own stage, and a second run on that version was stopped after 70 minutes in ABC without a result |
-| TR engine timing not shown to meet 13.672 ns | `make synth DESIGN=tdv_tr_engine` gave -40.8 ns on an earlier version (lane rotation and multiply in one stage), and -8.8 ns after the rotation moved off the multiplier input; the worst path is now the kernel write mask, one register driving 512 macro mask pins, whose slew stretches the macro setup, then a gather select with 426 loads; both are unbuffered in the unplaced netlist, and the mask register should be replicated per bank |
-| Whole-block synthesis not finished | `make synth` on `tdv_top` was stopped after more than 80 minutes in ABC; about 600,000 cells are expected, so layout must run unit by unit |
+| Predistorter timing shown only for the gain stage | `tdv_dpd_gain`, which holds the knot fetch, meets 13.672 ns after placement (+0.792 ns, and +3.18 ns into the knot registers), so the latency stays at 35; the whole `tdv_dpd` is about 490,000 cells after area mapping, two FIRs of about 200,000 each, and its placement was not finished |
+| TR engine placed timing not measured | the kernel macro pins are now driven from per-bank request registers; before placement the engine has -2.574 ns at the mask pins, because synthesis merges the identical request registers into one that drives 1,024 pins unbuffered; its placement (about 600,000 cells) was not finished |
+| Intake fails timing after placement | `make place DESIGN=tdv_intake` gives -7.254 ns from `i_cfg` to the descriptor registers and -5.369 ns from `i_tr_rd_pair` to the macro address pins; the logic meets timing before placement (+5.477 ns), and the loss is wire delay across the 48-macro floorplan; the fix is a register stage on the stream, configuration and store-port inputs, which moves D_F and the store read latency by one cycle |
+| Whole block fails timing before placement | `make synth` on `tdv_top` (before the kernel store change) finished in 46 minutes with 1,238,693 cells and 32.1 mm2; its worst unplaced paths are the old kernel write mask (-25.3 ns) and `i_dac_tready`, whose transmit enable reaches every DPD register unbuffered (-16.1 ns); layout runs unit by unit |
 | Layout not run | `make pnr` is not yet written |
 | Coverage and formal not in CI | they run by `make coverage` and `make formal` and join CI once the adaptation units run at the top level |
 | `KDATA` reads return zero | the kernel store has no read port |
