@@ -6,10 +6,13 @@ set -u
 cd "$(dirname "$0")/../.."
 export TMPDIR=/tmp
 
-out=build/coverage
-jobs=${JOBS:-4}
+out=${COVERAGE_BUILD:-build/coverage}
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 threshold=${COVERAGE_MIN:-90}
 exclusions=dv/coverage/exclusions.txt
+skipped_list=dv/coverage/skipped_cases.txt
+known_missed_list=dv/coverage/known_missed.txt
+known_list=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 sim_timeout=${SIM_TIMEOUT:-1800}
 start_time=$SECONDS
 
@@ -34,7 +37,7 @@ build() {
   shift 2
   local dir=$out/$name
   mkdir -p "$dir"
-  if verilator --binary --timing --assert -Wno-fatal -j 1 \
+  if verilator --binary --timing --assert -Wno-fatal -j "${threads:-2}" \
     --coverage-line --coverage-user \
     --top-module "$top" -Mdir "$dir/obj" -o sim "$@" >"$dir/build.log" 2>&1; then
     echo "PASS" >"$dir/build_result"
@@ -49,9 +52,10 @@ x_random=(--x-assign unique --x-initial unique)
 # there reaches every unit without an edit here.
 mapfile -t common < <(grep '^rtl/common/' rtl/tdv_top.f)
 
+# The top build is the longest, so it starts first and compiles on every slot
 wait_slot
-build tb_top tdv_tb_top --timescale 1ns/1ps "${x_random[@]}" \
-  -f rtl/tdv_top.f -f dv/tb/tb.f dv/coverage/cover_points.sv &
+threads=$jobs build tb_top tdv_tb_top --timescale 1ns/1ps "${x_random[@]}" \
+  -f rtl/tdv_top.f -f dv/tb/tb.f dv/coverage/cover_points.sv dv/coverage/cover_points_adapt.sv &
 wait_slot
 build unit_intake tb_intake --timescale 1ns/1ps "${x_random[@]}" \
   "${common[@]}" -f rtl/intake/intake.f \
@@ -77,6 +81,19 @@ build unit_dpd tb_tdv_dpd --timescale 1ns/1ps "${x_random[@]}" \
 wait_slot
 build unit_tr tb_tr --timescale 1ns/1ps scripts/lint_waivers.vlt \
   "${common[@]}" -f rtl/tr/tr.f dv/unit/tr/tb_tr.sv &
+wait_slot
+build unit_align tb_align --timescale 1ns/1ps "${x_random[@]}" scripts/lint_waivers.vlt \
+  "${common[@]}" -f rtl/align/align.f dv/unit/align/tb_align.sv &
+wait_slot
+build unit_regress tb_tdv_regress --timescale 1ns/1ps "${x_random[@]}" \
+  "${common[@]}" -f rtl/regress/regress.f dv/unit/regress/tb_tdv_regress.sv &
+wait_slot
+build unit_solver tb_solver --timescale 1ns/1ps "${x_random[@]}" scripts/lint_waivers.vlt \
+  "${common[@]}" -f rtl/solver/solver.f dv/unit/solver/tb_solver.sv &
+wait_slot
+build unit_adapt tdv_adapt_tb --timescale 1ns/1ps "${x_random[@]}" \
+  "${common[@]}" -f rtl/adapt/adapt.f dv/unit/adapt/tdv_adapt_tb.sv \
+  dv/coverage/cover_points_adapt.sv &
 wait
 
 build_failures=()
@@ -109,7 +126,7 @@ coverage_file() {
 }
 
 run_top_case() {
-  local case_file=$1
+  local case_file=$1 loop_checks=$2
   local name
   name=$(basename "$case_file" .json)
   local dir=$out/tb_top/runs/$name
@@ -126,6 +143,9 @@ run_top_case() {
   local rc=$?
   python3 dv/model/check_top.py "$dir" >"$dir/check.log" 2>&1
   local check_rc=$?
+  if [ "$loop_checks" = 1 ]; then
+    python3 dv/model/check_adapt.py "$dir" >"$dir/adapt.log" 2>&1 || check_rc=1
+  fi
   local passed=0
   if grep -qx 'TB_RESULT PASS' "$dir/sim.log" && ! grep -q 'Assertion failed' "$dir/sim.log" &&
     [ $check_rc -eq 0 ]; then
@@ -163,6 +183,22 @@ run_unit() {
     unit_tr)
       [ $rc -eq 0 ] && grep -q '^PASS: ' "$dir/sim.log" && ! grep -q '^FAIL' "$dir/sim.log" && passed=1
       ;;
+    unit_align)
+      [ $rc -eq 0 ] && grep -q '^PASS run' "$dir/sim.log" && ! grep -q '^FAIL' "$dir/sim.log" && passed=1
+      ;;
+    unit_regress)
+      [ $rc -eq 0 ] && ! grep -q '^FAIL' "$dir/sim.log" &&
+        python3 dv/unit/regress/regress_ref.py check "$run" --dir "$out/unit_regress/vectors" \
+          --seed "$regress_seed" >"$dir/check.log" 2>&1 && passed=1
+      ;;
+    unit_solver)
+      [ $rc -eq 0 ] && grep -q '^PASS simulation' "$dir/sim.log" &&
+        python3 dv/unit/solver/solver_vectors.py check "$out/unit_solver/vectors" \
+          >"$dir/check.log" 2>&1 && ! grep -q '^FAIL' "$dir/check.log" && passed=1
+      ;;
+    unit_adapt)
+      [ $rc -eq 0 ] && grep -q '^PASS' "$dir/sim.log" && ! grep -q '^FAIL' "$dir/sim.log" && passed=1
+      ;;
   esac
   finish_run "$dir" $rc $passed "unit test failure"
 }
@@ -175,6 +211,9 @@ built() {
 interp_seeds="11 12"
 dpd_tests="bitexact corners timeout nmse"
 tr_seed=1
+align_seed=1
+regress_seed=1
+solver_seed=1
 stimulus_ok=1
 for seed in $interp_seeds; do
   python3 dv/unit/interp/interp_model.py --seed "$seed" --out "$out/unit_interp/vectors_$seed" \
@@ -185,14 +224,56 @@ python3 dv/unit/dpd/dpd_vectors.py gen $dpd_tests --dir "$out/unit_dpd" \
   >"$out/unit_dpd/vectors.log" 2>&1 || stimulus_ok=0
 python3 dv/unit/tr/tr_vectors.py "$out/unit_tr/vectors" "$tr_seed" \
   >"$out/unit_tr/vectors.log" 2>&1 || stimulus_ok=0
+python3 rtl/align/gen_recip_seed.py --check >"$out/unit_align/seed_check.log" 2>&1 || stimulus_ok=0
+python3 dv/unit/align/align_vectors.py "$out/unit_align/vectors" "$align_seed" \
+  >"$out/unit_align/vectors.log" 2>&1 || stimulus_ok=0
+regress_cases=$(python3 dv/unit/regress/regress_ref.py list 2>"$out/unit_regress/list.log") || stimulus_ok=0
+mkdir -p "$out/unit_regress/vectors"
+# shellcheck disable=SC2086
+python3 dv/unit/regress/regress_ref.py gen $regress_cases --dir "$out/unit_regress/vectors" \
+  --seed "$regress_seed" >"$out/unit_regress/vectors.log" 2>&1 || stimulus_ok=0
+python3 -c "import scipy" >"$out/unit_solver/vectors.log" 2>&1 &&
+  python3 dv/unit/solver/solver_vectors.py gen "$out/unit_solver/vectors" "$solver_seed" \
+    >>"$out/unit_solver/vectors.log" 2>&1 || stimulus_ok=0
 if [ $stimulus_ok -eq 0 ]; then
-  echo "FAIL stimulus: unit vector generation failed (logs in $out/unit_interp, $out/unit_dpd and $out/unit_tr)"
+  echo "FAIL stimulus: unit vector generation failed (vectors.log and model logs under $out/unit_*)"
 fi
 
+# Top-level cases. The closed-loop cases named in the skip list are left out
+# here and still run in the test step.
+declare -A skipped known
+while read -r name reason; do
+  [ -z "$name" ] || [ "${name:0:1}" = "#" ] && continue
+  skipped[$name]=$reason
+done <"$skipped_list"
+if [ -f "$known_list" ]; then
+  while read -r name _; do
+    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && known[$name]=1
+  done <"$known_list"
+fi
+top_cases=()
+for case_file in dv/tests/cases/*.json dv/tests/cases/loop/*.json; do
+  [ -f "$case_file" ] || continue
+  name=$(basename "$case_file" .json)
+  [ -n "${skipped[$name]:-}" ] || top_cases+=("$case_file")
+done
+stale_skips=()
+for name in "${!skipped[@]}"; do
+  [ -f "dv/tests/cases/$name.json" ] || [ -f "dv/tests/cases/loop/$name.json" ] || stale_skips+=("$name")
+done
+
+# Long runs first, so that they do not set the wall time at the end
+if built unit_solver; then
+  wait_slot
+  run_unit unit_solver "seed$solver_seed" +VECTORS="$out/unit_solver/vectors" \
+    +verilator+rand+reset+2 +verilator+seed+"$solver_seed" &
+fi
 if built tb_top; then
-  for case_file in dv/tests/cases/*.json; do
+  for case_file in "${top_cases[@]}"; do
     wait_slot
-    run_top_case "$case_file" &
+    loop_checks=0
+    [[ $case_file == */loop/* ]] && loop_checks=1
+    run_top_case "$case_file" $loop_checks &
   done
 fi
 if built unit_intake; then
@@ -229,6 +310,22 @@ if built unit_tr; then
   wait_slot
   run_unit unit_tr "seed$tr_seed" +VECTORS="$out/unit_tr/vectors" &
 fi
+if built unit_align; then
+  wait_slot
+  run_unit unit_align "seed$align_seed" +VECTORS="$out/unit_align/vectors" \
+    +verilator+rand+reset+2 +verilator+seed+"$align_seed" &
+fi
+if built unit_regress; then
+  for name in $regress_cases; do
+    wait_slot
+    run_unit unit_regress "$name" +case="$out/unit_regress/vectors/$name" \
+      +verilator+rand+reset+2 +verilator+seed+"$regress_seed" &
+  done
+fi
+if built unit_adapt; then
+  wait_slot
+  run_unit unit_adapt seed11 +verilator+rand+reset+2 +verilator+seed+11 &
+fi
 wait
 
 run_failures=()
@@ -239,6 +336,9 @@ for result in "$out"/*/runs/*/result; do
   run=${run/\/runs\//\/}
   if [ "$(cat "$result")" = "PASS" ]; then
     databases+=("$dir/coverage.dat")
+  elif [[ $run == tb_top/* ]] && [ -n "${known[${run#tb_top/}]:-}" ]; then
+    # A known failing case is reported by the test step and adds no coverage
+    echo "XFAIL $run: $(sed 's/^FAIL //' "$result")"
   else
     run_failures+=("$run")
     echo "FAIL $run: $(sed 's/^FAIL //' "$result")"
@@ -502,20 +602,36 @@ fi
 # Cover points
 # -----------------------------------------------------------------------------
 tr '\001\002' '|=' <"$out/merged.dat" |
-  sed -nE "s/^C '.*\|page=v_user\/tdv_cover_points\|o=([A-Za-z0-9_]+)\|.*' ([0-9]+)$/\1 \2/p" |
+  sed -nE "s/^C '.*\|page=v_user\/tdv_cover_points[a-z_]*\|o=([A-Za-z0-9_]+)\|.*' ([0-9]+)$/\1 \2/p" |
   sort -k1,1 | awk '{ hits[$1] += $2 } END { for (name in hits) print name, hits[name] }' |
   sort >"$out/cover_points.txt"
+# A point in the known list that is missed is reported as known failing, and
+# one that is hit fails the run until its entry is removed.
+declare -A known_missed
+while read -r name reason; do
+  [ -z "$name" ] || [ "${name:0:1}" = "#" ] && continue
+  known_missed[$name]=$reason
+done <"$known_missed_list"
 echo
 echo "Cover points:"
 missed=()
+known_notes=()
 while read -r name hits; do
   if [ "$hits" -gt 0 ]; then
     printf '  %-26s %8d\n' "$name" "$hits"
+    [ -n "${known_missed[$name]:-}" ] && missed+=("$name (hit, still in the known list)")
   else
     printf '  %-26s %8s\n' "$name" "missed"
-    missed+=("$name")
+    if [ -n "${known_missed[$name]:-}" ]; then
+      known_notes+=("XFAIL cover_point/$name: ${known_missed[$name]}")
+    else
+      missed+=("$name")
+    fi
   fi
 done <"$out/cover_points.txt"
+for name in "${!known_missed[@]}"; do
+  grep -q "^$name " "$out/cover_points.txt" || missed+=("$name (in the known list, no such point)")
+done
 
 # -----------------------------------------------------------------------------
 # Result
@@ -529,8 +645,18 @@ reasons=()
 [ ${#build_failures[@]} -gt 0 ] && reasons+=("builds failed: ${build_failures[*]}")
 [ ${#run_failures[@]} -gt 0 ] && reasons+=("runs failed: ${run_failures[*]}")
 [ $stimulus_ok -eq 0 ] && reasons+=("unit vector generation failed")
+[ ${#stale_skips[@]} -gt 0 ] && reasons+=("skip list names missing cases: ${stale_skips[*]}")
 
 echo
+echo "Top-level cases left out (dv/coverage/skipped_cases.txt):"
+for name in "${!skipped[@]}"; do
+  printf '  %-24s %s\n' "$name" "${skipped[$name]}"
+done | sort
+
+echo
+for note in "${known_notes[@]}"; do
+  echo "$note"
+done
 echo "Wall time $((SECONDS - start_time)) s, uncovered points in $out/gaps.txt, annotated sources in $out/annotated"
 if [ ${#reasons[@]} -eq 0 ]; then
   echo "PASS coverage"
