@@ -373,7 +373,7 @@ class Checker:
         start = self.banks("start")
         written = [start.in_use().to_words()]
         float_banks = [start.coefs()]
-        in_use = 0
+        before = start
         for index in range(1, self.settings.rounds + 2):
             tag = f"round{index}" if index <= self.settings.rounds else "check"
             if not (self.run_dir / f"capture_{tag}.txt").exists():
@@ -382,12 +382,19 @@ class Checker:
             if dump.causes:
                 self.note(f"ROUND {index}: capture {tag} rejected (causes {dump.causes:#x})")
                 break
+            # A rollback inside the round changes the bank, so take the one
+            # that the capture itself recorded.
+            captured = before.bank(dump.bank).to_words()
+            source = self._bank_source(captured, written)
             alignment = als.align(dump.capture(), self.settings.corr_len)
-            float_db = als.evaluate_bank(dump.x, float_banks[in_use], self.amp, self.settings,
+            float_db = als.evaluate_bank(dump.x, float_banks[source], self.amp, self.settings,
                                          False, EVAL_SEED).nmse_db
+            rtl_model_db = als.evaluate_bank(dump.x, before.coefs(dump.bank), self.amp,
+                                             self.settings, True, EVAL_SEED).nmse_db
             reported_db = 10.0 * math.log10(max(dump.err, 1) / max(dump.pwr, 1))
-            self.note(f"ROUND {index}: capture {tag} E/P {alignment.nmse_db:7.2f} dB (reported "
-                      f"{reported_db:7.2f} dB), float loop {float_db:7.2f} dB")
+            self.note(f"ROUND {index}: capture {tag} of round {source}'s bank, E/P "
+                      f"{alignment.nmse_db:7.2f} dB (reported {reported_db:7.2f} dB, RTL bank in "
+                      f"the model {rtl_model_db:7.2f} dB), float loop {float_db:7.2f} dB")
             banks_path = self.run_dir / f"banks_{tag}.txt"
             if tag == "check" or not banks_path.exists():
                 break
@@ -397,7 +404,7 @@ class Checker:
                                      fixed=False)
             float_banks.append(new if new is not None else float_banks[source])
             written.append(after.in_use().to_words())
-            in_use = self._bank_source(after.in_use().to_words(), written)
+            before = after
 
     def _bank_source(self, words, written):
         """Index of the round that wrote these bank words, 0 for the start."""
