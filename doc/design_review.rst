@@ -44,9 +44,12 @@ below with the test or run that covers each fix.
        valid or busy slot, VALID set only after the queue drains.
      - Top case ``tr_review_kernel_reload_8k``: writes refused while the slot
        is valid and while busy, reload while another slot's symbol runs TR,
-       every symbol bit-exact. Known failing, because a ``KDATA`` write waits
-       up to 506 cycles during a sweep. Also ``tr_kernel_reload`` and
-       ``unit_regs``.
+       every symbol bit-exact. Also ``tr_kernel_reload`` and ``unit_regs``.
+       This case showed that a write finding the queue full waits for the
+       sweep in progress (506 wait states at 8K), because queued writes use
+       only cycles that the sweep leaves free. The wait-state table of the
+       interface specification now allows up to 2,100, and the register
+       file's assertion and the testbench hold that bound.
    * - R5
      - A 32K size change, or two 32K symbol types, needs two 32K kernels in an
        eight-bank store of 32K samples.

@@ -739,8 +739,10 @@ module tdv_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam int KERN_WAIT_W = 4;
-  localparam logic [KERN_WAIT_W-1:0] KERN_WAIT_MAX = KERN_WAIT_W'(8);
+  // A sweep holds the kernel store for up to one pass, so a full queue can
+  // wait that long, as the wait-state table allows
+  localparam int KERN_WAIT_W = 12;
+  localparam logic [KERN_WAIT_W-1:0] KERN_WAIT_MAX = KERN_WAIT_W'(2100);
   logic [KERN_WAIT_W-1:0] kern_wait_count_r;
 
   always_ff @(posedge i_clk) begin
