@@ -92,3 +92,12 @@ The mutants are listed in the following table.
 | M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
 | M41 | adapt | rtl/adapt/tdv_adapt.sv:489 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
 | M42 | adapt | rtl/adapt/tdv_adapt.sv:337 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
+| M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh |  |
+| M44 | align | rtl/align/tdv_align_stream.sv:421 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh |  |
+| M45 | align | rtl/align/tdv_align_gain.sv:105 | datapath | swap operands | `abs_i = $unsigned(i_num_i[NUM_ACC_W-1] ? -i_num_i : i_num_i);` | `abs_i = $unsigned(i_num_i[NUM_ACC_W-1] ? i_num_i) : -i_num_i;` | dv/unit/align/run.sh |  |
+| M46 | regress | rtl/regress/tdv_regress.sv:367 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh |  |
+| M47 | regress | rtl/regress/tdv_regress_sched.sv:66 | control | invert condition | `if (result.rhs) begin` | `if (!(result.rhs)) begin` | dv/unit/regress/run.sh |  |
+| M48 | regress | rtl/regress/tdv_regress_gain.sv:301 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh |  |
+| M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh |  |
+| M50 | solver | rtl/solver/tdv_solver_prep.sv:180 | datapath | constant off by one | `mplier_r  <= sum_r[SUM_W-1] ? '0 : unsigned'(sum_r);` | `mplier_r  <= sum_r[SUM_W-0] ? '0 : unsigned'(sum_r);` | dv/unit/solver/run.sh |  |
+| M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh |  |
