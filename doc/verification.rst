@@ -378,6 +378,42 @@ capture of the same bank gives -52.6 dB. One capture is therefore a noisy
 measure of a bank, which shows in the figures below and in rollbacks of banks
 that the model rates better.
 
+``make adapt-figures`` runs ``loop_8rounds`` and prints the three closed-loop
+figures of the requirements. The last run, on the RTL of commit 7dcb477, took
+21.4 million cycles and 2,005 s of simulation. The whole DAC stream matched
+the model, and the sequencer rolled back three banks on the way. Its figures are
+listed below.
+
+.. list-table:: Closed-loop figures of ``loop_8rounds``
+   :header-rows: 1
+   :widths: 40 18 24 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Result
+   * - NMSE of the final capture after eight rounds
+     - -40 dB or less
+     - -54.6 dB
+     - pass
+   * - Difference from the floating-point ALS
+     - within 1.5 dB
+     - -3.8 dB (float -50.8 dB)
+     - fail
+   * - Adjacent-channel power below bypass
+     - 20 dB or more
+     - -2.2 dB
+     - fail
+
+Both failures come from the measurement, not from the arithmetic. Run through
+the model amplifier on the x of the same capture, the bank in use at every
+round and its floating-point counterpart agree within 0.05 dB, and the final
+banks give -50.8 dB each. The final capture is one draw from the scatter
+described above. The limiter output itself has its adjacent-channel power
+only 37.5 dB below the channel (39.8 dB at the output in bypass), so no
+predistorter can bring this stimulus 20 dB below bypass. The case is listed in
+``dv/tests/known_failing.txt``.
+
 2.3 Coverage
 ------------
 

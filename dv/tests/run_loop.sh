@@ -154,7 +154,7 @@ xfailed=0
 for case_file in "${cases[@]}"; do
   name=$(basename "$case_file" .json)
   run_dir=$runs/$name
-  grep -hE '^(FIGURE|ALIGN|NMSE|KNOTS|FLOAT)' "$run_dir/adapt.log" 2>/dev/null | sed "s/^/  $name /"
+  grep -hE '^(FIGURE|ALIGN|NMSE|KNOTS|FLOAT|ROUND)' "$run_dir/adapt.log" 2>/dev/null | sed "s/^/  $name /"
   echo "  $name simulation wall time $(cat "$run_dir/wall" 2>/dev/null || echo -) s"
   result=$(cat "$run_dir/result" 2>/dev/null || echo "FAIL no result")
   if [ "$result" = "PASS" ]; then
