@@ -14,9 +14,9 @@ export TMPDIR := /tmp
 
 all: ci
 
-# Lint, elaboration and every test, with one closing count line
+# Lint, elaboration, every test, coverage and formal, with one closing count line
 ci:
-	@scripts/run_checks.sh lint elab test
+	@scripts/run_checks.sh lint elab test coverage formal
 
 lint:
 	@scripts/run_checks.sh lint

@@ -70,6 +70,13 @@ for step in "$@"; do
       run_suite tr_review env TR_REVIEW_RUNS=build/tb_top/runs dv/tests/run_tr_review.sh
       run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common tr adapt
       ;;
+    coverage)
+      run_suite coverage dv/coverage/run_coverage.sh
+      ;;
+    formal)
+      run_suite formal dv/formal/run.sh
+      run_suite formal_sva dv/formal/run_sva.sh
+      ;;
     *)
       record FAIL "$step" "unknown step"
       ;;
