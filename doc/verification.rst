@@ -417,18 +417,65 @@ predistorter can bring this stimulus 20 dB below bypass. The case is listed in
 2.3 Coverage
 ------------
 
-``make coverage`` builds every unit testbench and the top-level testbench with
-Verilator line and branch coverage, runs every unit test and every top-level
-case, merges the results and counts ``rtl/`` only. Exclusions are listed in
-``dv/coverage/exclusions.txt``, each keyed by a marker in the source (an
-assertion block, a synthesis-only branch, a function or a unique line) and
-given a reason. Saturation branches that end in ``return`` are among them,
-because Verilator does not count them, so saturation of the filters and of TR
-is not measured by coverage. The test plan's cover points are bound into the
-top-level build (``dv/coverage/cover_points.sv``) and read from the coverage
-database. The last run gave 100% of lines, 99.6% of branches and all 31 cover
-points. The two branches missed are a bank write past the last coefficient
-index and a VALID write to a slot that is already valid.
+``make coverage`` builds the top-level testbench and every unit testbench,
+``unit_align``, ``unit_regress``, ``unit_solver`` and ``unit_adapt`` included,
+with Verilator line and branch coverage. It runs each test with the pass rule
+of its own run script, merges the passing runs and counts ``rtl/`` only. Every
+top-level case runs except the closed-loop cases named, each with its reason,
+in ``dv/coverage/skipped_cases.txt``. Those cases run real-time paced 16K
+captures for 7 to over 30 minutes each and stay in the test step, while the
+short ``adapt_`` cases and ``unit_adapt`` reach most of the same sequencer
+states. A case in ``dv/tests/known_failing.txt`` adds no coverage and is
+reported as known failing.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each keyed by a marker
+in the source (an assertion block, a synthesis-only branch, a function or a
+unique line) and given a reason. Saturation branches that end in ``return`` are
+among them, because Verilator does not count them, so saturation of the
+filters and of TR is not measured by coverage.
+
+The test plan's cover points are bound into the top level
+(``dv/coverage/cover_points.sv``) and into every ``tdv_adapt`` instance
+(``dv/coverage/cover_points_adapt.sv``), so the sequencer's unit test counts
+as well, and are read from the coverage database. They cover every FFT size
+and guard, the input errors, the schedule, the bank switch and modes, the
+limiter and TR exits, and on the adaptation path the accepted capture and each
+rejection cause, each problem, knot and solver rejection, rollback, failed
+check, round and sequence done, and ``STOP``, mode changes and reset in
+mid-round. A cover point that no test reaches yet is listed with its reason in
+``dv/coverage/known_missed.txt`` and reported as known failing. The run fails
+below 90% of lines or of branches, on any other missed cover point, on an
+exclusion that does not resolve, and on a failed build or run.
+
+The last run gave the results below.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Result
+   * - Lines of ``rtl/``
+     - 4,713 of 4,761 (99.0%)
+   * - Branches of ``rtl/``
+     - 1,595 of 1,653 (96.5%)
+   * - Cover points
+     - 53 of 54, ``c_adapt_capture_other_bank`` missed (known)
+   * - Runs
+     - 75 passed, ``tr_review_kernel_reload_8k`` known failing
+   * - Wall time
+     - 1,095 s, and 1,165 s for the coverage and formal steps of the
+       checks, on 8 cores shared with other jobs (load average 10 to 27)
+
+The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
+``tdv_regress_columns`` (22 of 28), ``tdv_regress_gain`` and ``tdv_dpd_bank``
+(83%). In ``tdv_adapt`` no test reaches a rollback that ends a round other
+than the last, a rollback whose switch times out, ``STOP`` while a capture
+waits to start, a rejected capture with the unchecked flag clear, or the
+missing E and P entry at the failed-check limit. The missed cover point is an
+accepted capture whose bank differs from the bank in use when it completes,
+which is the case of section 5.3 of the adaptation specification where a
+missing entry counts as a failed check.
 
 3 Correctness Properties
 ========================
