@@ -322,7 +322,8 @@ runs the others.
 
 The last run of each case is listed below. The wall times were measured on a
 shared 8-core host under heavy load, so they compare the cases rather than
-predict the time on an idle host.
+predict the time on an idle host. On a lighter load the five cases of ``make
+test`` took 40 to 220 s each and 324 s as a suite, build included.
 
 .. list-table:: Closed-loop runs
    :header-rows: 1
@@ -368,6 +369,17 @@ predict the time on an idle host.
      - 1,204 s
      - ``LOOP_LONG=1``
      - pass, final E/P -40.8 dB
+   * - ``loop_8rounds``
+     - 21.4 M
+     - 2,005 s
+     - ``make adapt-figures``
+     - known failing, figures below
+   * - ``loop_a3_cubic``
+     - 21.4 M
+     - 1,279 s
+     - ``LOOP_LONG=1``
+     - known failing, NMSE -41.4 dB, float comparison 1.6 dB, ACLR gain
+       2.2 dB
 
 Note that the fractional delay of section 2.3 of the adaptation specification
 is biased by up to about 0.04 of a sample on these captures, and the RTL
