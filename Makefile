@@ -33,7 +33,7 @@ dpd-figures:
 
 # Closed-loop figures: eight adaptation rounds against the testbench amplifier
 adapt-figures:
-	@SECONDS=0; LOOP_BUILD=$(BUILD)/tb_top dv/tests/run_loop.sh loop_8rounds; status=$$?; \
+	@SECONDS=0; LOOP_BUILD=$(BUILD)/tb_top KNOWN_FAILING=/dev/null dv/tests/run_loop.sh loop_8rounds; status=$$?; \
 	echo "commit $$(git rev-parse --short HEAD 2>/dev/null), wall time $$SECONDS s"; exit $$status
 
 # Solver figures: worst relative error against SciPy and worst cycle count
