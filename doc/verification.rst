@@ -378,8 +378,8 @@ test`` took 40 to 220 s each and 324 s as a suite, build included.
      - 21.4 M
      - 1,279 s
      - ``LOOP_LONG=1``
-     - known failing, NMSE -41.4 dB, float comparison 1.6 dB, ACLR gain
-       2.2 dB
+     - known failing, NMSE -44.4 dB, float comparison 6.0 dB, ACLR gain
+       12.9 dB
 
 Note that the fractional delay of section 2.3 of the adaptation specification
 is biased by up to about 0.04 of a sample on these captures, and the RTL
@@ -391,10 +391,15 @@ measure of a bank, which shows in the figures below and in rollbacks of banks
 that the model rates better.
 
 ``make adapt-figures`` runs ``loop_8rounds`` and prints the three closed-loop
-figures of the requirements. The last run, on the RTL of commit 7dcb477, took
-21.4 million cycles and 2,005 s of simulation. The whole DAC stream matched
-the model, and the sequencer rolled back three banks on the way. Its figures are
-listed below.
+figures of the requirements. They are measured on the final check capture of
+the sequencer, which lies inside one symbol. The software capture taken after
+``ADAPT_DONE`` is used only when the check capture does not measure the bank in
+use at the end, because a capture that straddles a symbol boundary sees the
+boundary itself. Its DPD input has adjacent-channel power 37.5 dB below the
+channel, against 85.5 dB inside a symbol. The last run, on the RTL of commit
+7dcb477, took 21.4 million cycles and 2,005 s of simulation. The whole DAC
+stream matched the model, and the sequencer rolled back three banks on the
+way. Its figures are listed below.
 
 .. list-table:: Closed-loop figures of ``loop_8rounds``
    :header-rows: 1
@@ -404,27 +409,24 @@ listed below.
      - Target
      - Measured
      - Result
-   * - NMSE of the final capture after eight rounds
+   * - NMSE after eight rounds
      - -40 dB or less
-     - -54.6 dB
+     - -55.0 dB
      - pass
    * - Difference from the floating-point ALS
      - within 1.5 dB
-     - -3.8 dB (float -50.8 dB)
+     - -2.6 dB (float -52.4 dB)
      - fail
    * - Adjacent-channel power below bypass
      - 20 dB or more
-     - -2.2 dB
-     - fail
+     - 24.4 dB
+     - pass
 
-Both failures come from the measurement, not from the arithmetic. Run through
-the model amplifier on the x of the same capture, the bank in use at every
-round and its floating-point counterpart agree within 0.05 dB, and the final
-banks give -50.8 dB each. The final capture is one draw from the scatter
-described above. The limiter output itself has its adjacent-channel power
-only 37.5 dB below the channel (39.8 dB at the output in bypass), so no
-predistorter can bring this stimulus 20 dB below bypass. The case is listed in
-``dv/tests/known_failing.txt``.
+The miss comes from the measurement, not from the arithmetic. Run through the
+model amplifier on the x of the same capture, the bank in use at every round
+and its floating-point counterpart agree within 0.05 dB, and the final banks
+give -52.4 dB each. The measured E/P is one draw from the scatter described
+above. The case is listed in ``dv/tests/known_failing.txt``.
 
 2.3 Coverage
 ------------

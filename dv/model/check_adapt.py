@@ -14,7 +14,8 @@ name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
 
 ``figures``
     The three closed-loop figures of the requirements from the captures
-    ``bypass``, ``round1`` to ``roundN``, ``final`` and the banks ``start``.
+    ``bypass``, ``round1`` to ``roundN``, ``check`` (or ``final``) and the
+    banks ``start`` to ``done``.
 ``alignment``
     Capture tags whose alignment results are held to the bounds of the
     adaptation specification, section 2.6.
@@ -315,7 +316,8 @@ class Checker:
     def figures(self):
         rounds = self.settings.rounds
         occupied = self.checks.get("occupied", 0.42)
-        final = self.capture("final")
+        tag = self.figure_capture()
+        final = self.capture(tag)
         reference = als.align(final.capture(), self.settings.corr_len)
         rtl_db = reference.nmse_db
         reported_db = 10.0 * math.log10(max(final.err, 1) / max(final.pwr, 1))
@@ -348,6 +350,7 @@ class Checker:
 
         verdict = {True: "PASS", False: "FAIL"}
         match = abs(rtl_db - float_db) <= FLOAT_MATCH_DB
+        self.note(f"FIGURE capture {tag}")
         self.note(f"FIGURE nmse_db       {rtl_db:8.2f}   target <= {NMSE_TARGET_DB:.1f}   "
                   f"{verdict[rtl_db <= NMSE_TARGET_DB]}   (E/P reported {reported_db:.2f} dB)")
         self.note(f"FIGURE float_als_db  {float_db:8.2f}   difference {rtl_db - float_db:+.2f}"
@@ -405,6 +408,25 @@ class Checker:
             float_banks.append(new if new is not None else float_banks[source])
             written.append(after.in_use().to_words())
             before = after
+
+    def figure_capture(self):
+        """The capture that measures the final bank.
+
+        The final check of the sequencer takes its capture a fixed time
+        after a symbol marker, so it lies inside one symbol. A software
+        capture can straddle a symbol boundary, where the DPD input itself
+        has adjacent-channel power about 37 dB below the channel, so it is
+        used only when the check capture does not measure the bank in use
+        at the end.
+        """
+        if (self.run_dir / "capture_check.txt").exists():
+            check = self.capture("check")
+            last = self.banks(f"round{self.settings.rounds}")
+            done = self.banks("done")
+            if (not check.causes
+                    and last.bank(check.bank).to_words() == done.in_use().to_words()):
+                return "check"
+        return "final"
 
     def _bank_source(self, words, written):
         """Index of the round that wrote these bank words, 0 for the start."""
