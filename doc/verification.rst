@@ -476,10 +476,11 @@ The last run gave the results below.
    * - Cover points
      - 53 of 54, ``c_adapt_capture_other_bank`` missed (known)
    * - Runs
-     - 75 passed, ``tr_review_kernel_reload_8k`` known failing
+     - 76 passed
    * - Wall time
-     - 1,095 s, and 1,165 s for the coverage and formal steps of the
-       checks, on 8 cores shared with other jobs (load average 10 to 27)
+     - 548 s, and 598 s for the coverage and formal steps of the checks, on
+       8 cores shared with other jobs (load average 3 to 9), or 1,095 s and
+       1,165 s at a load average of 10 to 27
 
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
 ``tdv_regress_columns`` (22 of 28), ``tdv_regress_gain`` and ``tdv_dpd_bank``
