@@ -73,14 +73,16 @@ below with the test or run that covers each fix.
      - A 32-bit significand gives about 2^-15 forward error at condition 1e4.
      - high
      - About 40-bit significand, or 32 bits with one refinement step.
-     - Not yet written (solver not built).
+     - ``unit_solver``: 240 Hermitian matrices of 1 to 32 unknowns up to
+       condition 1e4 against SciPy, worst relative error 2^-26.9
+       (``make solver-figures``), near-singular and constant-envelope Gram
+       matrices rejected with the solution unchanged.
 
 3 Adaptation Findings
 =====================
 
 The findings on the adaptation loop are listed below. The predistorter part of
-A4 is built. The others are rules of the adaptation specification for units
-still to be built, and each has its planned test.
+A4 is built in the predistorter, and the others in the adaptation units.
 
 .. list-table:: Adaptation findings
    :header-rows: 1
@@ -97,20 +99,28 @@ still to be built, and each has its planned test.
      - high
      - Knot range register, per-knot counts, sparse knots held, Tikhonov floor,
        too few trained knots rejected.
-     - Planned: closed loop with the limiter active, and a constant-envelope
-       capture that must leave the live bank unchanged.
+     - ``unit_regress`` limiter case (top knots without samples). Closed-loop
+       cases ``loop_limiter_r2`` (limiter at 0.7 of full scale, knots 0 to 20
+       trained and the rest extended, converged) and
+       ``loop_constant_envelope`` (``KNOT_REJECT``, both banks read back
+       unchanged). ``unit_solver`` rejects the constant-envelope Gram.
    * - R3
      - 8K with guard 1/4. The next round captures before the switch lands, so
        it measures the old bank and the shadow is overwritten.
      - high
      - Switch-done event, settling time, bank recorded at capture start and
        end, E/P kept per bank, shadow written only after the check.
-     - Switch-done timing: ``unit_dpd_tb``. Planned: rollback at 1K and 32K.
+     - Switch-done timing: ``unit_dpd_tb``. Closed-loop cases
+       ``loop_rollback_1k`` and ``loop_rollback_32k`` (guard 1/128), whose
+       checker places every capture after the switch-done of its bank.
+       Formal proof of the capture settling rule on ``tdv_adapt``.
    * - R7
      - A 16K capture with d0 = 32 reads y past the captured data.
      - medium
      - y memory 72 samples longer than x and u.
-     - Planned: alignment at d0 = 0 and 63 with a full capture.
+     - ``unit_align`` full 16K captures at d0 = 0 and 63, each memory read
+       checked to land on a location written by the same capture. Top cases
+       ``capture_full_d0_zero`` and ``capture_full_d0_63``.
    * - A1
      - A rejected capture right after a switch clears the "previous round
        switched" condition, so the new bank is never judged and the good bank
@@ -120,20 +130,23 @@ still to be built, and each has its planned test.
        while it is set, rollback after ``CHECK_REJECT_LIMIT`` rejected checks.
      - ``unit_adapt`` cases ``check_reject_limit`` (rejected checks up to the
        limit, then ``CHECK_FAILED`` and rollback) and ``stop_every_step``.
-       Planned: switch to a worse bank followed by one rejected capture.
+       Closed-loop case ``loop_check_reject`` (a rejected check capture after
+       a switch, then the rollback).
    * - A2
      - The bank written by the last counted round is never measured.
      - high
      - A final check with rollback runs before ``ADAPT_DONE``.
-     - ``unit_adapt`` case ``final_rollback``. Planned: a bad last round must
-       be rolled back at the top level.
+     - ``unit_adapt`` case ``final_rollback``. Closed-loop case
+       ``loop_last_round`` (an amplifier change makes the last round's bank
+       worse, and it is rolled back before ``ADAPT_DONE``).
    * - A3
      - Amplifier with 15% compression, limiter at 1.0, knot range 1.03. Knots
        28 to 31 never see samples, so peaks stay uncorrected near -36 dB NMSE.
      - high
      - Sparse knots above the highest trained knot take its solved gain.
-     - ``unit_adapt`` case ``knot_extension`` for the rule. Planned: the
-       closed-loop case of the finding, against the -40 dB target.
+     - ``unit_adapt`` case ``knot_extension`` for the rule. Closed-loop case
+       ``loop_a3_cubic`` reaches -44.4 dB NMSE against the -40 dB target, but
+       misses the floating-point comparison (known issue).
    * - A4
      - Bank A identity, bank B with h_in = j and h_out = -j. At a switch, old
        samples already past the input filter meet B's output filter and leave
@@ -150,5 +163,5 @@ still to be built, and each has its planned test.
      - Rollback waits for its switch-done, and every E/P is tagged with the
        bank its capture recorded.
      - ``unit_adapt`` case ``rollback_per_bank`` (two rounds, a late marker,
-       a capture monitor for switch-done plus settling). Planned: rollback at
-       32K with markers far apart.
+       a capture monitor for switch-done plus settling). Closed-loop case
+       ``loop_rollback_32k`` (guard 1/128, markers far apart).

@@ -16,9 +16,9 @@ gone, and later draws only add rows. `dv/mutants/run_mutants.sh` runs the rows
 of the units whose own tests pass (for example `make mutants UNITS="dpd
 interp"`).
 
-Every unit of the current build (intake, guard, interp, dpd, regs, common and
-tr) passes its own tests, so all rows run in the test step of CI and by `make
-mutants UNITS="intake guard interp dpd regs common tr"`. Each row is run on six
+Every unit of the current build passes its own tests, so all rows run in the
+test step of CI and by `make mutants UNITS="intake guard interp dpd regs common
+tr adapt align regress solver"`. Each row is run on six
 parallel jobs against its own unit testbench only. The Result column holds the
 outcome of the last run of all rows, which took 574 s of wall time. A
 killed row prints `PASS`, and a survivor prints `FAIL` unless this table
@@ -42,6 +42,12 @@ Rows M35 to M40 cover the TR pass engine and step control. They were added
 with `dv/mutants/draw_mutants.py --add 6 --units tr`, where `--units` limits
 a draw to the units named. Three of them are control and three are datapath,
 which keeps the table at 18 of each.
+
+Rows M43 to M51 cover alignment, regression and the solver, three each, drawn
+with `--add 3 --units` for each unit once its own tests passed. Rows M45 and
+M50 left the table because they do not build (a swap that broke the
+parentheses, and a bit select past the top of a sum), and one row each was
+drawn again for alignment and the solver.
 
 Rows M21 and M29 are the two waivers, both proved equivalent to the unchanged
 RTL. `dv/mutants/equiv/run.sh` applies each row to a copy of the current
@@ -92,12 +98,12 @@ The mutants are listed in the following table.
 | M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
 | M41 | adapt | rtl/adapt/tdv_adapt.sv:489 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
 | M42 | adapt | rtl/adapt/tdv_adapt.sv:337 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
-| M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh |  |
-| M44 | align | rtl/align/tdv_align_stream.sv:421 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh |  |
-| M45 | align | rtl/align/tdv_align_gain.sv:105 | datapath | swap operands | `abs_i = $unsigned(i_num_i[NUM_ACC_W-1] ? -i_num_i : i_num_i);` | `abs_i = $unsigned(i_num_i[NUM_ACC_W-1] ? i_num_i) : -i_num_i;` | dv/unit/align/run.sh |  |
-| M46 | regress | rtl/regress/tdv_regress.sv:367 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh |  |
-| M47 | regress | rtl/regress/tdv_regress_sched.sv:66 | control | invert condition | `if (result.rhs) begin` | `if (!(result.rhs)) begin` | dv/unit/regress/run.sh |  |
-| M48 | regress | rtl/regress/tdv_regress_gain.sv:301 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh |  |
-| M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh |  |
-| M50 | solver | rtl/solver/tdv_solver_prep.sv:180 | datapath | constant off by one | `mplier_r  <= sum_r[SUM_W-1] ? '0 : unsigned'(sum_r);` | `mplier_r  <= sum_r[SUM_W-0] ? '0 : unsigned'(sum_r);` | dv/unit/solver/run.sh |  |
-| M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh |  |
+| M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
+| M44 | align | rtl/align/tdv_align_stream.sv:421 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
+| M46 | regress | rtl/regress/tdv_regress.sv:367 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
+| M47 | regress | rtl/regress/tdv_regress_sched.sv:66 | control | invert condition | `if (result.rhs) begin` | `if (!(result.rhs)) begin` | dv/unit/regress/run.sh | killed by assertion `a_upper_triangle` |
+| M48 | regress | rtl/regress/tdv_regress_gain.sv:301 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh | killed by `hin_64` (error 424 times the bound) |
+| M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
+| M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
+| M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (G sign) |
+| M53 | solver | rtl/solver/tdv_solver_ctrl.sv:466 | datapath | swap + and - | `amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);` | `amount = (EXP_W + 1)'(high) + (EXP_W + 1)'(low);` | dv/unit/solver/run.sh | killed by `sweep_000` |
