@@ -70,6 +70,28 @@ below with the make target that runs them.
      - Model self-tests, half-band ripple and attenuation with SciPy, filters
        against ``scipy.signal.lfilter``
      - ``make test``
+   * - ``unit_align``
+     - Capture and alignment against a double-precision evaluation of the
+       specification's equations: full 16K captures at d0 = 0 and 63, fractions
+       across [0, 1), gain and phase, every rejection cause and the clip limit,
+       correlation ties, replay under random back-pressure, reset in mid-capture
+     - ``make test``
+   * - ``unit_regress``
+     - Gram matrix and cross vector of each problem against a double-precision
+       reference, knot classing with empty top knots and with extension,
+       constant-envelope rejection, 64 to 16384 samples, reset in mid-pass
+     - ``make test``
+   * - ``unit_solver``
+     - 240 Hermitian matrices of 1 to 32 unknowns up to condition 1e4 against
+       ``scipy.linalg.solve``, near-singular and constant-envelope matrices
+       rejected with the solution unchanged, boundary cases, reset in mid-solve
+     - ``make solver-figures``
+   * - ``unit_adapt``
+     - Sequencer against scripted stand-ins of its neighbours: rounds, final
+       check, rollback and margin, rejected checks, knot extension, rejections
+       without a write, STOP in every step, mode change in mid-write, switch
+       timeout, reset
+     - ``make test``
 
 2.2 Top-level tests
 -------------------
@@ -620,19 +642,3 @@ states and counters, so a change to the state machine can leave the proof
 undecided, which counts as a failure, even where the properties still hold.
 The comparison and the coefficient arithmetic are checked by ``unit_adapt``,
 not by the proof.
-
-5 Planned Tests
-===============
-
-The tests below belong to units that are not yet built. Each is written when
-its unit lands.
-
-.. list-table:: Planned tests
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Content
-   * - Solver sweep
-     - random Hermitian matrices up to condition 1e4 against SciPy, residual
-       2^-18 or better, near-singular matrices rejected
