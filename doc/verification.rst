@@ -331,8 +331,8 @@ about 50 minutes of simulation together on a loaded host, or about six
 minutes of the suite on eight cores.
 
 The closed-loop cases are kept in ``dv/tests/cases/loop/`` and run by
-``dv/tests/run_loop.sh``. It builds the same testbench as the top-level runner,
-compares the whole DAC stream with ``check_top.py`` and then runs
+``dv/tests/run_loop.sh``, which is the top-level runner with its loop suite
+selected. It builds the same testbench, compares the whole DAC stream with ``check_top.py`` and then runs
 ``check_adapt.py`` on the capture and bank dumps. A round takes about 1.5
 million cycles after its capture, because the knot problem alone replays the
 capture 71 times, so the cost of a case is set by its rounds. A case that reads

@@ -7,15 +7,28 @@ cd "$(dirname "$0")/../.."
 export TMPDIR=${TMPDIR:-/tmp}
 
 build=${TOP_BUILD:-build/tb_top}
-cases_dir=dv/tests/cases
 known_list=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
-sim_timeout=${SIM_TIMEOUT:-1800}
+
+# The closed-loop suite has its own cases, run folder and time limit, and
+# each case also goes through the loop checker
+suite=${SUITE:-top}
+if [ "$suite" = loop ]; then
+  cases_dir=dv/tests/cases/loop
+  runs=$build/loop_runs
+  sim_timeout=${SIM_TIMEOUT:-7200}
+  loop_checker=1
+else
+  cases_dir=dv/tests/cases
+  runs=$build/runs
+  sim_timeout=${SIM_TIMEOUT:-1800}
+  loop_checker=0
+fi
 
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-mkdir -p "$build/runs"
+mkdir -p "$runs"
 if ! verilator --binary --timing --assert \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal \
   -f rtl/tdv_top.f -f dv/tb/tb.f --top-module tdv_tb_top \
@@ -39,7 +52,12 @@ if [ $# -gt 0 ]; then
     fi
   done
 else
-  cases=("$cases_dir"/*.json)
+  # Cases marked long run only with LOOP_LONG=1
+  for case_file in "$cases_dir"/*.json; do
+    if [ "${LOOP_LONG:-0}" = 1 ] || ! grep -q '"long": *true' "$case_file"; then
+      cases+=("$case_file")
+    fi
+  done
 fi
 
 declare -A known
@@ -52,12 +70,13 @@ fi
 # -----------------------------------------------------------------------------
 # One case
 # -----------------------------------------------------------------------------
-# Writes "PASS" or "FAIL reason" to the run folder's result file.
+# Writes "PASS" or "FAIL reason" to the run folder's result file and the
+# simulation wall time to its wall file.
 run_case() {
   local case_file=$1
   local name
   name=$(basename "$case_file" .json)
-  local run_dir=$build/runs/$name
+  local run_dir=$runs/$name
   rm -rf "$run_dir"
   mkdir -p "$run_dir"
 
@@ -65,19 +84,22 @@ run_case() {
     echo "FAIL no case file $case_file" >"$run_dir/result"
     return
   fi
+  cp "$case_file" "$run_dir/case.json"
   if ! python3 dv/model/gen_vectors.py "$case_file" "$run_dir" >"$run_dir/gen.log" 2>&1; then
     echo "FAIL vector generation: $(tail -n 1 "$run_dir/gen.log")" >"$run_dir/result"
     return
   fi
 
-  local seed
+  local seed start
   seed=$(awk '$1 == "seed" { print $2 }' "$run_dir/config.txt")
+  start=$SECONDS
   # Keep running past a design assertion so that the checker still sees the
   # whole run. Every failure is reported from the log below.
   timeout "$sim_timeout" "$simulator" +run_dir="$run_dir" \
     +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" \
     +verilator+error+limit+1000000 >"$run_dir/sim.log" 2>&1
   local sim_rc=$?
+  echo $((SECONDS - start)) >"$run_dir/wall"
   local tb_line
   tb_line=$(grep -m 1 '^TB_RESULT' "$run_dir/sim.log")
 
@@ -106,6 +128,19 @@ run_case() {
       reasons+=("checker exit $check_rc: $(tail -n 1 "$run_dir/check.log")")
     fi
   fi
+  if [ $loop_checker = 1 ]; then
+    python3 dv/model/check_adapt.py "$run_dir" >"$run_dir/adapt.log" 2>&1
+    local adapt_rc=$?
+    local adapt_line
+    adapt_line=$(grep -E '^(PASS|FAIL) ' "$run_dir/adapt.log" | tail -n 1)
+    if [ $adapt_rc -ne 0 ]; then
+      if [ -n "$adapt_line" ]; then
+        reasons+=("loop checker: ${adapt_line#FAIL $name: }")
+      else
+        reasons+=("loop checker exit $adapt_rc: $(tail -n 1 "$run_dir/adapt.log")")
+      fi
+    fi
+  fi
 
   if [ ${#reasons[@]} -eq 0 ]; then
     echo "PASS" >"$run_dir/result"
@@ -132,7 +167,11 @@ failed=0
 xfailed=0
 for case_file in "${cases[@]}"; do
   name=$(basename "$case_file" .json)
-  result=$(cat "$build/runs/$name/result" 2>/dev/null || echo "FAIL no result")
+  if [ $loop_checker = 1 ]; then
+    grep -hE '^(FIGURE|ALIGN|NMSE|KNOTS|FLOAT|ROUND)' "$runs/$name/adapt.log" 2>/dev/null | sed "s/^/  $name /"
+    echo "  $name simulation wall time $(cat "$runs/$name/wall" 2>/dev/null || echo -) s"
+  fi
+  result=$(cat "$runs/$name/result" 2>/dev/null || echo "FAIL no result")
   if [ "$result" = "PASS" ]; then
     if [ -n "${known[$name]:-}" ]; then
       echo "XPASS $name"
