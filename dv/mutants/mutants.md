@@ -49,6 +49,21 @@ M50 left the table because they do not build (a swap that broke the
 parentheses, and a bit select past the top of a sum), and one row each was
 drawn again for alignment and the solver.
 
+Rows M54 to M58 were drawn so that every unit that is not being changed has
+at least three killed rows, with these commands in this order:
+
+```
+dv/mutants/draw_mutants.py --add 2 --units tr --only rtl/tr/tdv_tr_step.sv
+dv/mutants/draw_mutants.py --add 2 --units common
+dv/mutants/draw_mutants.py --add 1 --units tr --only rtl/tr/tdv_tr_kernel_store.sv
+```
+
+The draw takes the units, their source files and their tests from
+`dv/mutants/units.txt`, the fault operators from `dv/mutants/operators.txt` and
+the words that sort lines into control and datapath from
+`dv/mutants/lines.txt`. `--only` and `--exclude` limit a draw to matching
+source files, and `--dry-run` prints the rows without writing the table.
+
 Rows M21 and M29 are the two waivers, both proved equivalent to the unchanged
 RTL. `dv/mutants/equiv/run.sh` applies each row to a copy of the current
 sources under `build/mutants/equiv` and prints `PASS` for each proof. M21 is
@@ -107,3 +122,8 @@ The mutants are listed in the following table.
 | M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (G sign) |
 | M53 | solver | rtl/solver/tdv_solver_ctrl.sv:466 | datapath | swap + and - | `amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);` | `amount = (EXP_W + 1)'(high) + (EXP_W + 1)'(low);` | dv/unit/solver/run.sh | killed by `sweep_000` |
+| M54 | tr | rtl/tr/tdv_tr_step.sv:99 | control | swap == and != | `assign reduce_waiting = reduce_state == BUF_WAIT_TR;` | `assign reduce_waiting = reduce_state != BUF_WAIT_TR;` | dv/unit/tr/run.sh |  |
+| M55 | tr | rtl/tr/tdv_tr_step.sv:100 | datapath | stuck bit | `assign tr_wanted      = reduce_desc.tr_en && reduce_desc.kernel_valid;` | `assign tr_wanted      = (reduce_desc.tr_en && reduce_desc.kernel_valid) \| 1'b1;` | dv/unit/tr/run.sh |  |
+| M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh |  |
+| M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/intake/run.sh |  |
+| M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh |  |
