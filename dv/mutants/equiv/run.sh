@@ -16,27 +16,7 @@ status=0
 # Write the unchanged RTL file as gold.sv and the mutant as gate.sv, with
 # the row found by its old text nearest the drawn line
 make_pair() {
-  local ident=$1 dest=$2
-  python3 - dv/mutants/mutants.md "$ident" "$dest" <<'PY'
-import re, sys
-table, ident, dest = sys.argv[1:]
-for line in open(table):
-    cells = [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
-    if cells and cells[0] == ident:
-        break
-else:
-    sys.exit(f"row {ident} not in the table")
-path, number = cells[2].rsplit(":", 1)
-old, new = (c.strip("`").replace("\\|", "|") for c in cells[5:7])
-lines = open(path).read().split("\n")
-hits = [k for k, text in enumerate(lines) if text.split("//")[0].strip() == old]
-if not hits:
-    sys.exit(f"{ident}: old text gone from {path}")
-open(f"{dest}/gold.sv", "w").write("\n".join(lines))
-k = min(hits, key=lambda h: abs(h + 1 - int(number)))
-lines[k] = lines[k][: len(lines[k]) - len(lines[k].lstrip())] + new
-open(f"{dest}/gate.sv", "w").write("\n".join(lines))
-PY
+  python3 dv/mutants/table.py pair "$1" "$2"
 }
 
 report() {
