@@ -740,6 +740,13 @@ module tb_tr;
     if (!run_done) fail($sformatf("timeout in cases %0d to %0d", first, last));
   endtask
 
+  task automatic wait_for_sweep();
+    longint start = cycle;
+    while (!u_engine.sweep_r && (cycle - start) < TIMEOUT_CYCLES) @(posedge clk);
+    checks++;
+    if (!u_engine.sweep_r) fail("no sweep after reset");
+  endtask
+
   initial begin
     rst_n                    = 1'b0;
     cycle                    = 0;
@@ -773,7 +780,7 @@ module tb_tr;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    while (!u_engine.sweep_r) @(posedge clk);
+    wait_for_sweep();
     repeat (20) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
