@@ -670,6 +670,84 @@ module tb_tr;
   end
 
   // ---------------------------------------------------------------------------
+  // RAM wrapper read data
+  // ---------------------------------------------------------------------------
+  // The kernel store macros sit behind tdv_ram_1p. Its read data loads only
+  // after a read outside reset, so a read issued in reset must not show.
+  localparam int RAM_DEPTH = 1024;
+  localparam int RAM_WIDTH = 64;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+
+  logic                  ram_rst_n;
+  logic                  ram_en;
+  logic                  ram_wr;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [ RAM_WIDTH-1:0] ram_wdata;
+  logic [ RAM_WIDTH-1:0] ram_rdata;
+
+  tdv_ram_1p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_ram (
+      .i_clk  (clk),
+      .i_rst_n(ram_rst_n),
+      .i_en   (ram_en),
+      .i_wr   (ram_wr),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .i_wmask('1),
+      .o_rdata(ram_rdata)
+  );
+
+  task automatic ram_access(input logic write, input int address, input logic [RAM_WIDTH-1:0] data);
+    @(negedge clk);
+    ram_en    = 1'b1;
+    ram_wr    = write;
+    ram_addr  = RAM_ADDR_W'(address);
+    ram_wdata = data;
+    @(negedge clk);
+    ram_en = 1'b0;
+    ram_wr = 1'b0;
+  endtask
+
+  task automatic check_ram(input string name, input logic [RAM_WIDTH-1:0] want);
+    @(negedge clk);
+    checks++;
+    if (ram_rdata !== want) begin
+      fail($sformatf("RAM wrapper %s: read data %016h, expected %016h", name, ram_rdata, want));
+    end
+  endtask
+
+  initial begin
+    ram_rst_n = 1'b0;
+    ram_en    = 1'b0;
+    ram_wr    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    repeat (4) @(negedge clk);
+    ram_rst_n = 1'b1;
+
+    // Read, then a write that leaves the read data
+    ram_access(1'b1, 1, 64'h1111_2222_3333_4444);
+    ram_access(1'b1, 2, 64'h5555_6666_7777_8888);
+    ram_access(1'b0, 1, '0);
+    check_ram("after a read", 64'h1111_2222_3333_4444);
+    ram_access(1'b1, 1, 64'h9999_aaaa_bbbb_cccc);
+    check_ram("after a write", 64'h1111_2222_3333_4444);
+
+    // Read in reset, then idle after it
+    @(negedge clk);
+    ram_rst_n = 1'b0;
+    ram_access(1'b0, 2, '0);
+    @(negedge clk);
+    ram_rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check_ram("after a read in reset", 64'h1111_2222_3333_4444);
+    ram_access(1'b0, 2, '0);
+    check_ram("after reset", 64'h5555_6666_7777_8888);
+  end
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   task automatic read_cases();

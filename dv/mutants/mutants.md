@@ -49,8 +49,9 @@ M50 left the table because they do not build (a swap that broke the
 parentheses, and a bit select past the top of a sum), and one row each was
 drawn again for alignment and the solver.
 
-Rows M54 to M58 were drawn so that every unit that is not being changed has
-at least three killed rows, with these commands in this order:
+Rows M54 to M58 bring TR step control, the kernel store and the shared
+modules to at least three rows each. They were drawn with these commands, in
+this order:
 
 ```
 dv/mutants/draw_mutants.py --add 2 --units tr --only rtl/tr/tdv_tr_step.sv
@@ -125,5 +126,5 @@ The mutants are listed in the following table.
 | M54 | tr | rtl/tr/tdv_tr_step.sv:99 | control | swap == and != | `assign reduce_waiting = reduce_state == BUF_WAIT_TR;` | `assign reduce_waiting = reduce_state != BUF_WAIT_TR;` | dv/unit/tr/run.sh |  |
 | M55 | tr | rtl/tr/tdv_tr_step.sv:100 | datapath | stuck bit | `assign tr_wanted      = reduce_desc.tr_en && reduce_desc.kernel_valid;` | `assign tr_wanted      = (reduce_desc.tr_en && reduce_desc.kernel_valid) \| 1'b1;` | dv/unit/tr/run.sh |  |
 | M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh |  |
-| M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/intake/run.sh |  |
+| M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh |  |
 | M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh |  |
