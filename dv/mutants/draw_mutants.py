@@ -228,9 +228,10 @@ def draw(seed, taken, quota, units, keep):
                 shuf = subprocess.run(["shuf", f"--random-source={source.name}"], input=text, capture_output=True, text=True, check=True)
                 pools[(unit, cls)] = shuf.stdout.splitlines() if text else []
 
-    # Alternate classes, then units, so both halves spread over every unit
+    # Alternate classes, then units, so both halves spread over every unit.
+    # A class that runs out of lines passes the rest of its quota on.
     picked, rng = [], random.Random(seed)
-    for cls in ("control", "datapath"):
+    for cls, other in (("control", "datapath"), ("datapath", "control"), ("control", "datapath")):
         turn = 0
         while quota[cls] > 0 and any(pools[(u, cls)] for u in present):
             unit = present[turn % len(present)]
@@ -244,6 +245,8 @@ def draw(seed, taken, quota, units, keep):
                     picked.append((unit, f"{rel}:{number}", cls, fault[0], text, fault[1], files[unit][rel]))
                     quota[cls] -= 1
                     break
+        quota[other] += quota[cls]
+        quota[cls] = 0
     return present, picked
 
 
