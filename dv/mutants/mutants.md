@@ -18,13 +18,14 @@ interp"`).
 
 Every unit of the current build passes its own tests, so all rows run in the
 test step of CI and by `make mutants UNITS="intake guard interp dpd regs common
-tr adapt align regress solver"`. Each row is run on six
-parallel jobs against its own unit testbench only. The Result column holds the
-outcome of the last run of all rows, which took 574 s of wall time. A
+tr adapt align regress solver"`. Each row is run against its own unit
+testbench only, on six parallel jobs unless `MUTANT_JOBS` says otherwise. The
+Result column holds the outcome of the last run of each row. Rows M02 to M53
+were last run together (574 s of wall time), and rows M54 to M58 on their own
+(`MUTANT_IDS="M54 M55 M56 M57 M58" dv/mutants/run_mutants.sh tr common`). A
 killed row prints `PASS`, and a survivor prints `FAIL` unless this table
-records its waiver. A run that only
-ends at the wall-clock limit is not a kill, but a stop by the testbench's own
-cycle watchdog is.
+records its waiver. A run that only ends at the wall-clock limit is not a
+kill, but a stop by the testbench's own cycle watchdog is.
 
 Rows M01, M06, M13 and M22 left the table because they do not build. Each one
 widens an operand with a 1-bit OR or cast, and the intake and guard testbench
@@ -63,7 +64,20 @@ The draw takes the units, their source files and their tests from
 `dv/mutants/units.txt`, the fault operators from `dv/mutants/operators.txt` and
 the words that sort lines into control and datapath from
 `dv/mutants/lines.txt`. `--only` and `--exclude` limit a draw to matching
-source files, and `--dry-run` prints the rows without writing the table.
+source files, and `--dry-run` prints the rows without writing the table. When
+one class runs out of lines in the units named, the rest of its share is drawn
+from the other class.
+
+M54 and M57 survived their first run. M54 keeps TR step control from taking a
+symbol, and the TR testbench then waited without limit for a sweep before its
+mid-sweep reset, so the run ended at the wall-clock limit. That wait now has
+the testbench's cycle time-out. M57 loads the read register of the RAM wrapper
+on idle and write cycles as well. The behavioural macro holds its output
+between reads, so the fault shows only after a read issued while the wrapper
+is in reset, whose data must not reach `o_rdata`. The TR testbench now drives
+one `tdv_ram_1p` of its own and checks the read data after a write and after a
+read in reset, and M57 runs against that testbench instead of the intake one
+that the draw named.
 
 Rows M21 and M29 are the two waivers, both proved equivalent to the unchanged
 RTL. `dv/mutants/equiv/run.sh` applies each row to a copy of the current
@@ -123,8 +137,47 @@ The mutants are listed in the following table.
 | M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (G sign) |
 | M53 | solver | rtl/solver/tdv_solver_ctrl.sv:466 | datapath | swap + and - | `amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);` | `amount = (EXP_W + 1)'(high) + (EXP_W + 1)'(low);` | dv/unit/solver/run.sh | killed by `sweep_000` |
-| M54 | tr | rtl/tr/tdv_tr_step.sv:99 | control | swap == and != | `assign reduce_waiting = reduce_state == BUF_WAIT_TR;` | `assign reduce_waiting = reduce_state != BUF_WAIT_TR;` | dv/unit/tr/run.sh |  |
-| M55 | tr | rtl/tr/tdv_tr_step.sv:100 | datapath | stuck bit | `assign tr_wanted      = reduce_desc.tr_en && reduce_desc.kernel_valid;` | `assign tr_wanted      = (reduce_desc.tr_en && reduce_desc.kernel_valid) \| 1'b1;` | dv/unit/tr/run.sh |  |
-| M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh |  |
-| M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh |  |
-| M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh |  |
+| M54 | tr | rtl/tr/tdv_tr_step.sv:99 | control | swap == and != | `assign reduce_waiting = reduce_state == BUF_WAIT_TR;` | `assign reduce_waiting = reduce_state != BUF_WAIT_TR;` | dv/unit/tr/run.sh | killed by the exit reason check (`case 0 EXIT`) |
+| M55 | tr | rtl/tr/tdv_tr_step.sv:100 | datapath | stuck bit | `assign tr_wanted      = reduce_desc.tr_en && reduce_desc.kernel_valid;` | `assign tr_wanted      = (reduce_desc.tr_en && reduce_desc.kernel_valid) \| 1'b1;` | dv/unit/tr/run.sh | killed by the take check (`tr_take without a wanted WAIT_TR buffer`) |
+| M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh | killed by the TR deadline check |
+| M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
+| M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
+
+## Rows per unit
+
+The count below sorts rows by the file of their line, with TR split into the
+pass engine (engine, peak search and kernel store) and step control. A unit
+needs three killed rows.
+
+| Unit | Rows | Killed | Waived |
+| --- | --- | --- | --- |
+| intake | 5 | 5 | 0 |
+| TR pass engine and kernel store | 5 | 5 | 0 |
+| TR step control | 4 | 4 | 0 |
+| guard | 7 | 6 | 1 |
+| interp | 7 | 7 | 0 |
+| dpd | 4 | 4 | 0 |
+| regs | 4 | 4 | 0 |
+| common | 5 | 4 | 1 |
+| align | 3 | 3 | 0 |
+| regress | 3 | 3 | 0 |
+| solver | 3 | 3 | 0 |
+| adapt | 2 | 2 | 0 |
+| top | 0 | 0 | 0 |
+
+The sequencer lacks one row and the top level three. Each is drawn with one
+command once its RTL is settled, committed, and then run:
+
+```
+dv/mutants/draw_mutants.py --add 1 --units adapt
+dv/mutants/draw_mutants.py --add 3 --units top
+```
+
+The top-level rows run against `dv/tests/run_top.sh`, and `top` then joins
+the units of the mutants step in `scripts/run_checks.sh`. After any change to
+a unit's RTL, its rows are run again (for example `make mutants UNITS="intake
+align regress solver adapt"`). A row whose line is gone leaves the table, and
+the unit gets one new row for each with `--add N --units UNIT`. New rows in
+`tdv_dpd_gain.sv` or in the adaptation register block are left out with
+`--exclude` while those files change (for example `--units dpd --exclude
+rtl/dpd/tdv_dpd_gain.sv`).
