@@ -73,8 +73,9 @@ symbol, and the TR testbench then waited without limit for a sweep before its
 mid-sweep reset, so the run ended at the wall-clock limit. That wait now has
 the testbench's cycle time-out. M57 loads the read register of the RAM wrapper
 on idle and write cycles as well. The behavioural macro holds its output
-between reads, so the fault shows only after a read issued while the wrapper
-is in reset, whose data must not reach `o_rdata`. The TR testbench now drives
+between reads, so apart from the value before the first read the fault shows
+only after a read issued while the wrapper is in reset, whose data must not
+reach `o_rdata`. The TR testbench now drives
 one `tdv_ram_1p` of its own and checks the read data after a write and after a
 read in reset, and M57 runs against that testbench instead of the intake one
 that the draw named.
