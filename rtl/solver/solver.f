@@ -1,5 +1,6 @@
 rtl/solver/tdv_solver_pkg.sv
 rtl/solver/tdv_solver_mult.sv
+rtl/solver/tdv_solver_mult_serial.sv
 rtl/solver/tdv_solver_mac.sv
 rtl/solver/tdv_solver_scale.sv
 rtl/solver/tdv_solver_rsqrt.sv

@@ -262,16 +262,48 @@ module tdv_solver
       .o_tag  (mac_out_tag)
   );
 
+  // The reciprocal square root and the scaling stage share one multiplier,
+  // because a pivot is only computed while no scaled result is in flight.
+  logic                         rsqrt_busy;
+  logic                         rsqrt_mult_start;
+  logic signed [ MULT_IN_W-1:0] rsqrt_mult_a;
+  logic signed [ MULT_IN_W-1:0] rsqrt_mult_b;
+  logic                         scale_mult_start;
+  logic signed [ MULT_IN_W-1:0] scale_mult_a;
+  logic signed [ MULT_IN_W-1:0] scale_mult_b;
+  logic signed [MULT_OUT_W-1:0] mult_product;
+  // The product is taken at a fixed latency by each user.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         mult_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tdv_solver_rsqrt u_rsqrt (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (mac_out_valid && mac_out_tag.op == OP_DIAG),
-      .i_value   (mac_sum.i),
-      .o_valid   (pivot_valid),
-      .o_bad     (pivot_bad),
-      .o_recip   (pivot_recip),
-      .o_norm    (pivot_norm),
-      .o_norm_exp(pivot_norm_exp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (mac_out_valid && mac_out_tag.op == OP_DIAG),
+      .i_value       (mac_sum.i),
+      .o_valid       (pivot_valid),
+      .o_bad         (pivot_bad),
+      .o_recip       (pivot_recip),
+      .o_norm        (pivot_norm),
+      .o_norm_exp    (pivot_norm_exp),
+      .o_busy        (rsqrt_busy),
+      .o_mult_start  (rsqrt_mult_start),
+      .o_mult_a      (rsqrt_mult_a),
+      .o_mult_b      (rsqrt_mult_b),
+      .i_mult_product(mult_product)
+  );
+
+  tdv_solver_mult_serial #(
+      .IN_W(MULT_IN_W)
+  ) u_mult (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (rsqrt_mult_start || scale_mult_start),
+      .i_a      (rsqrt_busy ? rsqrt_mult_a : scale_mult_a),
+      .i_b      (rsqrt_busy ? rsqrt_mult_b : scale_mult_b),
+      .o_valid  (mult_valid),
+      .o_product(mult_product)
   );
 
   dest_t mac_dest;
@@ -290,7 +322,11 @@ module tdv_solver
       .o_valid(scale_valid),
       .o_dest (scale_dest),
       .o_fixed(scale_fixed),
-      .o_float(scale_float)
+      .o_float(scale_float),
+      .o_mult_start  (scale_mult_start),
+      .o_mult_a      (scale_mult_a),
+      .o_mult_b      (scale_mult_b),
+      .i_mult_product(mult_product)
   );
 
   // ---------------------------------------------------------------------------
@@ -336,6 +372,8 @@ module tdv_solver
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !busy);
   a_sol_write_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sol_wr |-> busy);
+  a_mult_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsqrt_busy && scale_mult_start));
   a_no_x_control :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_load_en, i_start, busy, o_done}));
 `endif

@@ -128,7 +128,7 @@ module tdv_solver_ctrl
   logic   stall;
   logic   issuing;
   logic   fire;
-  logic   gap_r;
+  logic   gap;
   issue_t issue;
   index_t term_first;
   index_t term_final;
@@ -179,7 +179,7 @@ module tdv_solver_ctrl
       term_first = term_r;
       term_final = term_r;
     end
-    fire        = issuing && !stall && !gap_r;
+    fire        = issuing && !stall && !gap;
     issue.valid = fire;
     issue.row   = row_r;
     issue.term  = term_r;
@@ -383,15 +383,21 @@ module tdv_solver_ctrl
     end
   end
 
-  // The multiply-accumulate pipeline takes one term every other cycle, so
-  // every issue is followed by one empty cycle.
+  // The multiply-accumulate pipeline takes one term every fourth cycle, so
+  // every issue is followed by three cycles without one.
+  logic [TERM_GAP_W-1:0] gap_count_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r <= 1'b0;
-    end else begin
-      gap_r <= fire;
+      gap_count_r <= '0;
+    end else if (fire) begin
+      gap_count_r <= TERM_GAP_W'(TERM_CYCLES - 1);
+    end else if (gap) begin
+      gap_count_r <= gap_count_r - 1'b1;
     end
   end
+
+  assign gap = (gap_count_r != '0);
 
   // Dot products in flight, from their last term to their result
   always_ff @(posedge i_clk) begin

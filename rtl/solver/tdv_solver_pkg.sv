@@ -20,6 +20,8 @@ package tdv_solver_pkg;
   localparam int SHIFT_W = 7;  // alignment shift, saturating
   localparam int MULT_IN_W = 42;  // operand width of the partial-product multiplier
   localparam int MULT_OUT_W = 2 * MULT_IN_W;
+  localparam int TERM_CYCLES = 4;  // cycles per complex product term
+  localparam int TERM_GAP_W = $clog2(TERM_CYCLES);
   localparam int DIAG_W = GRAM_W;
   localparam int SUM_W = GRAM_W + UNKNOWN_IDX_W;  // sum of up to 32 diagonals
   localparam int LE_W = 2 * LAMBDA_W;  // lambda * epsilon, 32 fraction bits

@@ -12,21 +12,26 @@ module tdv_solver_rsqrt
     output logic                 o_bad,
     output rfloat_t              o_recip,
     output logic [NORM_W-1:0]    o_norm,
-    output exp_t                 o_norm_exp
+    output exp_t                 o_norm_exp,
+    output logic                 o_busy,
+    // Shared multiplier
+    output logic                 o_mult_start,
+    output logic signed [MULT_IN_W-1:0] o_mult_a,
+    output logic signed [MULT_IN_W-1:0] o_mult_b,
+    input  logic signed [MULT_OUT_W-1:0] i_mult_product
 );
 
   localparam int NEWTON_STEPS = 3;
   localparam int STEP_W = 4;
-  localparam int PHASE_W = 2;
+  localparam int PHASE_W = 3;
   localparam int POS_W = 7;
   localparam int WORK_W = MULT_IN_W;
   localparam int SEED_W = 12;
   localparam int SEED_FRAC = 10;
   localparam int SEED_INDEX_W = 6;
-  localparam int LAST_PHASE = 3;
+  localparam int LAST_PHASE = 5;  // latency of the shared multiplier
 
   typedef logic signed [WORK_W-1:0] work_t;
-  typedef logic signed [MULT_OUT_W-1:0] product_t;
 
   localparam work_t THREE = work_t'(3) <<< MANT_FRAC;
 
@@ -103,12 +108,9 @@ module tdv_solver_rsqrt
   work_t                     y_r;
   work_t                     square_r;
   work_t                     prod_r;
-  work_t                     op_a_r;
-  work_t                     op_b_r;
   exp_t                      recip_exp_r;
   logic        [NORM_W-1:0]  norm_r;
   exp_t                      norm_exp_r;
-  product_t                  product;
 
   // Kind of step within a Newton round: 0 is y*y, 1 is m*y^2, 2 is y*(3 - m*y^2)
   logic [1:0] kind_r;
@@ -151,6 +153,7 @@ module tdv_solver_rsqrt
       if (state_r == RS_STEP) begin
         phase_r <= phase_r + 1'b1;
         if (phase_r == PHASE_W'(LAST_PHASE)) begin
+          phase_r <= '0;
           step_r <= step_r + 1'b1;
           kind_r <= (kind_r == 2'd2) ? 2'd0 : kind_r + 1'b1;
         end
@@ -201,42 +204,37 @@ module tdv_solver_rsqrt
   end
 
   // ---------------------------------------------------------------------------
-  // Newton steps on one multiplier
+  // Newton steps on the shared multiplier
   // ---------------------------------------------------------------------------
-  tdv_solver_mult #(
-      .IN_W(MULT_IN_W)
-  ) u_mult (
-      .i_clk    (i_clk),
-      .i_a      (op_a_r),
-      .i_b      (op_b_r),
-      .o_product(product)
-  );
+  // The scaling stage is idle while a pivot is in progress, so the multiplier
+  // is free from the first step to the last.
+  always_comb begin
+    o_mult_start = (state_r == RS_STEP) && (phase_r == '0);
+    case (kind_r)
+      2'd0: begin
+        o_mult_a = y_r;
+        o_mult_b = y_r;
+      end
+      2'd1: begin
+        o_mult_a = m_r;
+        o_mult_b = square_r;
+      end
+      default: begin
+        o_mult_a = y_r;
+        o_mult_b = THREE - prod_r;
+      end
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (state_r == RS_NORM) begin
       y_r <= seed_of(unsigned'(m_nxt[NORM_W-1-:SEED_INDEX_W]));
     end
-    if (state_r == RS_STEP && phase_r == '0) begin
-      case (kind_r)
-        2'd0: begin
-          op_a_r <= y_r;
-          op_b_r <= y_r;
-        end
-        2'd1: begin
-          op_a_r <= m_r;
-          op_b_r <= square_r;
-        end
-        default: begin
-          op_a_r <= y_r;
-          op_b_r <= THREE - prod_r;
-        end
-      endcase
-    end
     if (state_r == RS_STEP && phase_r == PHASE_W'(LAST_PHASE)) begin
       case (kind_r)
-        2'd0:    square_r <= WORK_W'(product >>> MANT_FRAC);
-        2'd1:    prod_r <= WORK_W'(product >>> NORM_W);
-        default: y_r <= WORK_W'(product >>> (MANT_FRAC + 1));
+        2'd0:    square_r <= WORK_W'(i_mult_product >>> MANT_FRAC);
+        2'd1:    prod_r <= WORK_W'(i_mult_product >>> NORM_W);
+        default: y_r <= WORK_W'(i_mult_product >>> (MANT_FRAC + 1));
       endcase
     end
   end
@@ -250,6 +248,7 @@ module tdv_solver_rsqrt
   assign o_recip.exp     = recip_exp_r;
   assign o_norm          = norm_r;
   assign o_norm_exp      = norm_exp_r;
+  assign o_busy          = (state_r != RS_IDLE);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -14,11 +14,17 @@ module tdv_solver_scale
     output logic      o_valid,
     output dest_t     o_dest,
     output cmant_t    o_fixed,
-    output cfloat_t   o_float
+    output cfloat_t   o_float,
+    // Shared multiplier
+    output logic      o_mult_start,
+    output logic signed [MULT_IN_W-1:0] o_mult_a,
+    output logic signed [MULT_IN_W-1:0] o_mult_b,
+    input  logic signed [MULT_OUT_W-1:0] i_mult_product
 );
 
-  localparam int MULT_LATENCY = 2;
-  localparam int TAG_DELAY = MULT_LATENCY + 1;
+  localparam int MULT_LATENCY = 5;
+  localparam int PART_GAP = 2;
+  localparam int TAG_DELAY = MULT_LATENCY + PART_GAP;
   localparam int LZ_W = 7;
   localparam int ROUND_W = MULT_OUT_W + 2;
 
@@ -87,7 +93,7 @@ module tdv_solver_scale
     end
   end
 
-  // Held for the two multiplier cycles of a result
+  // Held until the imaginary part has started
   always_ff @(posedge i_clk) begin
     if (count_valid_r) begin
       norm_dest_r   <= count_dest_r;
@@ -103,26 +109,24 @@ module tdv_solver_scale
   // ---------------------------------------------------------------------------
   // Scale by the reciprocal pivot
   // ---------------------------------------------------------------------------
-  // Results are at least two cycles apart, so one multiplier takes the real
-  // part in the first cycle and the imaginary part in the second.
-  product_t prod;
+  // Results are at least four cycles apart. The shared multiplier takes two
+  // cycles a product, so the real part starts first and the imaginary part
+  // two cycles later, from the same held registers.
+  logic     second_r[PART_GAP];
   product_t prod_i_r;
-  mant_t    mult_a;
-
-  assign mult_a = norm_valid_r ? norm_mant_r.i : norm_mant_r.q;
-
-  tdv_solver_mult #(
-      .IN_W(MULT_IN_W)
-  ) u_mult (
-      .i_clk    (i_clk),
-      .i_a      (MULT_IN_W'(mult_a)),
-      .i_b      (MULT_IN_W'(norm_rmant_r)),
-      .o_product(prod)
-  );
 
   always_ff @(posedge i_clk) begin
-    prod_i_r <= prod;
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < PART_GAP; stage++) second_r[stage] <= 1'b0;
+    end else begin
+      second_r[0] <= norm_valid_r;
+      for (int stage = 1; stage < PART_GAP; stage++) second_r[stage] <= second_r[stage-1];
+    end
   end
+
+  assign o_mult_start = norm_valid_r || second_r[PART_GAP-1];
+  assign o_mult_a     = MULT_IN_W'(norm_valid_r ? norm_mant_r.i : norm_mant_r.q);
+  assign o_mult_b     = MULT_IN_W'(norm_rmant_r);
 
   logic  mult_valid_r[TAG_DELAY];
   dest_t mult_tag_r  [TAG_DELAY];
@@ -169,12 +173,16 @@ module tdv_solver_scale
   end
 
   always_ff @(posedge i_clk) begin
+    if (mult_valid_r[MULT_LATENCY-1]) prod_i_r <= i_mult_product;
+  end
+
+  always_ff @(posedge i_clk) begin
     post_tag_r  <= mult_tag_r[TAG_DELAY-1];
     post_i_r    <= prod_i_r;
-    post_q_r    <= prod;
+    post_q_r    <= i_mult_product;
     post_exp_r  <= mult_exp_r[TAG_DELAY-1];
     post_zero_r <= mult_zero_r[TAG_DELAY-1];
-    post_lz_r   <= min_run(sign_run(prod_i_r, MULT_OUT_W), sign_run(prod, MULT_OUT_W));
+    post_lz_r   <= min_run(sign_run(prod_i_r, MULT_OUT_W), sign_run(i_mult_product, MULT_OUT_W));
   end
 
   // ---------------------------------------------------------------------------
@@ -287,8 +295,8 @@ module tdv_solver_scale
 `ifndef SYNTHESIS
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
-  a_two_cycle_results :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
+  a_four_cycle_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid ##1 !i_valid ##1 !i_valid);
   a_scale_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_scale.mant > 0));
 `endif

@@ -21,7 +21,7 @@ if ! python3 dv/unit/solver/solver_vectors.py gen "$build/vectors" "$seed" >"$bu
   exit 1
 fi
 
-if ! verilator --binary --timing --assert -j 0 --x-assign unique --x-initial unique --timescale 1ns/1ps \
+if ! verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique --timescale 1ns/1ps \
   -Mdir "$build/obj" --top-module tb_solver -o tb_solver \
   scripts/lint_waivers.vlt rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv rtl/common/tdv_ram_1p.sv \
   -f rtl/solver/solver.f dv/unit/solver/tb_solver.sv \
