@@ -527,7 +527,10 @@ Cholesky factoring and two triangular solves, each with a term of
      - 2^-20.6
 
 The expected column assumes that rounding errors add as a random walk, so
-(n + 1) becomes sqrt(n + 1). The worst case is a bound that real matrices do
+(n + 1) becomes sqrt(n + 1). Each real product is truncated on its own when
+it is shifted to the row exponent, so a part of one term takes two
+truncations of 2^-56 relative to that exponent, far below the rounding unit
+of the format. The worst case is a bound that real matrices do
 not reach, and the sweep of section 4.7 measures the margin.
 
 4.5 Storage and schedule
@@ -546,20 +549,52 @@ diagonal keep their contents through reset.
 The factor is left-looking. For column j, the solver reads row j of L once to
 form the pivot ``a'_jj - sum |L_jk|^2`` and keeps that row in flops. After the
 pivot's reciprocal square root it streams ``a'_ij - sum L_ik conj(L_jk)``
-for every row below and scales each by ``1/L_jj``. The multiply-accumulate
-pipeline has two real multipliers and takes one complex product every two
-cycles, and the scaling stage shares one multiplier between the two parts of a
-result. A write of L takes the store for one cycle, in which no read is
-issued. Column j + 1 starts when the column's last write is done. The forward
-substitution runs row by row, and so does the back substitution, which reads
-L by columns.
+for every row below and scales each by ``1/L_jj``. A write of L takes the
+store for one cycle, in which no read is issued. Column j + 1 starts when the
+column's last write is done. The forward substitution runs row by row, and so
+does the back substitution, which reads L by columns.
+
+The solver contains two multipliers, listed in the table below. Both are
+built from 22 x 22-bit signed partial products (the lower 21-bit pieces
+unsigned, the top piece carrying the sign), and every partial product and
+every row sum is registered.
+
+.. list-table:: Solver multipliers
+   :header-rows: 1
+   :widths: 24 16 20 40
+
+   * - Multiplier
+     - Partial products
+     - 42 x 42 products
+     - Use
+   * - Multiply-accumulate
+     - 4
+     - one a cycle, latency 2
+     - the four real products of each complex term
+   * - Shared
+     - 2
+     - one every two cycles, latency 5
+     - scaling of each result, and the Newton steps of ``1/L_jj``
+
+The multiply-accumulate pipeline takes one complex term every four cycles and
+forms its real products in the order rr, ri, ir, ii on its one multiplier.
+Each real product is shifted down to the accumulator exponent on its own and
+added to or subtracted from the real or imaginary part of the accumulator, so
+a conjugate operand is taken by the sign of the cross products alone. The
+shared multiplier takes the second operand in two 21-bit pieces, one per
+cycle, and adds the two rows in its last stage. The scaling stage starts the
+real part of a result and, two cycles later, its imaginary part. Dot products
+end at least four cycles apart, so a result never waits for the multiplier.
+The reciprocal square root uses the shared multiplier only while the
+controller waits for a pivot, when no scaled result is in flight. Each of its
+nine products takes six cycles.
 
 A solve of n unknowns takes
 
-``2 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 2 n^2 + 110 n + 150``
+``4 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 4 n^2 + 132 n + 153``
 
-cycles from the start pulse to done, within one cycle. That is 16,695 cycles
-at n = 32.
+cycles from the start pulse to done, within one cycle. That is 30,425 cycles
+at n = 32, which ``make solver-figures`` measures as the worst count.
 
 4.6 Pivot check
 ---------------
@@ -592,7 +627,7 @@ from ``make solver-figures``, are given in the table below.
      - 2^-26.9
      - 2^-18
    * - Worst cycle count, n = 32
-     - 16,695
+     - 30,425
      - 50,000
 
 5 Sequencer
