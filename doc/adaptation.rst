@@ -541,17 +541,18 @@ c (c + 1) / 2 + r), followed by the cross vector at address 528 + r. The factor
 store holds the strict lower triangle of L by rows (entry (i, k) at
 i (i - 1) / 2 + k). Each store is a pair of ``tdv_ram_1p`` 1024 x 64 macros,
 four macros in all. The diagonal of M is also kept in flops as it is loaded.
-The reciprocal pivots, the scaling exponents, the scaled diagonal, one row of
-L and the working vector are kept in flops, and they are read one cycle ahead
-of the store data through registered one-hot selects. Both stores and the
+The reciprocal pivots, the scaling exponents, the scaled diagonal and the
+working vector are kept in flops, and they are read one cycle ahead of the
+store data through registered one-hot selects. Both stores and the
 diagonal keep their contents through reset.
 
-The factor is left-looking. For column j, the solver reads row j of L once to
-form the pivot ``a'_jj - sum |L_jk|^2`` and keeps that row in flops. After the
-pivot's reciprocal square root it streams ``a'_ij - sum L_ik conj(L_jk)``
-for every row below and scales each by ``1/L_jj``. A write of L takes the
-store for one cycle, in which no read is issued. Column j + 1 starts when the
-column's last write is done. The forward substitution runs row by row, and so
+The factor is left-looking. For column j, the solver reads row j of L to form
+the pivot ``a'_jj - sum |L_jk|^2``. After the pivot's reciprocal square root
+it streams ``a'_ij - sum L_ik conj(L_jk)`` for every row below and scales
+each by ``1/L_jj``. Each term of that stream reads ``L_jk`` from the factor
+store in its issue cycle and ``L_ik`` in the next cycle. A write of L waits
+while the store is read, for at most two cycles, and never delays an issue.
+Column j + 1 starts when the column's last write is done. The forward substitution runs row by row, and so
 does the back substitution, which reads L by columns.
 
 The solver contains two multipliers, listed in the table below. Both are
@@ -591,9 +592,9 @@ nine products takes six cycles.
 
 A solve of n unknowns takes
 
-``4 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 4 n^2 + 132 n + 153``
+``4 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 4 n^2 + 136 n + 152``
 
-cycles from the start pulse to done, within one cycle. That is 30,425 cycles
+cycles from the start pulse to done, within one cycle. That is 30,552 cycles
 at n = 32, which ``make solver-figures`` measures as the worst count.
 
 4.6 Pivot check
@@ -627,7 +628,7 @@ from ``make solver-figures``, are given in the table below.
      - 2^-26.9
      - 2^-18
    * - Worst cycle count, n = 32
-     - 30,425
+     - 30,552
      - 50,000
 
 5 Sequencer

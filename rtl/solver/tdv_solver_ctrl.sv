@@ -58,7 +58,7 @@ module tdv_solver_ctrl
   localparam int OUTSTANDING_W = 7;
   localparam int CHECK_WAIT = PIVOT_W + 1;
   localparam int CHECK_W = 6;
-  localparam int GATHER_DELAY = 2;
+  localparam int GATHER_DELAY = 3;
   localparam int SOL_DROP = MANT_W - SOL_MANT_W;
   localparam int SAT_SHIFT = 127;
   localparam int INIT_SAT_BITS = ACC_FRAC + 1;
@@ -111,7 +111,6 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
   acc_t                              diag_hat_r [MAX_UNKNOWNS];
   scale_t                            scale_r    [MAX_UNKNOWNS];
-  cmant_t                            row_buf_r  [MAX_UNKNOWNS];
   cfloat_t                           vec_r      [MAX_UNKNOWNS];
   rfloat_t                           recip_r    [MAX_UNKNOWNS];
   logic        [       NORM_W-1:0]   min_norm_r;
@@ -128,13 +127,30 @@ module tdv_solver_ctrl
   logic   stall;
   logic   issuing;
   logic   fire;
+  issue_t issue_r[GATHER_DELAY];
   logic   gap;
   issue_t issue;
   index_t term_first;
   index_t term_final;
   logic   single_zero;
 
-  assign stall = i_scale_valid && (i_scale_op == OP_COLUMN);
+  // A factor write waits while the store is read, for at most two cycles,
+  // so it never holds back an issue. The last flag is used at the gather stage only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  issue_t                  read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    main_read;
+  logic                    row_read;
+  logic                    write_req;
+  logic                    pend_r;
+  logic [RAM_ADDR_W-1:0]   pend_addr_r;
+  cmant_t                  pend_data_r;
+
+  assign read      = issue_r[0];
+  assign main_read = read.valid && !read.zero;
+  assign row_read  = fire && (issue.op == OP_COLUMN) && !single_zero;
+  assign write_req = (i_scale_valid && (i_scale_op == OP_COLUMN)) || pend_r;
+  assign stall     = write_req && !main_read && !row_read;
 
   always_comb begin
     issuing     = 1'b0;
@@ -179,7 +195,7 @@ module tdv_solver_ctrl
       term_first = term_r;
       term_final = term_r;
     end
-    fire        = issuing && !stall && !gap;
+    fire        = issuing && !gap;
     issue.valid = fire;
     issue.row   = row_r;
     issue.term  = term_r;
@@ -188,43 +204,36 @@ module tdv_solver_ctrl
     issue.zero  = single_zero;
   end
 
-  // Store addresses for the term being issued
+  // Store reads one cycle after issue. A column term also reads row j of L
+  // in its issue cycle, which the gap after every issue leaves free.
   always_comb begin
     o_m_rd_en   = 1'b0;
     o_m_rd_addr = '0;
     o_l_en      = 1'b0;
     o_l_wr      = 1'b0;
     o_l_addr    = '0;
-    o_l_wdata   = i_scale_fixed;
+    o_l_wdata   = pend_r ? pend_data_r : i_scale_fixed;
+    if (read.valid && read.op == OP_RHS) begin
+      o_m_rd_en   = 1'b1;
+      o_m_rd_addr = RAM_ADDR_W'(RHS_BASE) + RAM_ADDR_W'(read.row);
+    end else if (read.valid && read.op == OP_COLUMN) begin
+      o_m_rd_en   = read.first;
+      o_m_rd_addr = upper_base(read.row) + RAM_ADDR_W'(col_r);
+    end
     if (stall) begin
       o_l_en   = 1'b1;
       o_l_wr   = 1'b1;
-      o_l_addr = lower_base(i_scale_row) + RAM_ADDR_W'(col_r);
-    end else if (fire) begin
-      case (issue.op)
-        OP_RHS: begin
-          o_m_rd_en   = 1'b1;
-          o_m_rd_addr = RAM_ADDR_W'(RHS_BASE) + RAM_ADDR_W'(row_r);
-        end
-        OP_DIAG: begin
-          o_l_en   = !single_zero;
-          o_l_addr = lower_base(col_r) + RAM_ADDR_W'(term_r);
-        end
-        OP_COLUMN: begin
-          o_m_rd_en   = issue.first;
-          o_m_rd_addr = upper_base(row_r) + RAM_ADDR_W'(col_r);
-          o_l_en      = !single_zero;
-          o_l_addr    = lower_base(row_r) + RAM_ADDR_W'(term_r);
-        end
-        OP_FWD: begin
-          o_l_en   = !single_zero;
-          o_l_addr = lower_base(row_r) + RAM_ADDR_W'(term_r);
-        end
-        default: begin
-          o_l_en   = !single_zero;
-          o_l_addr = lower_base(term_r) + RAM_ADDR_W'(row_r);
-        end
+      o_l_addr = pend_r ? pend_addr_r : lower_base(i_scale_row) + RAM_ADDR_W'(col_r);
+    end else if (main_read) begin
+      o_l_en = 1'b1;
+      case (read.op)
+        OP_DIAG: o_l_addr = lower_base(col_r) + RAM_ADDR_W'(read.term);
+        OP_BACK: o_l_addr = lower_base(read.term) + RAM_ADDR_W'(read.row);
+        default: o_l_addr = lower_base(read.row) + RAM_ADDR_W'(read.term);
       endcase
+    end else if (row_read) begin
+      o_l_en   = 1'b1;
+      o_l_addr = lower_base(col_r) + RAM_ADDR_W'(term_r);
     end
   end
 
@@ -399,6 +408,22 @@ module tdv_solver_ctrl
 
   assign gap = (gap_count_r != '0);
 
+  // Factor write held while the store is read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= 1'b0;
+    end else begin
+      pend_r <= write_req && !stall;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_scale_valid && !stall) begin
+      pend_addr_r <= lower_base(i_scale_row) + RAM_ADDR_W'(col_r);
+      pend_data_r <= i_scale_fixed;
+    end
+  end
+
   // Dot products in flight, from their last term to their result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -440,15 +465,13 @@ module tdv_solver_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Operand fetch, one cycle after issue
+  // Operand fetch, two cycles after issue
   // ---------------------------------------------------------------------------
   // The flop arrays are read through registered one-hot selects and their
   // data registered, so no index register drives the wide read muxes. A read
   // here sees every array write that a drain wait has ordered before it.
-  issue_t  issue_r[GATHER_DELAY];
   select_t fetch_row_sel_r;
   select_t fetch_term_sel_r;
-  select_t gather_term_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -460,9 +483,8 @@ module tdv_solver_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    fetch_row_sel_r   <= one_hot(row_r);
-    fetch_term_sel_r  <= one_hot(term_r);
-    gather_term_sel_r <= fetch_term_sel_r;
+    fetch_row_sel_r  <= one_hot(read.row);
+    fetch_term_sel_r <= one_hot(read.term);
   end
 
   // The exponent of a zero element is EXP_MIN, so the difference is taken
@@ -477,20 +499,17 @@ module tdv_solver_ctrl
 
   cfloat_t fetch_row_vec;
   cfloat_t fetch_term_vec;
-  cmant_t  fetch_buf;
   rfloat_t fetch_recip;
   scale_t  fetch_scale;
 
   always_comb begin
     fetch_row_vec  = '0;
     fetch_term_vec = '0;
-    fetch_buf      = '0;
     fetch_recip    = '0;
     fetch_scale    = '0;
     for (int index = 0; index < MAX_UNKNOWNS; index++) begin
       fetch_row_vec  |= vec_r[index] & {$bits(cfloat_t){fetch_row_sel_r[index]}};
       fetch_term_vec |= vec_r[index] & {$bits(cfloat_t){fetch_term_sel_r[index]}};
-      fetch_buf      |= row_buf_r[index] & {$bits(cmant_t){fetch_term_sel_r[index]}};
       fetch_recip    |= recip_r[index] & {$bits(rfloat_t){fetch_row_sel_r[index]}};
       fetch_scale    |= scale_r[index] & $signed({SCALE_W{fetch_row_sel_r[index]}});
     end
@@ -498,7 +517,6 @@ module tdv_solver_ctrl
 
   cmant_t             fetch_row_mant_r;
   cmant_t             fetch_term_mant_r;
-  cmant_t             fetch_buf_r;
   rfloat_t            fetch_recip_r;
   scale_t             fetch_scale_r;
   logic [SHIFT_W-1:0] fetch_row_shift_r;
@@ -508,7 +526,6 @@ module tdv_solver_ctrl
   always_ff @(posedge i_clk) begin
     fetch_row_mant_r   <= fetch_row_vec.mant;
     fetch_term_mant_r  <= fetch_term_vec.mant;
-    fetch_buf_r        <= fetch_buf;
     fetch_recip_r      <= fetch_recip;
     fetch_scale_r      <= fetch_scale;
     fetch_row_shift_r  <= saturate_shift(row_exp_r, fetch_row_vec.exp);
@@ -539,7 +556,7 @@ module tdv_solver_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Operand gather, two cycles after issue with the store data
+  // Operand gather, three cycles after issue with the store data
   // ---------------------------------------------------------------------------
   // m(j, i) as a scaled entry of the lower triangle, saturated at +-2 because
   // only an indefinite matrix reaches that far
@@ -571,6 +588,15 @@ module tdv_solver_ctrl
 
   assign gather = issue_r[GATHER_DELAY-1];
 
+  // Row j of L, read in the issue cycle of a column term
+  cmant_t l_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue_r[GATHER_DELAY-2].valid && issue_r[GATHER_DELAY-2].op == OP_COLUMN) begin
+      l_row_r <= i_l_rdata;
+    end
+  end
+
   always_comb begin
     logic signed [GRAM_W-1:0] conj_q;
     // Negating the most negative mantissa wraps, so it is held one step in.
@@ -599,7 +625,7 @@ module tdv_solver_ctrl
         gather_tag.scale  = UNIT_SCALE;
       end
       OP_COLUMN: begin
-        gather_b          = fetch_buf_r;
+        gather_b          = l_row_r;
         gather_tag.conj_b = 1'b1;
         gather_init.i     = scale_entry(i_m_rd_data.i, fetch_entry_left_r);
         gather_init.q     = scale_entry(conj_q, fetch_entry_left_r);
@@ -651,11 +677,6 @@ module tdv_solver_ctrl
     if (i_prep_wr_valid) begin
       diag_hat_r[i_prep_wr_index] <= i_prep_wr_diag;
       scale_r[i_prep_wr_index]    <= i_prep_wr_scale;
-    end
-    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
-      if (gather.valid && gather.op == OP_DIAG && !gather.zero && gather_term_sel_r[index]) begin
-        row_buf_r[index] <= i_l_rdata;
-      end
     end
     if (i_scale_valid && i_scale_op != OP_COLUMN) begin
       vec_r[i_scale_row] <= i_scale_float;
@@ -868,8 +889,13 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // A factor write and a read never meet on the one-port store.
-  a_no_issue_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> !fire);
+  a_write_within_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r && $past(pend_r)) |-> stall);
+  a_no_issue_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) main_read |-> !fire);
+  a_one_pending_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_r |-> !(i_scale_valid && i_scale_op == OP_COLUMN));
   a_write_in_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> (state_r == ST_COLUMN || state_r == ST_DRAIN));
   a_outstanding_bounded :
