@@ -550,8 +550,9 @@ The factor is left-looking. For column j, the solver reads row j of L to form
 the pivot ``a'_jj - sum |L_jk|^2``. After the pivot's reciprocal square root
 it streams ``a'_ij - sum L_ik conj(L_jk)`` for every row below and scales
 each by ``1/L_jj``. Each term of that stream reads ``L_jk`` from the factor
-store in its issue cycle and ``L_ik`` in the next cycle. A write of L waits
-while the store is read, for at most two cycles, and never delays an issue.
+store in its issue cycle and ``L_ik`` in the next cycle. A write of L is
+registered and then waits while the store is read, for at most two cycles, so
+it never delays an issue.
 Column j + 1 starts when the column's last write is done. The forward substitution runs row by row, and so
 does the back substitution, which reads L by columns.
 

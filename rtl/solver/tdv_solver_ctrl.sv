@@ -134,8 +134,9 @@ module tdv_solver_ctrl
   index_t term_final;
   logic   single_zero;
 
-  // A factor write waits while the store is read, for at most two cycles,
-  // so it never holds back an issue. The last flag is used at the gather stage only.
+  // A factor write is registered and then waits while the store is read, for
+  // at most two cycles, so it never holds back an issue. The last flag of the
+  // read stage is used at the gather stage only.
   /* verilator lint_off UNUSEDSIGNAL */
   issue_t                  read;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -149,8 +150,8 @@ module tdv_solver_ctrl
   assign read      = issue_r[0];
   assign main_read = read.valid && !read.zero;
   assign row_read  = fire && (issue.op == OP_COLUMN) && !single_zero;
-  assign write_req = (i_scale_valid && (i_scale_op == OP_COLUMN)) || pend_r;
-  assign stall     = write_req && !main_read && !row_read;
+  assign write_req = i_scale_valid && (i_scale_op == OP_COLUMN);
+  assign stall     = pend_r && !main_read && !row_read;
 
   always_comb begin
     issuing     = 1'b0;
@@ -212,7 +213,7 @@ module tdv_solver_ctrl
     o_l_en      = 1'b0;
     o_l_wr      = 1'b0;
     o_l_addr    = '0;
-    o_l_wdata   = pend_r ? pend_data_r : i_scale_fixed;
+    o_l_wdata   = pend_data_r;
     if (read.valid && read.op == OP_RHS) begin
       o_m_rd_en   = 1'b1;
       o_m_rd_addr = RAM_ADDR_W'(RHS_BASE) + RAM_ADDR_W'(read.row);
@@ -223,7 +224,7 @@ module tdv_solver_ctrl
     if (stall) begin
       o_l_en   = 1'b1;
       o_l_wr   = 1'b1;
-      o_l_addr = pend_r ? pend_addr_r : lower_base(i_scale_row) + RAM_ADDR_W'(col_r);
+      o_l_addr = pend_addr_r;
     end else if (main_read) begin
       o_l_en = 1'b1;
       case (read.op)
@@ -413,12 +414,12 @@ module tdv_solver_ctrl
     if (!i_rst_n) begin
       pend_r <= 1'b0;
     end else begin
-      pend_r <= write_req && !stall;
+      pend_r <= write_req || (pend_r && !stall);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_scale_valid && !stall) begin
+    if (write_req) begin
       pend_addr_r <= lower_base(i_scale_row) + RAM_ADDR_W'(col_r);
       pend_data_r <= i_scale_fixed;
     end
@@ -889,13 +890,13 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // A factor write and a read never meet on the one-port store.
-  a_write_within_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r && $past(pend_r)) |-> stall);
+  a_write_within_three :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pend_r && $past(pend_r) && $past(pend_r, 2)) |-> stall);
   a_no_issue_on_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) main_read |-> !fire);
   a_one_pending_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pend_r |-> !(i_scale_valid && i_scale_op == OP_COLUMN));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_req |-> !pend_r || stall);
   a_write_in_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> (state_r == ST_COLUMN || state_r == ST_DRAIN));
   a_outstanding_bounded :

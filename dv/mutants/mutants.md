@@ -103,7 +103,7 @@ The mutants are listed in the following table.
 | M46 | regress | rtl/regress/tdv_regress.sv:367 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
 | M47 | regress | rtl/regress/tdv_regress_sched.sv:66 | control | invert condition | `if (result.rhs) begin` | `if (!(result.rhs)) begin` | dv/unit/regress/run.sh | killed by assertion `a_upper_triangle` |
 | M48 | regress | rtl/regress/tdv_regress_gain.sv:301 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh | killed by `hin_64` (error 424 times the bound) |
-| M49 | solver | rtl/solver/tdv_solver_ctrl.sv:251 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
-| M51 | solver | rtl/solver/tdv_solver_ctrl.sv:181 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
+| M49 | solver | rtl/solver/tdv_solver_ctrl.sv:252 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
+| M51 | solver | rtl/solver/tdv_solver_ctrl.sv:182 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (G sign) |
-| M53 | solver | rtl/solver/tdv_solver_ctrl.sv:494 | datapath | swap + and - | `amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);` | `amount = (EXP_W + 1)'(high) + (EXP_W + 1)'(low);` | dv/unit/solver/run.sh | killed by `sweep_000` |
+| M53 | solver | rtl/solver/tdv_solver_ctrl.sv:495 | datapath | swap + and - | `amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);` | `amount = (EXP_W + 1)'(high) + (EXP_W + 1)'(low);` | dv/unit/solver/run.sh | killed by `sweep_000` |
