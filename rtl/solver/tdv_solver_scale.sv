@@ -4,21 +4,21 @@
 module tdv_solver_scale
   import tdv_solver_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_valid,
-    input  cacc_t     i_sum,
-    input  exp_t      i_exp,
-    input  rfloat_t   i_scale,
-    input  dest_t     i_dest,
-    output logic      o_valid,
-    output dest_t     o_dest,
-    output cmant_t    o_fixed,
-    output cfloat_t   o_float,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_valid,
+    input  cacc_t                        i_sum,
+    input  exp_t                         i_exp,
+    input  rfloat_t                      i_scale,
+    input  dest_t                        i_dest,
+    output logic                         o_valid,
+    output dest_t                        o_dest,
+    output cmant_t                       o_fixed,
+    output cfloat_t                      o_float,
     // Shared multiplier
-    output logic      o_mult_start,
-    output logic signed [MULT_IN_W-1:0] o_mult_a,
-    output logic signed [MULT_IN_W-1:0] o_mult_b,
+    output logic                         o_mult_start,
+    output logic signed [ MULT_IN_W-1:0] o_mult_a,
+    output logic signed [ MULT_IN_W-1:0] o_mult_b,
     input  logic signed [MULT_OUT_W-1:0] i_mult_product
 );
 
@@ -30,16 +30,30 @@ module tdv_solver_scale
 
   typedef logic signed [MULT_OUT_W-1:0] product_t;
 
-  // Redundant sign bits above the leading significant bit
-  function automatic logic [LZ_W-1:0] sign_run(input logic signed [MULT_OUT_W-1:0] value, input int width);
-    logic [LZ_W-1:0] count;
-    logic            done;
+  // Redundant sign bits above the leading significant bit. The bits that
+  // differ from the sign sit at the top of a wider word above a stop bit, and
+  // the count is found by halving, so it takes seven select levels instead of
+  // a chain the length of the word.
+  localparam int SEARCH_W = 2 ** LZ_W;
+
+  function automatic logic [LZ_W-1:0] sign_run(input logic signed [MULT_OUT_W-1:0] value,
+                                               input int width);
+    logic [SEARCH_W-1:0] search;
+    logic [SEARCH_W-1:0] top;
+    logic [    LZ_W-1:0] count;
+    search = '0;
+    for (int bit_index = 0; bit_index < MULT_OUT_W - 1; bit_index++) begin
+      if (bit_index < width - 1) begin
+        search[SEARCH_W-width+1+bit_index] = value[bit_index] ^ value[width-1];
+      end
+    end
+    search[SEARCH_W-width] = 1'b1;
     count = '0;
-    done  = 1'b0;
-    for (int bit_index = MULT_OUT_W - 2; bit_index >= 0; bit_index--) begin
-      if (bit_index < width - 1 && !done) begin
-        if (value[bit_index] == value[width-1]) count = count + 1'b1;
-        else done = 1'b1;
+    for (int level = LZ_W - 1; level >= 0; level--) begin
+      top = ~({SEARCH_W{1'b1}} >> (2 ** level));
+      if ((search & top) == '0) begin
+        count[level] = 1'b1;
+        search       = search << (2 ** level);
       end
     end
     return count;
@@ -52,12 +66,12 @@ module tdv_solver_scale
   // ---------------------------------------------------------------------------
   // Normalize: count
   // ---------------------------------------------------------------------------
-  logic            count_valid_r;
-  dest_t           count_dest_r;
-  exp_t            count_exp_r;
-  rfloat_t         count_scale_r;
-  cacc_t           count_sum_r;
-  logic [LZ_W-1:0] count_lz_r;
+  logic               count_valid_r;
+  dest_t              count_dest_r;
+  exp_t               count_exp_r;
+  rfloat_t            count_scale_r;
+  cacc_t              count_sum_r;
+  logic    [LZ_W-1:0] count_lz_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -68,22 +82,24 @@ module tdv_solver_scale
   end
 
   always_ff @(posedge i_clk) begin
-    count_dest_r  <= i_dest;
-    count_exp_r   <= i_exp;
+    count_dest_r <= i_dest;
+    count_exp_r <= i_exp;
     count_scale_r <= i_scale;
     count_sum_r <= i_sum;
-    count_lz_r  <= min_run(sign_run(MULT_OUT_W'(i_sum.i), ACC_W), sign_run(MULT_OUT_W'(i_sum.q), ACC_W));
+    count_lz_r <= min_run(
+        sign_run(MULT_OUT_W'(i_sum.i), ACC_W), sign_run(MULT_OUT_W'(i_sum.q), ACC_W)
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Normalize: shift
   // ---------------------------------------------------------------------------
-  logic      norm_valid_r;
-  dest_t     norm_dest_r;
+  logic                      norm_valid_r;
+  dest_t                     norm_dest_r;
   logic signed [RMANT_W-1:0] norm_rmant_r;
-  cmant_t    norm_mant_r;
-  exp_t      norm_exp_r;
-  logic      norm_zero_r;
+  cmant_t                    norm_mant_r;
+  exp_t                      norm_exp_r;
+  logic                      norm_zero_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,13 +112,13 @@ module tdv_solver_scale
   // Held until the imaginary part has started
   always_ff @(posedge i_clk) begin
     if (count_valid_r) begin
-      norm_dest_r   <= count_dest_r;
-      norm_rmant_r  <= count_scale_r.mant;
+      norm_dest_r <= count_dest_r;
+      norm_rmant_r <= count_scale_r.mant;
       norm_mant_r.i <= MANT_W'((count_sum_r.i <<< count_lz_r) >>> (ACC_W - MANT_W));
       norm_mant_r.q <= MANT_W'((count_sum_r.q <<< count_lz_r) >>> (ACC_W - MANT_W));
       norm_exp_r    <= count_exp_r + exp_t'(ACC_W - MANT_W - ACC_FRAC + MANT_FRAC)
                        - exp_t'(count_lz_r) + count_scale_r.exp;
-      norm_zero_r   <= (count_sum_r.i == '0) && (count_sum_r.q == '0);
+      norm_zero_r <= (count_sum_r.i == '0) && (count_sum_r.q == '0);
     end
   end
 
@@ -112,7 +128,7 @@ module tdv_solver_scale
   // Results are at least four cycles apart. The shared multiplier takes two
   // cycles a product, so the real part starts first and the imaginary part
   // two cycles later, from the same held registers.
-  logic     second_r[PART_GAP];
+  logic     second_r [PART_GAP];
   product_t prod_i_r;
 
   always_ff @(posedge i_clk) begin
@@ -156,13 +172,13 @@ module tdv_solver_scale
   // ---------------------------------------------------------------------------
   // Output: count
   // ---------------------------------------------------------------------------
-  logic            post_valid_r;
-  dest_t           post_tag_r;
-  product_t        post_i_r;
-  product_t        post_q_r;
-  exp_t            post_exp_r;
-  logic            post_zero_r;
-  logic [LZ_W-1:0] post_lz_r;
+  logic                post_valid_r;
+  dest_t               post_tag_r;
+  product_t            post_i_r;
+  product_t            post_q_r;
+  exp_t                post_exp_r;
+  logic                post_zero_r;
+  logic     [LZ_W-1:0] post_lz_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -246,8 +262,8 @@ module tdv_solver_scale
   end
 
   always_ff @(posedge i_clk) begin
-    shift_tag_r     <= post_tag_r;
-    shift_zero_r    <= post_zero_r;
+    shift_tag_r <= post_tag_r;
+    shift_zero_r <= post_zero_r;
     shift_exp_r     <= post_exp_r + exp_t'(MULT_OUT_W - MANT_W - 2 * MANT_FRAC + MANT_FRAC)
                        - exp_t'(post_lz_r);
     shift_fixed_i_r <= shift_fixed(post_i_r, post_exp_r);
@@ -256,10 +272,10 @@ module tdv_solver_scale
     shift_float_q_r <= shift_float(post_q_r, post_lz_r);
   end
 
-  logic      out_valid_r;
-  dest_t     out_tag_r;
-  cmant_t    out_fixed_r;
-  cfloat_t   out_float_r;
+  logic    out_valid_r;
+  dest_t   out_tag_r;
+  cmant_t  out_fixed_r;
+  cfloat_t out_float_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,9 +288,9 @@ module tdv_solver_scale
   always_ff @(posedge i_clk) begin
     out_tag_r <= shift_tag_r;
     if (shift_zero_r) begin
-      out_fixed_r        <= '0;
-      out_float_r.mant   <= '0;
-      out_float_r.exp    <= EXP_MIN;
+      out_fixed_r      <= '0;
+      out_float_r.mant <= '0;
+      out_float_r.exp  <= EXP_MIN;
     end else begin
       out_fixed_r.i      <= round_fixed(shift_fixed_i_r);
       out_fixed_r.q      <= round_fixed(shift_fixed_q_r);
