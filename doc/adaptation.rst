@@ -530,8 +530,8 @@ The expected column assumes that rounding errors add as a random walk, so
 (n + 1) becomes sqrt(n + 1). Each real product is truncated on its own when
 it is shifted to the row exponent, so a part of one term takes two
 truncations of 2^-56 relative to that exponent, far below the rounding unit
-of the format. The worst case is a bound that real matrices do
-not reach, and the sweep of section 4.7 measures the margin.
+of the format. The worst case is a bound that real matrices do not reach, and
+the sweep of section 4.7 measures the margin.
 
 4.5 Storage and schedule
 ------------------------
@@ -552,9 +552,9 @@ it streams ``a'_ij - sum L_ik conj(L_jk)`` for every row below and scales
 each by ``1/L_jj``. Each term of that stream reads ``L_jk`` from the factor
 store in its issue cycle and ``L_ik`` in the next cycle. A write of L is
 registered and then waits while the store is read, for at most two cycles, so
-it never delays an issue.
-Column j + 1 starts when the column's last write is done. The forward substitution runs row by row, and so
-does the back substitution, which reads L by columns.
+it never delays an issue. Column j + 1 starts when the column's last write is
+done. The forward substitution runs row by row, and so does the back
+substitution, which reads L by columns.
 
 The solver contains two multipliers, listed in the table below. Both are
 built from 22 x 22-bit signed partial products (the lower 21-bit pieces
