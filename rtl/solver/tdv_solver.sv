@@ -15,6 +15,7 @@ module tdv_solver
     input  cgram_t                   i_load_data,
     // Solve
     input  logic                     i_start,
+    input  logic                     i_abort,
     input  logic [UNKNOWN_CNT_W-1:0] i_size,
     input  logic [     LAMBDA_W-1:0] i_lambda,
     input  logic [     LAMBDA_W-1:0] i_epsilon,
@@ -74,6 +75,7 @@ module tdv_solver
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (i_start),
+      .i_abort         (i_abort),
       .i_size          (i_size),
       .i_pivot_min     (i_pivot_min),
       .o_busy          (busy),
@@ -116,6 +118,12 @@ module tdv_solver
 
   assign o_busy = busy;
 
+  // An abort clears the arithmetic units through their synchronous reset,
+  // so no result of the aborted solve reaches the control afterwards.
+  logic arith_rst_n;
+
+  assign arith_rst_n = i_rst_n && !(i_abort && busy);
+
   // ---------------------------------------------------------------------------
   // Diagonal copy for the Tikhonov term
   // ---------------------------------------------------------------------------
@@ -134,7 +142,7 @@ module tdv_solver
 
   tdv_solver_prep u_prep (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (arith_rst_n),
       .i_start   (prep_start),
       .i_size    (i_size),
       .i_lambda  (i_lambda),
@@ -251,7 +259,7 @@ module tdv_solver
   // ---------------------------------------------------------------------------
   tdv_solver_mac u_mac (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(arith_rst_n),
       .i_valid(mac_in_valid),
       .i_a    (mac_a),
       .i_b    (mac_b),
@@ -264,7 +272,7 @@ module tdv_solver
 
   tdv_solver_rsqrt u_rsqrt (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (arith_rst_n),
       .i_valid   (mac_out_valid && mac_out_tag.op == OP_DIAG),
       .i_value   (mac_sum.i),
       .o_valid   (pivot_valid),
@@ -281,7 +289,7 @@ module tdv_solver
 
   tdv_solver_scale u_scale (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(arith_rst_n),
       .i_valid(mac_out_valid && mac_out_tag.op != OP_DIAG),
       .i_sum  (mac_sum),
       .i_exp  (mac_out_tag.exp),

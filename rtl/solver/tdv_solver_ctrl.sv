@@ -8,6 +8,7 @@ module tdv_solver_ctrl
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_start,
+    input  logic                            i_abort,
     input  logic        [UNKNOWN_CNT_W-1:0] i_size,
     input  logic        [      PIVOT_W-1:0] i_pivot_min,
     output logic                            o_busy,
@@ -248,6 +249,9 @@ module tdv_solver_ctrl
       reject_r     <= 1'b0;
       done_r       <= 1'b0;
       check_count_r <= '0;
+    end else if (i_abort) begin
+      state_r <= ST_IDLE;
+      done_r  <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
@@ -395,7 +399,7 @@ module tdv_solver_ctrl
 
   // Dot products in flight, from their last term to their result
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       outstanding_r <= '0;
     end else begin
       outstanding_r <= outstanding_r + OUTSTANDING_W'(fire && issue.last)
@@ -445,7 +449,7 @@ module tdv_solver_ctrl
   select_t gather_term_sel_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       for (int stage = 0; stage < GATHER_DELAY; stage++) issue_r[stage] <= '0;
     end else begin
       issue_r[0] <= issue;
@@ -618,7 +622,7 @@ module tdv_solver_ctrl
   term_tag_t mac_tag_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       mac_valid_r <= 1'b0;
     end else begin
       mac_valid_r <= gather.valid;
@@ -726,7 +730,7 @@ module tdv_solver_ctrl
   // x_j = (i + j q) 2^(exp - 38 - e_j), rounded to the 32-bit mantissas of the
   // solution format. Unknowns past the problem size are cleared.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       commit_valid_r <= 1'b0;
     end else begin
       commit_valid_r <= (state_r == ST_COMMIT);
@@ -778,7 +782,7 @@ module tdv_solver_ctrl
   cmant_t             round_mant_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       round_valid_r <= 1'b0;
       shift_valid_r <= 1'b0;
     end else begin
@@ -855,7 +859,7 @@ module tdv_solver_ctrl
   assign o_busy       = (state_r != ST_IDLE);
   assign o_done       = done_r;
   assign o_reject     = reject_r;
-  assign o_prep_start = (state_r == ST_IDLE) && i_start && size_ok;
+  assign o_prep_start = (state_r == ST_IDLE) && i_start && !i_abort && size_ok;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -875,6 +879,8 @@ module tdv_solver_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pivot_valid |-> (state_r == ST_PIVOT));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_abort_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_busy && !o_done);
   a_substitution_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (fire && (issue.op == OP_FWD || issue.op == OP_BACK)) |-> (row_exp_r > run_max_r));

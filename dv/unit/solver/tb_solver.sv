@@ -27,6 +27,7 @@ module tb_solver;
   logic [UNKNOWN_IDX_W-1:0] load_col;
   cgram_t                   load_data;
   logic                     start;
+  logic                     abort;
   logic [UNKNOWN_CNT_W-1:0] size;
   logic [     LAMBDA_W-1:0] lambda;
   logic [     LAMBDA_W-1:0] epsilon;
@@ -46,6 +47,7 @@ module tb_solver;
       .i_load_col (load_col),
       .i_load_data(load_data),
       .i_start    (start),
+      .i_abort    (abort),
       .i_size     (size),
       .i_lambda   (lambda),
       .i_epsilon  (epsilon),
@@ -88,6 +90,7 @@ module tb_solver;
     load_col  <= '0;
     load_data <= '0;
     start     <= 1'b0;
+    abort     <= 1'b0;
   endtask
 
   task automatic load_entry(input int rhs, input int row, input int col, input longint re, input longint im);
@@ -124,6 +127,64 @@ module tb_solver;
     start     <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+  endtask
+
+
+  // Abort at a point that moves from case to case, then check the abort
+  // contract: idle within 16 cycles, no done afterwards, and a start in the
+  // first cycle after busy falls solves normally.
+  localparam int ABORT_LIMIT = 16;
+  localparam int ABORT_QUIET = 200;
+  localparam int ABORT_POINTS[8] = '{1, 2, 3, 12, 40, 150, 700, 4000};
+  int aborts_done = 0;
+
+  task automatic abort_mid_solve(input int which, input int n, input int lam, input int eps,
+                                 input int pivot);
+    int waited;
+    // A solve that ends before the abort point is simply run again
+    repeat (ABORT_POINTS[which % 8]) @(posedge clk);
+    #1;
+    if (!busy) begin
+      repeat (2) @(posedge clk);
+      pulse_start(n, lam, eps, pivot);
+      return;
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort  <= 1'b0;
+    waited = 0;
+    while (busy && waited < ABORT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (busy) begin
+      $display("FAIL abort: busy %0d cycles after the abort", ABORT_LIMIT);
+      errors++;
+    end
+    for (int quiet = 0; quiet < ((which % 2 == 0) ? ABORT_QUIET : 0); quiet++) begin
+      if (done || busy) begin
+        $display("FAIL abort: done or busy %0d cycles after the abort", quiet + waited);
+        errors++;
+        break;
+      end
+      // An abort while idle changes nothing, and wins over a start
+      if (quiet == 2) begin
+        abort <= 1'b1;
+        start <= 1'b1;
+        @(posedge clk);
+        abort <= 1'b0;
+        start <= 1'b0;
+        #1;
+        if (busy) begin
+          $display("FAIL abort: a start beside an abort was taken");
+          errors++;
+        end
+      end else begin
+        @(posedge clk);
+      end
+    end
+    aborts_done++;
+    pulse_start(n, lam, eps, pivot);
   endtask
 
   task automatic read_solution(input int index);
@@ -200,6 +261,8 @@ module tb_solver;
         pulse_start(n, lam, eps, pivot);
         #1;
         cleared = (sol == '0) ? 1 : 0;
+      end else if (index % 3 == 1) begin
+        abort_mid_solve(index / 3, n, lam, eps, pivot);
       end
 
       wait_done(cycles, rejected);
@@ -208,7 +271,12 @@ module tb_solver;
     end
 
     $fclose(results_file);
-    if (errors == 0) $display("PASS simulation: %0d cases run", case_count);
+    if (aborts_done == 0) begin
+      $display("FAIL abort: no solve was aborted");
+      errors++;
+    end
+    if (errors == 0) $display("PASS simulation: %0d cases run, %0d aborted and solved again",
+                              case_count, aborts_done);
     else $display("FAIL simulation: %0d protocol errors", errors);
     $finish;
   end
