@@ -8,6 +8,7 @@ module tdv_obs_align
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_abort,
     input  csample_t                        i_tap_x,
     input  csample_t                        i_tap_u,
     input  logic                            i_tap_valid,
@@ -67,11 +68,21 @@ module tdv_obs_align
   logic                         stream_start;
   stream_mode_e                 stream_mode;
 
-  assign capture_start = (state_r == ALIGN_IDLE) && i_capture_start;
-  assign replay_start = (state_r == ALIGN_IDLE) && !i_capture_start && i_replay_start && accepted_r;
+  assign capture_start = (state_r == ALIGN_IDLE) && i_capture_start && !i_abort;
+  assign replay_start = (state_r == ALIGN_IDLE) && !i_capture_start && i_replay_start && accepted_r &&
+      !i_abort;
+
+  // An abort clears the engines through their reset, and the capture must be
+  // taken again before the next replay.
+  logic engine_rst_n;
+
+  assign engine_rst_n = i_rst_n && !(i_abort && o_busy);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      state_r    <= ALIGN_IDLE;
+      accepted_r <= 1'b0;
+    end else if (i_abort && o_busy) begin
       state_r    <= ALIGN_IDLE;
       accepted_r <= 1'b0;
     end else begin
@@ -148,7 +159,7 @@ module tdv_obs_align
 
   tdv_align_capture u_capture (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (engine_rst_n),
       .i_start     (capture_start),
       .i_cfg       (i_cfg),
       .i_tap_x     (i_tap_x),
@@ -187,7 +198,7 @@ module tdv_obs_align
 
   tdv_align_corr u_corr (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (engine_rst_n),
       .i_start      (state_r == ALIGN_CAPTURE && capture_done && capture_cause == '0),
       .i_corr_len   (corr_len_r),
       .o_u_rd       (corr_u_rd),
@@ -209,7 +220,7 @@ module tdv_obs_align
 
   tdv_align_fit u_fit (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (engine_rst_n),
       .i_start      (state_r == ALIGN_CORRELATE && corr_done),
       .i_delay      (delay),
       .i_mag2_before(mag2_before),
@@ -239,7 +250,7 @@ module tdv_obs_align
 
   tdv_align_stream u_stream (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (engine_rst_n),
       .i_start       (stream_start),
       .i_mode        (stream_mode),
       .i_cap_len     (cap_len_r),
@@ -266,7 +277,7 @@ module tdv_obs_align
 
   tdv_align_gain u_gain (
       .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n  (engine_rst_n),
       .i_start  (state_r == ALIGN_GAIN_PASS && stream_done),
       .i_num_i  (num_i),
       .i_num_q  (num_q),
@@ -388,6 +399,8 @@ module tdv_obs_align
     if (!i_rst_n) begin
       result_r <= '0;
       done_r   <= 1'b0;
+    end else if (i_abort && o_busy) begin
+      done_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
       if (capture_start) begin

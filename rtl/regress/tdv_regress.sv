@@ -9,6 +9,7 @@ module tdv_regress
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_start,
+    input  logic                            i_abort,
     input  problem_e                        i_problem,
     input  dpd_bank_t                       i_work,
     input  logic        [    CAP_LEN_W-1:0] i_cap_len,
@@ -87,11 +88,16 @@ module tdv_regress
     endcase
   end
 
+  // An abort clears the pipelines behind the control through their reset
+  logic engine_rst_n;
+
+  assign engine_rst_n = i_rst_n && !(i_abort && o_busy);
+
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (i_start) begin
+        if (i_start && !i_abort) begin
           state_nxt = ST_REQUEST;
         end
       end
@@ -139,10 +145,10 @@ module tdv_regress
       size_r      <= '0;
       reject_r    <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      state_r <= i_abort ? ST_IDLE : state_nxt;
       case (state_r)
         ST_IDLE: begin
-          if (i_start) begin
+          if (i_start && !i_abort) begin
             problem_r <= i_problem;
             cap_len_r <= i_cap_len;
             scan_r    <= 1'b1;
@@ -191,7 +197,7 @@ module tdv_regress
       in_valid_r <= 1'b0;
       in_sum_r   <= 1'b0;
     end else begin
-      in_valid_r <= accept;
+      in_valid_r <= accept && !i_abort;
       in_sum_r   <= index_r >= CAP_LEN_W'(HISTORY);
     end
   end
@@ -209,7 +215,7 @@ module tdv_regress
 
   tdv_regress_inverse u_inverse (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
+      .i_rst_n (engine_rst_n),
       .i_valid (in_valid_r),
       .i_sum   (in_sum_r),
       .i_z     (in_z_r),
@@ -237,7 +243,7 @@ module tdv_regress
 
   tdv_regress_columns u_columns (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (engine_rst_n),
       .i_valid       (inv_valid),
       .i_sample      (inv_sample),
       .i_h_out       (i_work.h_out),
@@ -264,11 +270,11 @@ module tdv_regress
   logic [SHIFT_W-1:0] target_shift;
   logic               scan_clear;
 
-  assign scan_clear = (state_r == ST_IDLE) && i_start;
+  assign scan_clear = (state_r == ST_IDLE) && i_start && !i_abort;
 
   tdv_regress_scan u_scan (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (engine_rst_n),
       .i_clear         (scan_clear),
       .i_enable        (scan_r),
       .i_seg_valid     (inv_valid),
@@ -300,7 +306,7 @@ module tdv_regress
 
   tdv_regress_sched u_sched (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (engine_rst_n),
       .i_init        (scan_clear),
       .i_fill        (state_r == ST_SETUP),
       .i_slot        (slot_r),
@@ -323,7 +329,7 @@ module tdv_regress
 
   tdv_regress_accum u_accum (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(engine_rst_n),
       .i_clear(state_r == ST_REQUEST),
       .i_valid(col_valid),
       .i_sum(col_sum && !scan_r),
@@ -341,7 +347,7 @@ module tdv_regress
     if (!i_rst_n) begin
       o_load_en <= 1'b0;
     end else begin
-      o_load_en <= state_r == ST_UNLOAD && slots[slot_r].valid;
+      o_load_en <= state_r == ST_UNLOAD && slots[slot_r].valid && !i_abort;
     end
   end
 
@@ -367,7 +373,7 @@ module tdv_regress
     if (!i_rst_n) begin
       done_r <= 1'b0;
     end else begin
-      done_r <= state_r == ST_FINISH;
+      done_r <= state_r == ST_FINISH && !i_abort;
     end
   end
 

@@ -55,6 +55,7 @@ module tb_tdv_regress;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_start            (start),
+      .i_abort            (1'b0),
       .i_problem          (problem),
       .i_work             (work),
       .i_cap_len          (cap_len),
