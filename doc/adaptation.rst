@@ -738,17 +738,46 @@ check of step 3.
 5.6 Leaving adaptive mode
 -------------------------
 
-Leaving adaptive mode or writing ``STOP`` ends the sequence at the next step
-boundary. A bank write that has not completed is abandoned without a switch
-request, and ``ADAPT_STATUS`` keeps the unchecked flag so that software can
-judge or restore the bank in use.
+Writing ``STOP``, or a ``CTRL`` write that moves ``CTRL.DPD_MODE`` away from
+adaptive, ends a running sequence at once in every step. No later than 32
+clock cycles after the APB write completes, ``ADAPT_STATUS.BUSY`` reads zero
+and ``tdv_obs_align``, ``tdv_regress`` and ``tdv_solver`` are idle. The
+sequencer itself leaves its step in the cycle after the command, and the
+units follow within the 16 cycles of the abort contract (section 6.4).
 
-The wait of step 1, a capture not yet started and a switch or rollback not yet
-requested end at once. A capture, regression, solve, update or damping that
-has started runs to its end first. The bank write stops in the first cycle in
-which ``CTRL.DPD_MODE`` no longer selects adaptive or ``STOP`` completes, and
-no word is written in that cycle. A switch or rollback already requested waits
-for its switch-done, and its round is counted or its rollback reported.
+What the exit does depends on the step, as the table below shows.
+
+.. list-table:: Exit from each step
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Step
+     - Exit
+   * - ``SETTLE``, ``CAPTURE`` before its start, ``ROLLBACK`` or ``SWITCH``
+       before its request
+     - ends, and nothing is requested
+   * - ``CAPTURE`` running, ``CHECK``, ``KNOTS``, ``HOUT``, ``HIN``, ``DAMP``
+     - ends with a one-cycle abort pulse to the capture, regression and
+       solver units and to the sequencer's own comparison and update logic
+   * - ``WRITE``
+     - the bank write stops in the cycle of the command, and no word is
+       written in that cycle, and no switch is requested
+   * - ``ROLLBACK`` or ``SWITCH`` after its request
+     - ends, and the request stays with the DPD (below)
+
+An inner iteration checks for the halt before it starts another regression,
+so the rest of a problem is not run. The working coefficients of an ended
+round are discarded, because the next round copies the bank in use again.
+The bank in use is never written by an exit, and ``ADAPT_STATUS`` keeps the
+unchecked flag so that software can judge or restore the bank in use.
+
+A switch or rollback that was requested before the exit is finished when its
+switch-done arrives, whether or not a new sequence has started by then. A
+round switch then sets the unchecked flag, records the previous bank, counts
+the round and sets ``ROUND_DONE``. A rollback clears the flag and sets
+``ROLLBACK`` and, where its check failed, ``CHECK_FAILED``. While such a switch
+is outstanding, ``CAPTURE`` is ignored, and a ``START`` is taken but its step 1
+waits for the switch-done before the settling time begins.
 
 5.7 Switch timeout
 ------------------
@@ -758,7 +787,23 @@ When the DPD withdraws a switch request of the sequencer and sets
 The round count and previous bank are unchanged. The unchecked flag keeps the
 value it had before the request, so it is clear after a failed round switch and
 set after a failed rollback, where the bank in use is still unjudged. The
-written shadow bank has no stored E and P.
+written shadow bank has no stored E and P. A request left outstanding by an
+exit (section 5.6) ends the same way when it times out.
+
+5.8 Watchdog
+------------
+
+Each wait of the sequencer for a neighbouring unit (the capture unit becoming
+free, capture done, regression done and solve done) is bounded by 2^23 - 1 =
+8,388,607 clock cycles (115 ms). The bound is twice the largest allowed
+wait, the regression, for which up to 4,000,000 cycles a round are allowed.
+The other waits are far shorter, since a 16K capture with alignment is done
+within about 197,000 cycles (section 2.8) and a solve within 50,000. The count
+restarts with every step, so each problem is timed on its own.
+
+When a wait reaches the bound, the sequence ends as in section 5.6 with the
+abort pulse, and ``ADAPT_TIMEOUT`` (``STATUS`` bit 24) is set. No bank is
+written or switched, and the round count and unchecked flag keep their values.
 
 6 Unit Interfaces
 =================
@@ -823,6 +868,10 @@ The ports of ``tdv_obs_align`` are listed below. Types are those of
      - in
      - logic
      - start pulse, ignored while busy
+   * - ``i_abort``
+     - in
+     - logic
+     - abort pulse (section 6.4)
    * - ``o_busy``
      - out
      - logic
@@ -881,6 +930,9 @@ The ports of ``tdv_regress`` are listed below.
    * - ``i_start``
      - in
      - one-cycle start, taken while ``o_busy`` is low
+   * - ``i_abort``
+     - in
+     - abort pulse (section 6.4)
    * - ``i_problem``, ``i_work``
      - in
      - problem and working coefficients, held from start to done
@@ -949,6 +1001,9 @@ the table below.
    * - ``i_start``, ``i_size``
      - in
      - start pulse and number of unknowns
+   * - ``i_abort``
+     - in
+     - abort pulse (section 6.4)
    * - ``i_lambda``, ``i_epsilon``, ``i_pivot_min``
      - in
      - register settings, held from start to done
@@ -1001,6 +1056,9 @@ pulse from a register.
    * - ``o_capture_start``, ``i_capture_busy``, ``i_capture_done``, ``i_capture_result``
      - out, in
      - capture control of ``tdv_obs_align``
+   * - ``o_abort``
+     - out
+     - abort pulse to the capture, regression and solver units
    * - ``i_read_active``
      - in
      - a capture readback is in flight, so no capture starts
@@ -1021,4 +1079,22 @@ pulse from a register.
      - ``ADAPT_STATUS`` fields
    * - ``o_evt_*``
      - out
-     - events for ``STATUS`` bits 16 to 23
+     - events for ``STATUS`` bits 16 to 24
+
+6.4 Abort
+---------
+
+``tdv_obs_align``, ``tdv_regress`` and ``tdv_solver`` each take the one-cycle
+abort pulse of the sequencer on ``i_abort``. Every unit keeps the rules below.
+
+* Within 16 cycles of the pulse ``o_busy`` is low and the unit is idle.
+* After the pulse the unit issues no done, reject, load, replay request,
+  replay transfer or other output event until its next start.
+* A start in the first cycle after ``o_busy`` falls is taken normally.
+* A pulse while the unit is idle does nothing, and a pulse in the same cycle
+  as a start wins, so the start is ignored.
+
+An aborted capture leaves no result for replay, so a replay pass needs a new
+accepted capture, and ``o_result`` is not defined until the next capture ends.
+An aborted solve can leave the solution read port partly written, and the
+loaded matrix is kept.

@@ -724,6 +724,10 @@ event in the same cycle as a clearing write leaves the bit set.
    * - 23
      - ``CHECK_FAILED``
      - a new bank could not be judged within ``CHECK_REJECT_LIMIT`` captures
+   * - 24
+     - ``ADAPT_TIMEOUT``
+     - a capture, regression or solve of the sequencer did not end within the
+       watchdog bound
 
 7.4 TR statistics
 -----------------
@@ -998,7 +1002,7 @@ listed below.
      - ``STOP``
      - W1
      - 0
-     - Stop at the next step boundary
+     - End the sequence within 32 cycles
    * - ``ADAPT_CTRL``
      - 2
      - ``CAPTURE``

@@ -131,6 +131,8 @@
 #define TDV_STATUS_ADAPT_DONE_MASK             0x00400000u
 #define TDV_STATUS_CHECK_FAILED_SHIFT          23u
 #define TDV_STATUS_CHECK_FAILED_MASK           0x00800000u
+#define TDV_STATUS_ADAPT_TIMEOUT_SHIFT         24u
+#define TDV_STATUS_ADAPT_TIMEOUT_MASK          0x01000000u
 
 /* TR statistics fields */
 #define TDV_TR_STAT0_PASSES_SHIFT              0u

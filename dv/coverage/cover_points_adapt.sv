@@ -25,7 +25,9 @@ module tdv_cover_points_adapt
     input logic                      i_evt_round_done,
     input logic                      i_evt_rollback,
     input logic                      i_evt_adapt_done,
-    input logic                      i_evt_check_failed
+    input logic                      i_evt_check_failed,
+    input logic                      i_abort,
+    input logic                      i_evt_timeout
 );
 
   logic mid_round;
@@ -96,6 +98,16 @@ module tdv_cover_points_adapt
   c_adapt_switch_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_switch_timeout && i_busy && (i_step == STEP_SWITCH || i_step == STEP_ROLLBACK));
+  c_adapt_abort_capture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort && $past(i_step == STEP_CAPTURE));
+  c_adapt_abort_problem :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort && $past(i_step == STEP_KNOTS || i_step == STEP_HOUT || i_step == STEP_HIN));
+  c_adapt_round_after_exit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_round_done && !i_busy);
+  c_adapt_watchdog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_timeout);
   c_adapt_reset_mid_round :
   cover property (@(posedge i_clk) !i_rst_n && $past(i_rst_n && mid_round));
 
@@ -122,5 +134,7 @@ bind tdv_adapt tdv_cover_points_adapt u_cover_points_adapt (
     .i_evt_round_done   (o_evt_round_done),
     .i_evt_rollback     (o_evt_rollback),
     .i_evt_adapt_done   (o_evt_adapt_done),
-    .i_evt_check_failed (o_evt_check_failed)
+    .i_evt_check_failed (o_evt_check_failed),
+    .i_abort            (o_abort),
+    .i_evt_timeout      (o_evt_timeout)
 );

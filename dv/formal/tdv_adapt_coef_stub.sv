@@ -7,6 +7,7 @@ module tdv_adapt_coef
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_load,
@@ -45,6 +46,8 @@ module tdv_adapt_coef
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       age_r  <= '0;
+    end else if (i_abort) begin
+      busy_r <= 1'b0;
     end else if (i_update_start || i_damp_start) begin
       busy_r <= 1'b1;
       age_r  <= '0;
@@ -55,7 +58,7 @@ module tdv_adapt_coef
     end
   end
 
-  assign o_done    = busy_r && free_done;
+  assign o_done    = busy_r && free_done && !i_abort;
   assign o_sol_idx = free_idx;
   assign o_work    = free_work;
 

@@ -6,6 +6,7 @@ module tdv_adapt_compare
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                i_start,
@@ -34,6 +35,8 @@ module tdv_adapt_compare
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       age_r  <= '0;
+    end else if (i_abort) begin
+      busy_r <= 1'b0;
     end else if (i_start) begin
       busy_r <= 1'b1;
       age_r  <= '0;
@@ -44,7 +47,7 @@ module tdv_adapt_compare
     end
   end
 
-  assign o_done  = busy_r && free_done;
+  assign o_done  = busy_r && free_done && !i_abort;
   assign o_worse = free_worse;
 
 `ifdef FORMAL_BOUNDED

@@ -9,7 +9,9 @@ module tdv_adapt_formal
     parameter int RESPONSE   = 3,
     parameter int WORK_BOUND = 5,
     parameter int SINCE_W    = 10,
-    parameter int AGE_W      = 12
+    parameter int AGE_W      = 12,
+    parameter int WATCHDOG   = 4,
+    parameter int EXIT_LIMIT = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -125,6 +127,7 @@ module tdv_adapt_formal
   logic                            regress_busy_r;
   logic            [    AGE_W-1:0] regress_age_r;
   logic                            regress_done;
+  logic                            abort;
   logic                            solver_start;
   logic                            solver_busy_r;
   logic            [    AGE_W-1:0] solver_age_r;
@@ -154,7 +157,10 @@ module tdv_adapt_formal
       solver_age_r   <= '0;
       read_age_r     <= '0;
     end else begin
-      if (capture_start && !capture_busy_r) begin
+      // An aborted unit is idle in the next cycle and wins over a start
+      if (abort) begin
+        capture_busy_r <= 1'b0;
+      end else if (capture_start && !capture_busy_r) begin
         capture_busy_r <= 1'b1;
         capture_age_r  <= '0;
       end else if (capture_done) begin
@@ -164,7 +170,9 @@ module tdv_adapt_formal
         capture_age_r <= capture_age_r + 1'b1;
       end
 
-      if (regress_start) begin
+      if (abort) begin
+        regress_busy_r <= 1'b0;
+      end else if (regress_start) begin
         regress_busy_r <= 1'b1;
         regress_age_r  <= '0;
       end else if (regress_done) begin
@@ -173,7 +181,9 @@ module tdv_adapt_formal
         regress_age_r <= regress_age_r + 1'b1;
       end
 
-      if (solver_start) begin
+      if (abort) begin
+        solver_busy_r <= 1'b0;
+      end else if (solver_start) begin
         solver_busy_r <= 1'b1;
         solver_age_r  <= '0;
       end else if (solver_done) begin
@@ -210,8 +220,11 @@ module tdv_adapt_formal
   logic                            evt_rollback;
   logic                            evt_adapt_done;
   logic                            evt_check_failed;
+  logic                            evt_timeout;
 
-  tdv_adapt u_adapt (
+  tdv_adapt #(
+      .WATCHDOG_BITS(WATCHDOG)
+  ) u_adapt (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_cfg               (i_cfg),
@@ -237,6 +250,7 @@ module tdv_adapt_formal
       .i_capture_done      (capture_done),
       .i_capture_result    (result),
       .i_read_active       (i_read_active),
+      .o_abort             (abort),
       .o_regress_start     (regress_start),
       .o_problem           (problem),
       .o_work              (work),
@@ -264,7 +278,8 @@ module tdv_adapt_formal
       .o_evt_round_done    (evt_round_done),
       .o_evt_rollback      (evt_rollback),
       .o_evt_adapt_done    (evt_adapt_done),
-      .o_evt_check_failed  (evt_check_failed)
+      .o_evt_check_failed  (evt_check_failed),
+      .o_evt_timeout       (evt_timeout)
   );
 
   // ---------------------------------------------------------------------------
@@ -321,10 +336,32 @@ module tdv_adapt_formal
     end
   end
 
+  // Cycles since a STOP or a mode change met a running sequence
+  logic             halt_cmd;
+  logic             exiting_r;
+  logic [AGE_W-1:0] exit_age_r;
+
+  assign halt_cmd = busy && (i_cmd_stop || i_mode != DPD_ADAPTIVE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exiting_r  <= 1'b0;
+      exit_age_r <= '0;
+    end else if (!busy) begin
+      exiting_r  <= 1'b0;
+      exit_age_r <= '0;
+    end else if (halt_cmd && !exiting_r) begin
+      exiting_r  <= 1'b1;
+      exit_age_r <= AGE_W'(1);
+    end else if (exiting_r && exit_age_r != '1) begin
+      exit_age_r <= exit_age_r + 1'b1;
+    end
+  end
+
   // Longest stay in each state when every neighbour answers within RESPONSE
   always_comb begin
     case (state)
-      SEQ_SETTLE:                           dwell_limit = AGE_W'(settle_need);
+      SEQ_SETTLE:                           dwell_limit = AGE_W'(settle_need + 2 * RESPONSE + 2);
       SEQ_CAP_START:                        dwell_limit = AGE_W'(RESPONSE + 1);
       SEQ_CAP_WAIT, SEQ_REGRESS, SEQ_SOLVE: dwell_limit = AGE_W'(RESPONSE + 2);
       SEQ_CHECK_WAIT, SEQ_UPDATE, SEQ_DAMP: dwell_limit = AGE_W'(WORK_BOUND + 1);
@@ -384,6 +421,8 @@ module tdv_adapt_formal
       p_capture_free : assert (!capture_start || !capture_busy_r);
       p_capture_no_request : assert (!capture_start || !own_r);
       p_capture_settled : assert (!seq_capture || ((SETTLE_COUNT_W + 1)'(since_r) >= settle_need));
+      p_exit_bound : assert (!exiting_r || exit_age_r <= AGE_W'(EXIT_LIMIT));
+      p_abort_on_exit : assert (!abort || !busy);
     end
   end
 
@@ -398,7 +437,22 @@ module tdv_adapt_formal
       l_since :
       assert (state == SEQ_IDLE || state == SEQ_SETTLE
           || (SETTLE_COUNT_W + 1)'(since_r) >= settle_need + 1'b1);
-      l_own_state : assert (!own_r || state == SEQ_SWITCH_WAIT || state == SEQ_ROLLBACK_WAIT);
+      l_own_state :
+      assert (!own_r || state == SEQ_SWITCH_WAIT || state == SEQ_ROLLBACK_WAIT
+          || u_adapt.pending_r);
+      l_pending_own : assert (!u_adapt.pending_r || own_r);
+      l_write_active :
+      assert (state != SEQ_WRITE || u_adapt.write_start_r || u_adapt.u_writer.fetching_r
+          || u_adapt.u_writer.word_valid_r || u_adapt.u_writer.done_r
+          || u_adapt.u_writer.abandoned_r);
+      l_exit_no_start : assert (!exiting_r || !u_adapt.write_start_r);
+      l_exit_write :
+      assert (!exiting_r || state != SEQ_WRITE || exit_age_r == 1
+          || (exit_age_r == 2 && (u_adapt.u_writer.abandoned_r || u_adapt.u_writer.fetching_r
+          || u_adapt.u_writer.word_valid_r)) || (exit_age_r == 3 && u_adapt.u_writer.abandoned_r));
+      l_pending_state : assert (!u_adapt.pending_r || state == SEQ_IDLE || state == SEQ_SETTLE);
+      l_abort_state : assert (!u_adapt.abort_r || state == SEQ_IDLE || state == SEQ_SETTLE);
+      l_exit_stop : assert (!exiting_r || u_adapt.stop_r || state == SEQ_IDLE);
       l_own_busy : assert (!own_r || pending_r || switching_r);
       l_request_state :
       assert (!seq_request || ((state == SEQ_SWITCH_WAIT || state == SEQ_ROLLBACK_WAIT) && !own_r));
@@ -439,36 +493,42 @@ module tdv_adapt_formal
       l_wait_dwell :
       assert (!(state == SEQ_SWITCH_WAIT || state == SEQ_ROLLBACK_WAIT)
           || (seq_request && dwell == '0) || (own_r && dwell == dpd_age_r + 1'b1));
-      l_capture_busy : assert (!capture_busy_r || state == SEQ_CAP_WAIT);
+      l_capture_busy : assert (!capture_busy_r || state == SEQ_CAP_WAIT || u_adapt.abort_r);
       l_capture_age : assert (!capture_busy_r || capture_age_r <= AGE_W'(RESPONSE));
       l_capture_dwell :
       assert (state != SEQ_CAP_WAIT || (u_adapt.capture_start_r && dwell == '0)
           || (capture_busy_r && dwell == capture_age_r + 1'b1));
       l_read_dwell : assert (state != SEQ_CAP_START || dwell <= read_age_r);
       l_read_age : assert (read_age_r <= AGE_W'(RESPONSE));
-      l_regress_busy : assert (!regress_busy_r || state == SEQ_REGRESS);
+      l_regress_busy : assert (!regress_busy_r || state == SEQ_REGRESS || u_adapt.abort_r);
       l_regress_age : assert (!regress_busy_r || regress_age_r <= AGE_W'(RESPONSE));
       l_regress_dwell :
       assert (state != SEQ_REGRESS || (regress_start && dwell == '0)
           || (regress_busy_r && dwell == regress_age_r + 1'b1));
-      l_solver_busy : assert (!solver_busy_r || state == SEQ_SOLVE);
+      l_solver_busy : assert (!solver_busy_r || state == SEQ_SOLVE || u_adapt.abort_r);
       l_solver_age : assert (!solver_busy_r || solver_age_r <= AGE_W'(RESPONSE));
       l_solver_dwell :
       assert (state != SEQ_SOLVE || (solver_start && dwell == '0)
           || (solver_busy_r && dwell == solver_age_r + 1'b1));
-      l_coef_busy : assert (!u_adapt.u_coef.busy_r || state == SEQ_UPDATE || state == SEQ_DAMP);
+      l_coef_busy :
+      assert (!u_adapt.u_coef.busy_r || state == SEQ_UPDATE || state == SEQ_DAMP
+          || u_adapt.abort_r);
       l_coef_age : assert (!u_adapt.u_coef.busy_r || u_adapt.u_coef.age_r <= 3'(RESPONSE));
       l_coef_dwell :
       assert (!(state == SEQ_UPDATE || state == SEQ_DAMP)
           || ((u_adapt.update_start_r || u_adapt.damp_start_r) && dwell == '0)
           || (u_adapt.u_coef.busy_r && dwell == AGE_W'(u_adapt.u_coef.age_r) + 1'b1));
-      l_compare_busy : assert (!u_adapt.u_compare.busy_r || state == SEQ_CHECK_WAIT);
+      l_compare_busy :
+      assert (!u_adapt.u_compare.busy_r || state == SEQ_CHECK_WAIT || u_adapt.abort_r);
       l_compare_age : assert (!u_adapt.u_compare.busy_r || u_adapt.u_compare.age_r <= 3'(RESPONSE));
       l_compare_dwell :
       assert (state != SEQ_CHECK_WAIT || (u_adapt.compare_start_r && dwell == '0)
           || (u_adapt.u_compare.busy_r && dwell == AGE_W'(u_adapt.u_compare.age_r) + 1'b1));
       l_settle_dwell :
-      assert (state != SEQ_SETTLE || AGE_W'(u_adapt.settle_r) + dwell == AGE_W'(settle_need));
+      assert (state != SEQ_SETTLE || (u_adapt.pending_r ?
+          (AGE_W'(u_adapt.settle_r) == AGE_W'(settle_need) && dwell <= dpd_age_r) :
+          (AGE_W'(u_adapt.settle_r) + dwell >= AGE_W'(settle_need)
+          && AGE_W'(u_adapt.settle_r) + dwell <= AGE_W'(settle_need + 2 * RESPONSE + 1))));
       l_write_dwell :
       assert (state != SEQ_WRITE || (u_adapt.write_start_r && dwell == '0)
           || (u_adapt.u_writer.fetching_r
@@ -542,6 +602,13 @@ module tdv_adapt_formal
   s_settle_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       own_done |=> !seq_capture [* SETTLE_BASE]);
+
+  // Leaving within the bound, with the abort only on the exit
+  s_exit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exiting_r |-> exit_age_r <= AGE_W'(EXIT_LIMIT));
+  s_abort_on_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> !busy);
 
   // Progress within the bound of each state
   s_dwell :

@@ -66,6 +66,7 @@ STATUS_BITS = {
     "ROLLBACK": 21,
     "ADAPT_DONE": 22,
     "CHECK_FAILED": 23,
+    "ADAPT_TIMEOUT": 24,
 }
 
 # Evaluation noise seed of the model amplifier, fixed so figures repeat

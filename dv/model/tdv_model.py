@@ -837,7 +837,7 @@ REGISTERS = {
     "LIM_CLIP":           (0x014, "RW",  0x00007FFF,  0x0000FFFF),
     "DPD_SWITCH":         (0x018, "W1",  0x00001000,  0x00000001),
     "SWITCH_TIMEOUT":     (0x01C, "RW",  0x00080000,  0xFFFFFFFF),
-    "STATUS":             (0x020, "W1C", 0x00000000,  0x00FF03FF),
+    "STATUS":             (0x020, "W1C", 0x00000000,  0x01FF03FF),
     "IRQ_MASK":           (0x024, "RW",  0x00000000,  0xFFFFFFFF),
     "IRQ_STATUS":         (0x028, "RO",  0x00000000,  0x00000000),
     "BUF_STATE":          (0x02C, "RO",  0x00000000,  0x00000000),

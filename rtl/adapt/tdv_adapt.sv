@@ -5,7 +5,9 @@ module tdv_adapt
   import tdv_pkg::*;
   import tdv_adapt_pkg::*;
   import tdv_adapt_seq_pkg::*;
-(
+#(
+    parameter int WATCHDOG_BITS = WATCHDOG_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -45,6 +47,9 @@ module tdv_adapt
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            i_read_active,
 
+    // Abort of the capture, regression and solver
+    output logic o_abort,
+
     // Regression
     output logic                            o_regress_start,
     output problem_e                        o_problem,
@@ -79,7 +84,8 @@ module tdv_adapt
     output logic o_evt_round_done,
     output logic o_evt_rollback,
     output logic o_evt_adapt_done,
-    output logic o_evt_check_failed
+    output logic o_evt_check_failed,
+    output logic o_evt_timeout
 );
 
   // ---------------------------------------------------------------------------
@@ -110,6 +116,13 @@ module tdv_adapt
   logic        [SETTLE_COUNT_W-1:0] settle_r;
   logic        [SETTLE_COUNT_W-1:0] settle_nxt;
   logic        [SETTLE_COUNT_W-1:0] settle_total_r;
+  logic                             pending_r;
+  logic                             pending_nxt;
+  logic                             rollback_due_r;
+  logic                             rollback_due_nxt;
+  logic        [ WATCHDOG_BITS-1:0] watchdog_r;
+  logic                             watchdog_expired;
+  logic                             waiting;
 
   logic        [ UNKNOWN_CNT_W-1:0] size_r;
   logic        [     NUM_KNOTS-1:0] trained_r;
@@ -137,6 +150,8 @@ module tdv_adapt
   logic                             load;
   logic                             switch_req_nxt;
   logic                             switch_req_r;
+  logic                             abort_nxt;
+  logic                             abort_r;
 
   logic                             evt_knot_reject_nxt;
   logic                             evt_solver_reject_nxt;
@@ -144,6 +159,7 @@ module tdv_adapt
   logic                             evt_rollback_nxt;
   logic                             evt_adapt_done_nxt;
   logic                             evt_check_failed_nxt;
+  logic                             evt_timeout_nxt;
   logic                             evt_capture_done_r;
   logic                             evt_capture_reject_r;
   logic                             evt_knot_reject_r;
@@ -152,6 +168,7 @@ module tdv_adapt
   logic                             evt_rollback_r;
   logic                             evt_adapt_done_r;
   logic                             evt_check_failed_r;
+  logic                             evt_timeout_r;
 
   logic                             adaptive;
   logic                             command_capture;
@@ -180,10 +197,12 @@ module tdv_adapt
   assign new_bank         = !prev_bank_r;
   assign write_target     = !live_bank_r;
   assign write_allow      = adaptive && !stop_r && !i_cmd_stop && !i_bank_locked[write_target];
-  assign own_switch_wait  = state_r == SEQ_SWITCH_WAIT || state_r == SEQ_ROLLBACK_WAIT;
+  assign own_switch_wait  = state_r == SEQ_SWITCH_WAIT || state_r == SEQ_ROLLBACK_WAIT || pending_r;
   assign load             = state_r == SEQ_COPY;
   assign last_round       = round_r + 1'b1 >= i_cfg.rounds;
   assign fail_limit       = fail_r + 1'b1 >= i_cfg.check_reject_limit;
+  assign waiting          = state_r inside {SEQ_CAP_START, SEQ_CAP_WAIT, SEQ_REGRESS, SEQ_SOLVE};
+  assign watchdog_expired = watchdog_r == '1;
 
   // Settling after a switch, summed ahead of use
   always_ff @(posedge i_clk) begin
@@ -211,6 +230,8 @@ module tdv_adapt
     stop_nxt              = stop_r;
     check_failed_nxt      = check_failed_r;
     settle_nxt            = settle_r;
+    pending_nxt           = pending_r;
+    rollback_due_nxt      = rollback_due_r;
 
     capture_start_nxt     = 1'b0;
     regress_start_nxt     = 1'b0;
@@ -220,6 +241,7 @@ module tdv_adapt
     damp_start_nxt        = 1'b0;
     write_start_nxt       = 1'b0;
     switch_req_nxt        = 1'b0;
+    abort_nxt             = 1'b0;
 
     evt_knot_reject_nxt   = 1'b0;
     evt_solver_reject_nxt = 1'b0;
@@ -227,9 +249,32 @@ module tdv_adapt
     evt_rollback_nxt      = 1'b0;
     evt_adapt_done_nxt    = 1'b0;
     evt_check_failed_nxt  = 1'b0;
+    evt_timeout_nxt       = 1'b0;
 
     if (state_r != SEQ_IDLE && (i_cmd_stop || !adaptive)) begin
       stop_nxt = 1'b1;
+    end
+
+    // A switch left outstanding by a halt is finished here when the DPD
+    // answers, so its round is counted or its rollback reported.
+    if (pending_r && i_switch_done) begin
+      pending_nxt = 1'b0;
+      fail_nxt    = '0;
+      if (rollback_due_r) begin
+        unchecked_nxt        = 1'b0;
+        check_failed_nxt     = 1'b0;
+        evt_rollback_nxt     = 1'b1;
+        evt_check_failed_nxt = check_failed_r;
+      end else begin
+        prev_bank_nxt      = live_bank_r;
+        unchecked_nxt      = 1'b1;
+        round_nxt          = round_r + 1'b1;
+        final_nxt          = last_round;
+        evt_round_done_nxt = 1'b1;
+      end
+    end else if (pending_r && i_switch_timeout) begin
+      pending_nxt      = 1'b0;
+      check_failed_nxt = 1'b0;
     end
 
     case (state_r)
@@ -241,14 +286,17 @@ module tdv_adapt
           round_nxt        = '0;
           fail_nxt         = '0;
           final_nxt        = 1'b0;
-          check_failed_nxt = 1'b0;
+          check_failed_nxt = pending_r && rollback_due_r && check_failed_r;
         end
       end
 
-      // Step 1: settle, capture and align
+      // Step 1: settle, capture and align. The settling count starts only
+      // once no switch of the sequencer is outstanding.
       SEQ_SETTLE: begin
         if (halt) begin
           state_nxt = SEQ_IDLE;
+        end else if (pending_r) begin
+          settle_nxt = settle_total_r;
         end else if (settle_r == '0) begin
           state_nxt = SEQ_CAP_START;
         end else begin
@@ -259,6 +307,10 @@ module tdv_adapt
       SEQ_CAP_START: begin
         if (halt) begin
           state_nxt = SEQ_IDLE;
+        end else if (watchdog_expired) begin
+          state_nxt       = SEQ_IDLE;
+          abort_nxt       = 1'b1;
+          evt_timeout_nxt = 1'b1;
         end else if (capture_free) begin
           state_nxt         = SEQ_CAP_WAIT;
           capture_start_nxt = 1'b1;
@@ -285,6 +337,10 @@ module tdv_adapt
             settle_nxt = settle_total_r;
             fail_nxt   = fail_r + 1'b1;
           end
+        end else if (halt || watchdog_expired) begin
+          state_nxt       = SEQ_IDLE;
+          abort_nxt       = 1'b1;
+          evt_timeout_nxt = !halt;
         end
       end
 
@@ -307,9 +363,12 @@ module tdv_adapt
       end
 
       SEQ_CHECK_WAIT: begin
-        if (compare_done) begin
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+          abort_nxt = 1'b1;
+        end else if (compare_done) begin
           if (compare_worse && ep_valid_r[prev_bank_r]) begin
-            state_nxt = halt ? SEQ_IDLE : SEQ_ROLLBACK_REQ;
+            state_nxt = SEQ_ROLLBACK_REQ;
           end else begin
             unchecked_nxt = 1'b0;
             fail_nxt      = '0;
@@ -317,7 +376,7 @@ module tdv_adapt
               state_nxt          = SEQ_IDLE;
               evt_adapt_done_nxt = 1'b1;
             end else begin
-              state_nxt = halt ? SEQ_IDLE : SEQ_COPY;
+              state_nxt = SEQ_COPY;
             end
           end
         end
@@ -351,23 +410,35 @@ module tdv_adapt
         end else if (i_switch_timeout) begin
           state_nxt        = SEQ_IDLE;
           check_failed_nxt = 1'b0;
+        end else if (halt) begin
+          state_nxt        = SEQ_IDLE;
+          pending_nxt      = 1'b1;
+          rollback_due_nxt = 1'b1;
         end
       end
 
       // Step 4: solve the three problems on the working set
       SEQ_COPY: begin
-        state_nxt         = SEQ_REGRESS;
-        live_bank_nxt     = i_active_bank;
-        problem_nxt       = PROB_KNOTS;
-        iter_nxt          = '0;
-        regress_start_nxt = 1'b1;
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+        end else begin
+          state_nxt         = SEQ_REGRESS;
+          live_bank_nxt     = i_active_bank;
+          problem_nxt       = PROB_KNOTS;
+          iter_nxt          = '0;
+          regress_start_nxt = 1'b1;
+        end
       end
 
       SEQ_REGRESS: begin
-        if (i_regress_done) begin
+        if (halt || (watchdog_expired && !i_regress_done)) begin
+          state_nxt       = SEQ_IDLE;
+          abort_nxt       = 1'b1;
+          evt_timeout_nxt = !halt;
+        end else if (i_regress_done) begin
           if (i_knot_reject) begin
             evt_knot_reject_nxt = 1'b1;
-            state_nxt           = halt ? SEQ_IDLE : SEQ_SETTLE;
+            state_nxt           = SEQ_SETTLE;
             settle_nxt          = settle_total_r;
           end else begin
             state_nxt        = SEQ_SOLVE;
@@ -377,10 +448,14 @@ module tdv_adapt
       end
 
       SEQ_SOLVE: begin
-        if (i_solver_done) begin
+        if (halt || (watchdog_expired && !i_solver_done)) begin
+          state_nxt       = SEQ_IDLE;
+          abort_nxt       = 1'b1;
+          evt_timeout_nxt = !halt;
+        end else if (i_solver_done) begin
           if (i_solver_reject) begin
             evt_solver_reject_nxt = 1'b1;
-            state_nxt             = halt ? SEQ_IDLE : SEQ_SETTLE;
+            state_nxt             = SEQ_SETTLE;
             settle_nxt            = settle_total_r;
           end else begin
             state_nxt        = SEQ_UPDATE;
@@ -389,14 +464,17 @@ module tdv_adapt
         end
       end
 
+      // The update and damping stop with the sequence, and the working set
+      // is copied again before the next problem.
       SEQ_UPDATE: begin
-        if (coef_done) begin
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+          abort_nxt = 1'b1;
+        end else if (coef_done) begin
           if (iter_r + 1'b1 < i_cfg.iters) begin
             iter_nxt          = iter_r + 1'b1;
             state_nxt         = SEQ_REGRESS;
             regress_start_nxt = 1'b1;
-          end else if (halt) begin
-            state_nxt = SEQ_IDLE;
           end else if (problem_r == PROB_HIN) begin
             state_nxt      = SEQ_DAMP;
             damp_start_nxt = 1'b1;
@@ -411,13 +489,12 @@ module tdv_adapt
 
       // Step 5: damp toward the live bank
       SEQ_DAMP: begin
-        if (coef_done) begin
-          if (halt) begin
-            state_nxt = SEQ_IDLE;
-          end else begin
-            state_nxt       = SEQ_WRITE;
-            write_start_nxt = 1'b1;
-          end
+        if (halt) begin
+          state_nxt = SEQ_IDLE;
+          abort_nxt = 1'b1;
+        end else if (coef_done) begin
+          state_nxt       = SEQ_WRITE;
+          write_start_nxt = 1'b1;
         end
       end
 
@@ -451,6 +528,10 @@ module tdv_adapt
           settle_nxt         = settle_total_r;
         end else if (i_switch_timeout) begin
           state_nxt = SEQ_IDLE;
+        end else if (halt) begin
+          state_nxt        = SEQ_IDLE;
+          pending_nxt      = 1'b1;
+          rollback_due_nxt = 1'b0;
         end
       end
 
@@ -464,6 +545,17 @@ module tdv_adapt
     end
     if (i_switch_done && !own_switch_wait) begin
       unchecked_nxt = 1'b0;
+    end
+  end
+
+  // Cycles spent waiting for a neighbouring unit in the present state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watchdog_r <= '0;
+    end else if (!waiting || state_nxt != state_r) begin
+      watchdog_r <= '0;
+    end else if (!watchdog_expired) begin
+      watchdog_r <= watchdog_r + 1'b1;
     end
   end
 
@@ -489,6 +581,9 @@ module tdv_adapt
       damp_start_r    <= 1'b0;
       write_start_r   <= 1'b0;
       switch_req_r    <= 1'b0;
+      abort_r         <= 1'b0;
+      pending_r       <= 1'b0;
+      rollback_due_r  <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       problem_r       <= problem_nxt;
@@ -510,6 +605,9 @@ module tdv_adapt
       damp_start_r    <= damp_start_nxt;
       write_start_r   <= write_start_nxt;
       switch_req_r    <= switch_req_nxt;
+      abort_r         <= abort_nxt;
+      pending_r       <= pending_nxt;
+      rollback_due_r  <= rollback_due_nxt;
     end
   end
 
@@ -563,6 +661,7 @@ module tdv_adapt
   tdv_adapt_compare u_compare (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_abort   (abort_r),
       .i_start   (compare_start_r),
       .i_err_new (ep_err_r[new_bank]),
       .i_pwr_new (ep_pwr_r[new_bank]),
@@ -576,6 +675,7 @@ module tdv_adapt
   tdv_adapt_coef u_coef (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_abort       (abort_r),
       .i_load        (load),
       .i_load_bank   (i_banks[i_active_bank]),
       .i_update_start(update_start_r),
@@ -621,6 +721,7 @@ module tdv_adapt
       evt_rollback_r       <= 1'b0;
       evt_adapt_done_r     <= 1'b0;
       evt_check_failed_r   <= 1'b0;
+      evt_timeout_r        <= 1'b0;
     end else begin
       evt_capture_done_r   <= i_capture_done && capture_accepted;
       evt_capture_reject_r <= i_capture_done && !capture_accepted;
@@ -630,6 +731,7 @@ module tdv_adapt
       evt_rollback_r       <= evt_rollback_nxt;
       evt_adapt_done_r     <= evt_adapt_done_nxt;
       evt_check_failed_r   <= evt_check_failed_nxt;
+      evt_timeout_r        <= evt_timeout_nxt;
     end
   end
 
@@ -660,7 +762,8 @@ module tdv_adapt
   assign o_switch_req = switch_req_r;
   // A software capture starts in the cycle its command completes, so a
   // readback that follows the command already finds the memories busy.
-  assign command_capture = state_r == SEQ_IDLE && i_cmd_capture && !i_cmd_start && capture_free;
+  assign command_capture = state_r == SEQ_IDLE && i_cmd_capture && !i_cmd_start && capture_free &&
+      !pending_r && !abort_r;
   assign o_capture_start = capture_start_r || command_capture;
   assign o_regress_start = regress_start_r;
   assign o_problem = problem_r;
@@ -678,6 +781,8 @@ module tdv_adapt
   assign o_evt_rollback = evt_rollback_r;
   assign o_evt_adapt_done = evt_adapt_done_r;
   assign o_evt_check_failed = evt_check_failed_r;
+  assign o_evt_timeout = evt_timeout_r;
+  assign o_abort = abort_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -710,6 +815,13 @@ module tdv_adapt
       o_regress_start |-> state_r == SEQ_REGRESS);
   a_events_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_round_done |=> !o_evt_round_done);
+  a_abort_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> !o_abort);
+  a_abort_on_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_busy);
+  a_pending_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r |-> state_r == SEQ_IDLE || state_r == SEQ_SETTLE);
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_coef_wr_en && !o_switch_req && !o_regress_start && !o_solver_start);

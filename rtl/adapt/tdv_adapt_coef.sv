@@ -8,6 +8,7 @@ module tdv_adapt_coef
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     // Copy of the bank in use
     input logic      i_load,
@@ -241,7 +242,7 @@ module tdv_adapt_coef
       s4_old_i_r    <= '0;
       s4_old_q_r    <= '0;
     end else begin
-      s0_valid_r <= issue;
+      s0_valid_r <= issue && !i_abort;
       if (issue) begin
         s0_complex_r <= problem_r != PROB_HIN;
         s0_index_r   <= (problem_r == PROB_KNOTS) ? trained_count_r : item_r;
@@ -252,25 +253,25 @@ module tdv_adapt_coef
         endcase
       end
 
-      s1_valid_r    <= s0_valid_r;
+      s1_valid_r    <= s0_valid_r && !i_abort;
       s1_word_r     <= s0_word_r;
       s1_complex_r  <= s0_complex_r;
       s1_index_r    <= s0_index_r;
 
-      s2_valid_r    <= s1_valid_r;
+      s2_valid_r    <= s1_valid_r && !i_abort;
       s2_word_r     <= s1_word_r;
       s2_complex_r  <= s1_complex_r;
       s2_shift_r    <= shift_clamped;
       s2_mant_i_r   <= i_sol.i;
       s2_mant_q_r   <= i_sol.q;
 
-      s3_valid_r    <= s2_valid_r;
+      s3_valid_r    <= s2_valid_r && !i_abort;
       s3_word_r     <= s2_word_r;
       s3_complex_r  <= s2_complex_r;
       s3_scaled_i_r <= scaled_i;
       s3_scaled_q_r <= scaled_q;
 
-      s4_valid_r    <= s3_valid_r;
+      s4_valid_r    <= s3_valid_r && !i_abort;
       s4_word_r     <= s3_word_r;
       s4_complex_r  <= s3_complex_r;
       s4_delta_i_r  <= saturate((s3_scaled_i_r + WIDE_W'(1)) >>> 1);
@@ -341,17 +342,17 @@ module tdv_adapt_coef
       d3_product_r <= '0;
       d3_live_r    <= '0;
     end else begin
-      d1_valid_r   <= damping_r;
+      d1_valid_r   <= damping_r && !i_abort;
       d1_word_r    <= damp_idx_r;
       d1_work_r    <= work_r[damp_idx_r];
       d1_live_r    <= live_select[i_live_bank];
 
-      d2_valid_r   <= d1_valid_r;
+      d2_valid_r   <= d1_valid_r && !i_abort;
       d2_word_r    <= d1_word_r;
       d2_diff_r    <= DIFF_W'(d1_work_r) - DIFF_W'(d1_live_r);
       d2_live_r    <= d1_live_r;
 
-      d3_valid_r   <= d2_valid_r;
+      d3_valid_r   <= d2_valid_r && !i_abort;
       d3_word_r    <= d2_word_r;
       d3_product_r <= PRODUCT_W'(d2_diff_r) * PRODUCT_W'(signed'({1'b0, i_damping}));
       d3_live_r    <= d2_live_r;
@@ -372,6 +373,11 @@ module tdv_adapt_coef
       damp_idx_r      <= '0;
       damping_r       <= 1'b0;
       done_r          <= 1'b0;
+    end else if (i_abort) begin
+      mode_r    <= MODE_IDLE;
+      issuing_r <= 1'b0;
+      damping_r <= 1'b0;
+      done_r    <= 1'b0;
     end else begin
       done_r <= 1'b0;
 

@@ -7,6 +7,7 @@ module tdv_adapt_compare
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     input logic                i_start,
     input logic [    EP_W-1:0] i_err_new,
@@ -143,6 +144,9 @@ module tdv_adapt_compare
       right_sum_r    <= '0;
       done_r         <= 1'b0;
       worse_r        <= 1'b0;
+    end else if (i_abort) begin
+      phase_r <= PHASE_IDLE;
+      done_r  <= 1'b0;
     end else begin
       phase_r        <= phase_nxt;
       count_r        <= count_nxt;

@@ -32,6 +32,11 @@ package tdv_adapt_seq_pkg;
   localparam int FARROW_SPAN = 4;
   localparam int SETTLE_COUNT_W = 34;
 
+  // Watchdog on the capture, regression and solver waits. The limit,
+  // 2^23 - 1 cycles (115 ms), is twice the largest specified wait, the
+  // regression of a whole round at 4,000,000 cycles.
+  localparam int WATCHDOG_W = 23;
+
   // ---------------------------------------------------------------------------
   // Comparison
   // ---------------------------------------------------------------------------

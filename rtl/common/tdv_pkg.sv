@@ -262,7 +262,8 @@ package tdv_pkg;
     ST_ROUND_DONE     = 20,
     ST_ROLLBACK       = 21,
     ST_ADAPT_DONE     = 22,
-    ST_CHECK_FAILED   = 23
+    ST_CHECK_FAILED   = 23,
+    ST_ADAPT_TIMEOUT  = 24
   } status_bit_e;
 
 endpackage

@@ -118,6 +118,7 @@ module tdv_regs
     input  logic                            i_evt_rollback,
     input  logic                            i_evt_adapt_done,
     input  logic                            i_evt_check_failed,
+    input  logic                            i_evt_adapt_timeout,
 
     // Capture results and readback
     input  logic                               i_capture_busy,
@@ -531,6 +532,7 @@ module tdv_regs
     status_event[ST_ROLLBACK]       = i_evt_rollback;
     status_event[ST_ADAPT_DONE]     = i_evt_adapt_done;
     status_event[ST_CHECK_FAILED]   = i_evt_check_failed;
+    status_event[ST_ADAPT_TIMEOUT]  = i_evt_adapt_timeout;
 
     count_event                     = '0;
     count_event[CNT_SYM_IN]         = i_evt_symbol_in;

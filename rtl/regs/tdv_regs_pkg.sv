@@ -245,6 +245,6 @@ package tdv_regs_pkg;
   // ---------------------------------------------------------------------------
   // Defined status bits
   // ---------------------------------------------------------------------------
-  localparam logic [STATUS_W-1:0] STATUS_DEFINED = 32'h00FF_03FF;
+  localparam logic [STATUS_W-1:0] STATUS_DEFINED = 32'h01FF_03FF;
 
 endpackage

@@ -391,6 +391,7 @@ module tdv_top
   logic                                             evt_rollback;
   logic                                             evt_adapt_done;
   logic                                             evt_check_failed;
+  logic                                             evt_adapt_timeout;
 
   logic                                             capture_start;
   logic                                             capture_busy;
@@ -423,6 +424,7 @@ module tdv_top
   logic            [             UNKNOWN_IDX_W-1:0] load_col;
   cgram_t                                           load_data;
 
+  logic                                             adapt_abort;
   logic                                             solver_start;
   logic                                             solver_busy;
   logic            [             UNKNOWN_CNT_W-1:0] solver_size;
@@ -434,6 +436,7 @@ module tdv_top
   tdv_obs_align u_obs_align (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_abort        (adapt_abort),
       .i_tap_x        (tap_x),
       .i_tap_u        (tap_u),
       .i_tap_valid    (tap_valid),
@@ -460,6 +463,7 @@ module tdv_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_start            (regress_start),
+      .i_abort            (adapt_abort),
       .i_problem          (problem),
       .i_work             (work),
       .i_cap_len          (capture_cfg.cap_len),
@@ -492,6 +496,7 @@ module tdv_top
       .i_load_col (load_col),
       .i_load_data(load_data),
       .i_start    (solver_start),
+      .i_abort    (adapt_abort),
       .i_size     (solver_size),
       .i_lambda   (adapt_cfg.lambda),
       .i_epsilon  (adapt_cfg.epsilon),
@@ -529,6 +534,7 @@ module tdv_top
       .i_capture_done      (capture_done),
       .i_capture_result    (capture_result),
       .i_read_active       (cap_read_active),
+      .o_abort             (adapt_abort),
       .o_regress_start     (regress_start),
       .o_problem           (problem),
       .o_work              (work),
@@ -556,7 +562,8 @@ module tdv_top
       .o_evt_round_done    (evt_round_done),
       .o_evt_rollback      (evt_rollback),
       .o_evt_adapt_done    (evt_adapt_done),
-      .o_evt_check_failed  (evt_check_failed)
+      .o_evt_check_failed  (evt_check_failed),
+      .o_evt_timeout       (evt_adapt_timeout)
   );
 
   // ---------------------------------------------------------------------------
@@ -653,6 +660,7 @@ module tdv_top
       .i_evt_rollback       (evt_rollback),
       .i_evt_adapt_done     (evt_adapt_done),
       .i_evt_check_failed   (evt_check_failed),
+      .i_evt_adapt_timeout  (evt_adapt_timeout),
       .i_capture_busy       (capture_busy),
       .i_capture_done       (capture_done),
       .i_capture_result     (capture_result),

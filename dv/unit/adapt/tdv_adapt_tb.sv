@@ -17,6 +17,11 @@ module tdv_adapt_tb;
   localparam int SOLVER_CYCLES = 25;
   localparam int MARGIN_DEFAULT = 16'h0800;
   localparam int TIMEOUT_CYCLES = 5000;
+  // Bound on leaving adaptive operation, adaptation specification 5.6
+  localparam int EXIT_BOUND = 32;
+  // Abort latency of the stand-ins, inside the 16 cycles of the contract
+  localparam int ABORT_DELAY = 9;
+  localparam longint WATCHDOG_LIMIT = (64'd1 << tdv_adapt_seq_pkg::WATCHDOG_W) - 1;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -81,6 +86,8 @@ module tdv_adapt_tb;
   logic                                evt_rollback;
   logic                                evt_adapt_done;
   logic                                evt_check_failed;
+  logic                                evt_timeout;
+  logic                                abort;
 
   tdv_adapt u_dut (
       .i_clk               (clk),
@@ -108,6 +115,7 @@ module tdv_adapt_tb;
       .i_capture_done      (capture_done),
       .i_capture_result    (capture_result),
       .i_read_active       (read_active),
+      .o_abort             (abort),
       .o_regress_start     (regress_start),
       .o_problem           (problem),
       .o_work              (work),
@@ -135,7 +143,8 @@ module tdv_adapt_tb;
       .o_evt_round_done    (evt_round_done),
       .o_evt_rollback      (evt_rollback),
       .o_evt_adapt_done    (evt_adapt_done),
-      .o_evt_check_failed  (evt_check_failed)
+      .o_evt_check_failed  (evt_check_failed),
+      .o_evt_timeout       (evt_timeout)
   );
 
   // ---------------------------------------------------------------------------
@@ -200,6 +209,9 @@ module tdv_adapt_tb;
   int marker_delay = 20;
   int drain_delay = 36;
   bit timeout_mode = 1'b0;
+  int timeout_from = 0;
+  bit timeout_this_m = 1'b0;
+  bit sw_switch = 1'b0;
   logic pending_m;
   logic transition_m;
   int switch_wait_m;
@@ -235,16 +247,20 @@ module tdv_adapt_tb;
         );
       end
 
-      if (switch_req) begin
+      if (sw_switch && !pending_m && !transition_m) begin
+        active_bank <= !active_bank;
+        switch_done <= 1'b1;
+      end else if (switch_req) begin
         switch_requests++;
         if (!pending_m && !transition_m) begin
           pending_m     <= 1'b1;
-          switch_wait_m <= timeout_mode ? 200 : marker_delay;
+          timeout_this_m <= timeout_mode && switch_requests >= timeout_from;
+          switch_wait_m  <= (timeout_mode && switch_requests >= timeout_from) ? 200 : marker_delay;
         end
       end else if (pending_m) begin
         if (switch_wait_m > 0) begin
           switch_wait_m <= switch_wait_m - 1;
-        end else if (timeout_mode) begin
+        end else if (timeout_this_m) begin
           pending_m      <= 1'b0;
           switch_timeout <= 1'b1;
         end else begin
@@ -278,6 +294,17 @@ module tdv_adapt_tb;
   int              capture_wait;
   int              captures_started = 0;
   bit              capture_bank_m;
+  bit              capture_hang = 1'b0;
+  bit              capture_other_bank = 1'b0;
+  int              capture_abort_wait;
+  int              aborts_seen = 0;
+  int              late_events = 0;
+
+  // The stand-ins leave busy ABORT_DELAY cycles after an abort pulse and
+  // drop the work they had, as the abort contract requires.
+  always @(posedge clk) begin
+    if (rst_n && abort) aborts_seen++;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -287,14 +314,20 @@ module tdv_adapt_tb;
       capture_result <= '0;
     end else begin
       capture_done <= 1'b0;
-      if (capture_start && !capture_busy) begin
+      if (abort && capture_busy) begin
+        capture_abort_wait <= ABORT_DELAY;
+        capture_wait       <= -1;
+      end else if (capture_busy && capture_wait < 0) begin
+        if (capture_abort_wait > 0) capture_abort_wait <= capture_abort_wait - 1;
+        else capture_busy <= 1'b0;
+      end else if (capture_start && !capture_busy && !abort) begin
         captures_started++;
         capture_busy   <= 1'b1;
         capture_wait   <= CAPTURE_CYCLES;
         capture_bank_m <= active_bank;
       end else if (capture_busy) begin
-        if (capture_wait > 0) begin
-          capture_wait <= capture_wait - 1;
+        if (capture_wait > 0 || capture_hang) begin
+          capture_wait <= capture_hang ? capture_wait : capture_wait - 1;
         end else begin
           capture_script_t item;
           if (capture_queue.size() > 0) begin
@@ -306,7 +339,8 @@ module tdv_adapt_tb;
           capture_done         <= 1'b1;
           capture_result       <= '0;
           capture_result.cause <= item.cause;
-          capture_result.bank  <= capture_bank_m;
+          capture_result.bank  <= capture_bank_m ^ capture_other_bank;
+          capture_other_bank = 1'b0;
           capture_result.err   <= EP_W'(item.err);
           capture_result.pwr   <= EP_W'(item.pwr);
         end
@@ -337,6 +371,10 @@ module tdv_adapt_tb;
   bit              regress_busy;
   bit              solver_busy;
   int              solver_starts = 0;
+  bit              regress_hang = 1'b0;
+  bit              solver_hang = 1'b0;
+  bit              regress_aborted;
+  bit              solver_aborted;
 
   function automatic problem_script_t default_problem();
     problem_script_t item;
@@ -364,6 +402,8 @@ module tdv_adapt_tb;
       regress_done  <= 1'b0;
       knot_reject   <= 1'b0;
       regress_busy  <= 1'b0;
+      regress_aborted = 1'b0;
+      solver_aborted = 1'b0;
       solver_done   <= 1'b0;
       solver_reject <= 1'b0;
       solver_busy   <= 1'b0;
@@ -376,7 +416,17 @@ module tdv_adapt_tb;
       regress_done <= 1'b0;
       solver_done  <= 1'b0;
 
-      if (regress_start) begin
+      if (abort && regress_busy && !regress_aborted) begin
+        regress_aborted = 1'b1;
+        regress_wait <= ABORT_DELAY;
+      end else if (regress_aborted) begin
+        if (regress_wait > 0) begin
+          regress_wait <= regress_wait - 1;
+        end else begin
+          regress_busy    <= 1'b0;
+          regress_aborted = 1'b0;
+        end
+      end else if (regress_start) begin
         check(!regress_busy && !solver_busy, "regression started while a unit is busy");
         current_problem = (problem_queue.size() > 0) ? problem_queue.pop_front() :
             default_problem();
@@ -385,8 +435,8 @@ module tdv_adapt_tb;
         regress_busy <= 1'b1;
         regress_wait <= REGRESS_CYCLES;
       end else if (regress_busy) begin
-        if (regress_wait > 0) begin
-          regress_wait <= regress_wait - 1;
+        if (regress_wait > 0 || regress_hang) begin
+          regress_wait <= regress_hang ? regress_wait : regress_wait - 1;
         end else begin
           regress_busy <= 1'b0;
           regress_done <= 1'b1;
@@ -399,15 +449,25 @@ module tdv_adapt_tb;
         end
       end
 
-      if (solver_start) begin
+      if (abort && solver_busy && !solver_aborted) begin
+        solver_aborted = 1'b1;
+        solver_wait <= ABORT_DELAY;
+      end else if (solver_aborted) begin
+        if (solver_wait > 0) begin
+          solver_wait <= solver_wait - 1;
+        end else begin
+          solver_busy    <= 1'b0;
+          solver_aborted = 1'b0;
+        end
+      end else if (solver_start) begin
         check(!solver_busy && !regress_busy, "solver started while a unit is busy");
         check(solver_size == regress_size, "solver size differs from the regression's");
         solver_starts++;
         solver_busy <= 1'b1;
         solver_wait <= SOLVER_CYCLES;
       end else if (solver_busy) begin
-        if (solver_wait > 0) begin
-          solver_wait <= solver_wait - 1;
+        if (solver_wait > 0 || solver_hang) begin
+          solver_wait <= solver_hang ? solver_wait : solver_wait - 1;
         end else begin
           solver_busy   <= 1'b0;
           solver_done   <= 1'b1;
@@ -426,7 +486,7 @@ module tdv_adapt_tb;
   // Event counters and ordering monitors
   // ---------------------------------------------------------------------------
   int n_capture_done, n_capture_reject, n_knot_reject, n_solver_reject;
-  int n_round_done, n_rollback, n_adapt_done, n_check_failed;
+  int n_round_done, n_rollback, n_adapt_done, n_check_failed, n_timeout;
   longint last_adapt_done = 0;
   longint last_rollback = 0;
 
@@ -444,6 +504,8 @@ module tdv_adapt_tb;
     captures_started = 0;
     solver_starts    = 0;
     locked_writes    = 0;
+    aborts_seen      = 0;
+    n_timeout        = 0;
     problems_seen.delete();
     work_seen.delete();
   endtask
@@ -464,6 +526,7 @@ module tdv_adapt_tb;
         last_adapt_done = cycle;
       end
       if (evt_check_failed) n_check_failed++;
+      if (evt_timeout) n_timeout++;
 
       // A capture never starts before switch-done plus settling, nor while a
       // switch is pending or in transition
@@ -635,7 +698,14 @@ module tdv_adapt_tb;
     default_cfg();
     mode         = DPD_ADAPTIVE;
     timeout_mode = 1'b0;
+    timeout_from = 0;
     marker_delay = 20;
+    read_active  = 1'b0;
+    sw_switch    = 1'b0;
+    capture_hang = 1'b0;
+    regress_hang = 1'b0;
+    solver_hang  = 1'b0;
+    capture_other_bank = 1'b0;
     capture_queue.delete();
     problem_queue.delete();
     current_problem = default_problem();
@@ -904,60 +974,259 @@ module tdv_adapt_tb;
     close_case("rejections");
   endtask
 
-  // STOP in every step ends the sequence at the step boundary
-  task automatic case_stop_every_step();
-    adapt_step_e steps[] = '{
-        STEP_SETTLE,
-        STEP_CAPTURE,
-        STEP_KNOTS,
-        STEP_HOUT,
-        STEP_HIN,
-        STEP_DAMP,
-        STEP_WRITE,
-        STEP_SWITCH,
-        STEP_CHECK,
-        STEP_ROLLBACK
+  // Wait for a sequencer state, and for a neighbour busy where one is named
+  task automatic wait_state(input tdv_adapt_seq_pkg::seq_state_e which, input int unit_busy,
+                            input int limit, output bit found);
+    int count = 0;
+    found = 1'b0;
+    while (count < limit) begin
+      @(negedge clk);
+      if (u_dut.state_r == which && (unit_busy == 0 || (unit_busy == 1 && capture_busy) ||
+                                     (unit_busy == 2 && regress_busy) ||
+                                     (unit_busy == 3 && solver_busy))) begin
+        found = 1'b1;
+        return;
+      end
+      count++;
+    end
+  endtask
+
+  // Cycles until the sequencer and every neighbour are idle
+  task automatic measure_exit(output int taken);
+    taken = 0;
+    while ((busy || capture_busy || regress_busy || solver_busy) && taken < 100000) begin
+      @(negedge clk);
+      taken++;
+    end
+  endtask
+
+  // STOP or a mode change in every sequencer state leaves adaptive operation
+  // within the bound, aborts the unit at work, leaves the bank in use alone
+  // and lets a new START run a whole sequence.
+  typedef struct {
+    tdv_adapt_seq_pkg::seq_state_e state;
+    int                            unit_busy;
+    bit                            second_round;
+    string                         name;
+  } halt_point_t;
+
+  int exit_worst = 0;
+
+  task automatic case_halt_every_step(input bit by_mode);
+    halt_point_t points[] = '{
+        '{tdv_adapt_seq_pkg::SEQ_SETTLE, 0, 1'b0, "settle"},
+        '{tdv_adapt_seq_pkg::SEQ_CAP_START, 0, 1'b0, "capture wait"},
+        '{tdv_adapt_seq_pkg::SEQ_CAP_WAIT, 1, 1'b0, "mid-capture"},
+        '{tdv_adapt_seq_pkg::SEQ_REGRESS, 2, 1'b0, "mid-regression"},
+        '{tdv_adapt_seq_pkg::SEQ_SOLVE, 3, 1'b0, "mid-solve"},
+        '{tdv_adapt_seq_pkg::SEQ_UPDATE, 0, 1'b0, "update"},
+        '{tdv_adapt_seq_pkg::SEQ_DAMP, 0, 1'b0, "damping"},
+        '{tdv_adapt_seq_pkg::SEQ_WRITE, 0, 1'b0, "write"},
+        '{tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT, 0, 1'b0, "switch"},
+        '{tdv_adapt_seq_pkg::SEQ_CHECK_WAIT, 0, 1'b1, "check"},
+        '{tdv_adapt_seq_pkg::SEQ_ROLLBACK_WAIT, 0, 1'b1, "rollback"}
     };
     bit found;
-    int requests_at_stop;
-    int writes_at_stop;
+    int taken;
+    int requests_at_halt;
+    int writes_at_halt;
+    int rounds_at_halt;
+    int aborts_at_halt;
+    bit active_at_halt;
+    dpd_bank_t live_at_halt;
+    string label;
     open_case();
-    foreach (steps[s]) begin
+    foreach (points[p]) begin
+      label = $sformatf("%s in %s", by_mode ? "mode change" : "STOP", points[p].name);
       begin_case();
       cfg.rounds = 8'd2;
-      if (steps[s] == STEP_ROLLBACK) begin
+      cfg.iters  = 4'd2;
+      if (points[p].state == tdv_adapt_seq_pkg::SEQ_CAP_START) begin
+        read_active = 1'b1;
+      end
+      if (points[p].state == tdv_adapt_seq_pkg::SEQ_ROLLBACK_WAIT) begin
         capture_queue.push_back('{cause: 0, err: 1000, pwr: 1000000});
         capture_queue.push_back('{cause: 0, err: 9000, pwr: 1000000});
         marker_delay = 300;
       end
+      if (points[p].state == tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT) begin
+        marker_delay = 300;
+      end
       command(0);
-      wait_step(steps[s], 20000, found);
-      check(found, $sformatf("step %s not reached", steps[s].name()));
-      requests_at_stop = switch_requests;
-      writes_at_stop   = writes_seen;
-      command(1);
-      wait_idle(2000, $sformatf("STOP in %s", steps[s].name()));
-      check(n_adapt_done == 0, $sformatf("ADAPT_DONE after STOP in %s", steps[s].name()));
-      if (steps[s] == STEP_WRITE) begin
-        check(writes_seen < BANK_WORDS, "write completed after STOP");
-        check(switch_requests == requests_at_stop, "switch requested after STOP in WRITE");
-      end else if (steps[s] != STEP_SWITCH && steps[s] != STEP_ROLLBACK) begin
-        check(switch_requests == requests_at_stop, $sformatf(
-              "switch requested after STOP in %s", steps[s].name()));
-        check(writes_seen == writes_at_stop || steps[s] == STEP_DAMP, $sformatf(
-              "bank written after STOP in %s", steps[s].name()));
+      if (points[p].second_round) begin
+        wait_state(tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT, 0, 40000, found);
+        cycles(2);
       end
-      if (steps[s] == STEP_SWITCH) begin
-        check(n_round_done == 1 && unchecked, "STOP in SWITCH did not finish the switch");
+      wait_state(points[p].state, points[p].unit_busy, 40000, found);
+      check(found, $sformatf("%s: state not reached", label));
+      // The request pulse of the first wait cycle belongs before the halt
+      if (points[p].state == tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT ||
+          points[p].state == tdv_adapt_seq_pkg::SEQ_ROLLBACK_WAIT) begin
+        cycles(2);
       end
-      if (steps[s] == STEP_ROLLBACK) begin
-        check(n_rollback == 1 && !unchecked, "STOP in ROLLBACK did not finish the rollback");
+      requests_at_halt = switch_requests;
+      writes_at_halt   = writes_seen;
+      rounds_at_halt   = n_round_done;
+      aborts_at_halt   = aborts_seen;
+      active_at_halt   = active_bank;
+      live_at_halt     = banks[active_bank];
+      if (by_mode) begin
+        mode = DPD_FROZEN;
+        @(negedge clk);
+      end else begin
+        command(1);
       end
-      cycles(200);
-      check(captures_started <= 3 && !busy, "sequencer restarted after STOP");
+      measure_exit(taken);
+      if (taken > exit_worst) exit_worst = taken;
+      check(taken <= EXIT_BOUND, $sformatf("%s: %0d cycles to leave", label, taken));
+      check(writes_seen == writes_at_halt || points[p].state == tdv_adapt_seq_pkg::SEQ_WRITE,
+            $sformatf("%s: bank written after the halt", label));
+      if (points[p].state == tdv_adapt_seq_pkg::SEQ_WRITE) begin
+        check(writes_seen < BANK_WORDS, $sformatf("%s: write completed", label));
+      end
+      check(switch_requests == requests_at_halt, $sformatf("%s: switch requested", label));
+      if (points[p].unit_busy != 0) begin
+        check(aborts_seen == aborts_at_halt + 1, $sformatf("%s: %0d abort pulses", label,
+                                                           aborts_seen - aborts_at_halt));
+      end
+      check(n_adapt_done == 0, $sformatf("%s: ADAPT_DONE", label));
+
+      // A requested switch completes on its own and is counted then
+      if (points[p].state == tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT ||
+          points[p].state == tdv_adapt_seq_pkg::SEQ_ROLLBACK_WAIT) begin
+        check(active_bank == active_at_halt, $sformatf("%s: switch before its marker", label));
+        cycles(400);
+        if (points[p].state == tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT) begin
+          check(n_round_done == rounds_at_halt + 1 && unchecked,
+                $sformatf("%s: outstanding switch not counted", label));
+        end else begin
+          check(n_rollback == 1 && !unchecked,
+                $sformatf("%s: outstanding rollback not reported", label));
+        end
+      end else begin
+        check(active_bank == active_at_halt && banks[active_bank] == live_at_halt,
+              $sformatf("%s: bank in use changed", label));
+        cycles(400);
+        check(n_round_done == rounds_at_halt, $sformatf("%s: round counted", label));
+      end
+      check(!busy && captures_started <= 5, $sformatf("%s: sequencer restarted", label));
+
+      // A new START runs a whole sequence
+      mode        = DPD_ADAPTIVE;
+      read_active = 1'b0;
+      marker_delay = 20;
+      cycles(5);
+      clear_counts();
+      command(0);
+      check(busy, $sformatf("%s: START after the halt refused", label));
+      wait_idle(80000, $sformatf("%s: sequence after the halt", label));
+      check(n_adapt_done == 1, $sformatf("%s: sequence after the halt did not finish", label));
     end
-    close_case("stop_every_step");
+    $display("INFO halt exit worst case %0d cycles", exit_worst);
+    close_case(by_mode ? "mode_change_every_step" : "stop_every_step");
   endtask
+
+  // A neighbour that never answers ends the sequence with the watchdog
+  task automatic case_watchdog();
+    string names[4] = '{"capture wait", "capture", "regression", "solve"};
+    bit found;
+    longint begin_cycle;
+    open_case();
+    foreach (names[n]) begin
+      begin_case();
+      case (n)
+        0: read_active = 1'b1;
+        1: capture_hang = 1'b1;
+        2: regress_hang = 1'b1;
+        default: solver_hang = 1'b1;
+      endcase
+      command(0);
+      case (n)
+        0: wait_state(tdv_adapt_seq_pkg::SEQ_CAP_START, 0, 20000, found);
+        1: wait_state(tdv_adapt_seq_pkg::SEQ_CAP_WAIT, 1, 20000, found);
+        2: wait_state(tdv_adapt_seq_pkg::SEQ_REGRESS, 2, 20000, found);
+        default: wait_state(tdv_adapt_seq_pkg::SEQ_SOLVE, 3, 20000, found);
+      endcase
+      check(found, $sformatf("watchdog %s: state not reached", names[n]));
+      begin_cycle = cycle;
+      while (busy && cycle - begin_cycle < WATCHDOG_LIMIT + 100) @(negedge clk);
+      check(!busy, $sformatf("watchdog %s: sequencer still busy", names[n]));
+      check(cycle - begin_cycle >= WATCHDOG_LIMIT - 2 && cycle - begin_cycle <= WATCHDOG_LIMIT + 4,
+            $sformatf("watchdog %s: ended after %0d cycles", names[n], cycle - begin_cycle));
+      cycles(20);
+      check(n_timeout == 1 && aborts_seen == 1, $sformatf(
+            "watchdog %s: %0d timeout events, %0d aborts", names[n], n_timeout, aborts_seen));
+      check(!capture_busy && !regress_busy && !solver_busy,
+            $sformatf("watchdog %s: a unit left busy", names[n]));
+      check(writes_seen == 0 && switch_requests == 0 && n_round_done == 0,
+            $sformatf("watchdog %s: round went on", names[n]));
+      check(banks[0] == identity_bank() && active_bank == 1'b0, "bank changed on a timeout");
+    end
+    close_case("watchdog");
+  endtask
+
+  // A rollback whose switch times out stops with the bank in use unjudged
+  task automatic case_rollback_switch_timeout();
+    open_case();
+    begin_case();
+    cfg.rounds = 8'd2;
+    capture_queue.push_back('{cause: 0, err: 1000, pwr: 1000000});
+    capture_queue.push_back('{cause: 0, err: 9000, pwr: 1000000});
+    timeout_mode = 1'b1;
+    timeout_from = 2;
+    command(0);
+    wait_idle(40000, "rollback switch timeout");
+    check(switch_requests == 2, $sformatf("%0d switch requests", switch_requests));
+    check(n_round_done == 1 && n_rollback == 0 && n_adapt_done == 0,
+          "rollback timeout reported a rollback or a finish");
+    check(unchecked && active_bank == 1'b1, "rollback timeout cleared the unchecked flag");
+    close_case("rollback_switch_timeout");
+  endtask
+
+  // An accepted capture of the other bank leaves no entry for the bank in
+  // use, which counts as a failed check
+  task automatic case_capture_other_bank();
+    bit found_dummy;
+    open_case();
+    begin_case();
+    cfg.rounds = 8'd1;
+    cfg.check_reject_limit = 4'd2;
+    command(0);
+    wait_step(STEP_SWITCH, 20000, found_dummy);
+    wait_step(STEP_SETTLE, 20000, found_dummy);
+    capture_other_bank = 1'b1;
+    wait_idle(40000, "capture of the other bank");
+    check(captures_started == 3, $sformatf("%0d captures", captures_started));
+    check(n_check_failed == 0 && n_rollback == 0 && n_adapt_done == 1,
+          "capture of the other bank was judged");
+    check(active_bank == 1'b1 && !unchecked, "bank not kept after the second check");
+    close_case("capture_other_bank");
+  endtask
+
+  // A halt in the switch wait leaves the switch outstanding, and a START
+  // during it settles only after its switch-done
+  task automatic case_start_during_switch();
+    bit found;
+    open_case();
+    begin_case();
+    cfg.rounds   = 8'd1;
+    marker_delay = 500;
+    command(0);
+    wait_state(tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT, 0, 20000, found);
+    check(found, "switch wait not reached");
+    command(1);
+    cycles(3);
+    check(!busy && round_count == 0, "STOP in the switch wait did not leave at once");
+    command(2);
+    check(captures_started == 1, "CAPTURE taken while the switch is outstanding");
+    command(0);
+    check(busy, "START refused during the outstanding switch");
+    wait_idle(40000, "start during switch");
+    check(n_round_done == 1 && n_adapt_done == 1, "outstanding round not counted");
+    check(active_bank == 1'b1 && !unchecked, "switched bank not judged");
+    close_case("start_during_switch");
+  endtask
+
 
   // Leaving adaptive mode during the write abandons it with no switch request
   task automatic case_mode_change_write();
@@ -1080,6 +1349,7 @@ module tdv_adapt_tb;
     wait_step(STEP_SWITCH, 20000, found);
     command(1);
     wait_idle(2000, "stop in switch");
+    cycles(100);
     check(unchecked && prev_bank == 1'b0, "flag not set after the switch");
     mode = DPD_FROZEN;
     cycles(5);
@@ -1110,13 +1380,18 @@ module tdv_adapt_tb;
     case_knot_extension();
     case_rollback_per_bank();
     case_rejections();
-    case_stop_every_step();
+    case_halt_every_step(1'b0);
+    case_halt_every_step(1'b1);
     case_mode_change_write();
     case_switch_timeout();
     case_reset_mid_round();
     case_capture_command();
     case_iterations();
     case_software_clears_flag();
+    case_rollback_switch_timeout();
+    case_capture_other_bank();
+    case_start_during_switch();
+    case_watchdog();
     if (failed_tests == 0) begin
       $display("PASS all");
     end else begin
@@ -1126,7 +1401,7 @@ module tdv_adapt_tb;
   end
 
   initial begin
-    #50ms;
+    #2s;
     $display("FAIL timeout");
     $finish;
   end

@@ -456,6 +456,7 @@ module tdv_regs_tb;
       .i_evt_rollback       (adapt_events[5]),
       .i_evt_adapt_done     (adapt_events[6]),
       .i_evt_check_failed   (adapt_events[7]),
+      .i_evt_adapt_timeout  (1'b0),
       .i_capture_busy       (capture_busy),
       .i_capture_done       (capture_done),
       .i_capture_result     (capture_result),
