@@ -84,13 +84,19 @@ below with the make target that runs them.
    * - ``unit_solver``
      - 240 Hermitian matrices of 1 to 32 unknowns up to condition 1e4 against
        ``scipy.linalg.solve``, near-singular and constant-envelope matrices
-       rejected with the solution unchanged, boundary cases, reset in mid-solve
+       rejected with the solution unchanged, boundary cases, reset in mid-solve,
+       an abort at eight points of every third solve with the abort rules of
+       section 6.4 of the adaptation specification and the solve run again
      - ``make solver-figures``
    * - ``unit_adapt``
      - Sequencer against scripted stand-ins of its neighbours: rounds, final
        check, rollback and margin, rejected checks, knot extension, rejections
-       without a write, STOP in every step, mode change in mid-write, switch
-       timeout, reset
+       without a write, ``STOP`` and a mode change in every state (mid-capture,
+       mid-regression and mid-solve included) held to the 32-cycle exit, the
+       abort pulse, the bank in use and a new sequence, a switch left
+       outstanding by an exit, a capture of the other bank, switch timeouts of
+       a round switch and a rollback, the watchdog on each of the four waits,
+       reset
      - ``make test``
 
 2.2 Top-level tests
@@ -186,6 +192,10 @@ the model.
    * - ``loop_limiter_r2``
      - limiter at 0.7 of full scale with knot range 1.0, sparse knots held
        below the highest trained knot and extrapolated above it
+   * - ``loop_knot_gap``
+     - 1K OFDM symbols at 0.07 rms alternating with constant-envelope tones at
+       0.55 of full scale, so that sparse knots lie between trained knots, one
+       round holding them
    * - ``loop_rollback_1k``, ``loop_rollback_32k``
      - a worse bank after an amplifier change, rolled back at 1K and 32K with
        guard 1/128
@@ -237,6 +247,12 @@ the model.
    * - ``adapt_stop_steps``
      - ``STOP`` in the settle, capture, knot, input-filter and switch steps,
        each followed by a new ``START``
+   * - ``adapt_halt_bound``
+     - ``STOP`` and a change to frozen mode in the settle, capture, check,
+       knot, output-filter, input-filter, damping, write and switch steps, in
+       mid-capture and mid-regression, each followed within 32 cycles by
+       ``ADAPT_STATUS.BUSY`` and ``CAP_STATUS.BUSY`` read as zero, then a bank
+       dump and a new ``START``
    * - ``adapt_reset_mid_round``
      - reset during the regression of a round with an access on every port
        in the first cycle after it, then one round and its final check
@@ -507,12 +523,17 @@ The last run gave the results below.
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
 ``tdv_regress_columns`` (22 of 28), ``tdv_regress_gain`` and ``tdv_dpd_bank``
 (83%). In ``tdv_adapt`` no test reaches a rollback that ends a round other
-than the last, a rollback whose switch times out, ``STOP`` while a capture
-waits to start, a rejected capture with the unchecked flag clear, or the
-missing E and P entry at the failed-check limit. The missed cover point is an
-accepted capture whose bank differs from the bank in use when it completes,
-which is the case of section 5.3 of the adaptation specification where a
-missing entry counts as a failed check.
+than the last, a rejected capture with the unchecked flag clear, or the
+missing E and P entry at the failed-check limit. The missed cover point was
+an accepted capture whose bank differs from the bank in use when it completes.
+
+Since that run, ``unit_adapt`` reaches the accepted capture of the other bank
+(``c_adapt_capture_other_bank``), a rollback whose switch times out and
+``STOP`` while a capture waits to start, and four cover points were added for
+the exit and the watchdog (``c_adapt_abort_capture``,
+``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
+``c_adapt_watchdog``). The coverage run has not been repeated with them, so
+the table above does not include them.
 
 3 Correctness Properties
 ========================
@@ -628,13 +649,22 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
      - k-induction
      - 4
      - proved
+   * - ``STOP`` or a mode change ends a running sequence within 3 cycles in
+       every state, and the abort pulse comes only with that exit or a
+       timeout
+     - k-induction
+     - 4
+     - proved
 
 The intake proof assumes the start rule of the front end (a first beat only at
 the fill pointer or the one after it), which is checked in simulation but not
 proved. The predistorter proof does not cover the wiring of the full 34-stage
 datapath.
 
-The sequencer progress proof leaves out software captures and switch requests,
+The sequencer proof runs the watchdog at 4 bits, so its timeout is reached,
+and an aborted neighbour is idle in the cycle after the pulse, which is
+inside the 16 cycles of the abort rules. The sequencer progress proof leaves
+out software captures and switch requests,
 and its free coefficient and comparison steps also answer within 3 cycles. It
 shows that every state ends, not that a sequence ends, since rounds repeat by
 design after a rejection. Its induction rests on lemmas about the sequencer's own
