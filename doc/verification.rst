@@ -195,7 +195,7 @@ the model.
    * - ``loop_knot_gap``
      - 1K OFDM symbols at 0.07 rms alternating with constant-envelope tones at
        0.55 of full scale, so that sparse knots lie between trained knots, one
-       round holding them
+       round holding them (marked long, 11 minutes on a loaded machine)
    * - ``loop_rollback_1k``, ``loop_rollback_32k``
      - a worse bank after an amplifier change, rolled back at 1K and 32K with
        guard 1/128
