@@ -742,8 +742,9 @@ Writing ``STOP``, or a ``CTRL`` write that moves ``CTRL.DPD_MODE`` away from
 adaptive, ends a running sequence at once in every step. No later than 32
 clock cycles after the APB write completes, ``ADAPT_STATUS.BUSY`` reads zero
 and ``tdv_obs_align``, ``tdv_regress`` and ``tdv_solver`` are idle. The
-sequencer itself leaves its step in the cycle after the command, and the
-units follow within the 16 cycles of the abort contract (section 6.4).
+sequencer leaves its step within three cycles of the command, the bank write
+being the slowest, and the units follow within the 16 cycles of the abort
+rules (section 6.4).
 
 What the exit does depends on the step, as the table below shows.
 
