@@ -72,7 +72,7 @@ STATUS_BITS = {
 EVAL_SEED = 7
 
 # Allowance for the register views of delta and G, half an LSB
-GAIN_LSB = 2.0 ** -12
+GAIN_LSB = 2.0 ** -14
 FRAC_LSB = 2.0 ** -16
 
 

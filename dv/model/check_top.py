@@ -67,11 +67,11 @@ CAPTURE_SEARCH = 64
 TAP_LATENCY = 0
 TAP_LATENCY_SEARCH = 256
 
-# Cycles from the start pulse to the done pulse: COARSE_DELAY + 3 CAP_LEN +
-# 9 CORR_LEN + 329, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
+# Cycles from the start pulse to the done pulse: COARSE_DELAY + 9 CAP_LEN +
+# 9 CORR_LEN + 651, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
 # status bit is allowed a few cycles more to reach a STATUS read, because the
 # specification does not state that path.
-ALIGN_TIME_BASE = 329
+ALIGN_TIME_BASE = 651
 REJECT_TIME_BASE = 72
 STATUS_VISIBLE = 8
 
@@ -652,7 +652,7 @@ class AdaptChecks:
         """The STATUS wait that saw the capture end, against the specification's cycle count."""
         pulse = c0 - CAPTURE_LEAD
         if accepted:
-            length = coarse + 3 * capture.length + 9 * corr_len + ALIGN_TIME_BASE
+            length = coarse + 9 * capture.length + 9 * corr_len + ALIGN_TIME_BASE
         else:
             length = coarse + capture.length + REJECT_TIME_BASE
         seen = [entry for entry in self.events["status"]
@@ -781,7 +781,9 @@ class AdaptChecks:
                                           f"accepted capture")
             self.report.note(f"{label}: {'accepted' if accepted else 'rejected ' + align_model.cause_text(causes or 0)}"
                              f", d0 {reference['d0']} ({observed.get('d0')}), delta {reference['delta']:+.5f} "
-                             f"({observed.get('delta', float('nan')):+.5f}), G {reference['gain']:.5f} "
+                             f"({observed.get('delta', float('nan')):+.5f}, least error "
+                             f"{reference['best']:+.5f} at {reference['best_nmse_db']:.2f} dB), "
+                             f"G {reference['gain']:.5f} "
                              f"({observed.get('gain', complex('nan')):.5f}), E/P {reference['nmse_db']:.2f} dB, "
                              f"clips {reference['clip_count']}{x_note}"
                              f"{', ' + ', '.join(timing) if timing else ''}")

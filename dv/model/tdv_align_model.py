@@ -9,7 +9,8 @@ Usage: tdv_align_model.py CAPTURE.txt
 Reads a ``capture_<tag>.txt`` file written by the testbench, computes the
 integer delay, fractional delay, complex gain, error and power sums and the
 clip count in double precision, and compares them with the registers read in
-the same dump.
+the same dump. The fractional delay is also held against the delay that
+minimizes the capture's error, found by a fine search.
 """
 
 import sys
@@ -28,7 +29,8 @@ CORR_SHIFT = 16
 DELTA_FRAC = 16
 DELTA_MIN = -0.5
 DELTA_MAX = 0.5 - 2.0 ** -DELTA_FRAC
-GAIN_FRAC = 12
+GAIN_FRAC = 14
+TRIAL_STEP = 0.5
 DIFF_MIN = -(1 << 16)
 DIFF_MAX = (1 << 16) - 1
 CODE_MIN = -32768
@@ -44,16 +46,18 @@ CAP_STATUS_BANK_SHIFT = 8
 CAP_STATUS_CLIP_SHIFT = 16
 CAP_STATUS_CLIP_MASK = 0x7FFF
 
-# Bounds of the accuracy table
+# Bounds of the accuracy table, and the bound on delta against the delay of
+# least error
 DELTA_BOUND = 2.0 ** -10
 GAIN_BOUND = 2.0 ** -12
 ERR_RELATIVE = 0.02
 ERR_POWER = 2.0 ** -22
+BEST_DELAY_BOUND = 0.003
+BEST_DELAY_NMSE_DB = -20.0  # the bound holds where E/P at the best delay is this or lower
 
-# The G bound is the specification's only from this gain up. Below it the
-# rounding of GAIN (half a step on each part) is allowed on top of the bound.
-GAIN_BOUND_MIN = 0.9
-GAIN_REGISTER_STEP = 2.0 ** -(GAIN_FRAC + 1) * np.sqrt(2.0)
+# Fine search for the delay of least error: a grid, then golden sections
+SEARCH_GRID = 1.0 / 32.0
+SEARCH_STEPS = 40
 
 
 def signed(value, width):
@@ -163,9 +167,61 @@ def clip_count(y):
     return int(np.count_nonzero(clipped))
 
 
-def align(capture, corr_len, clip_limit):
+def resample(capture, total):
+    """Farrow output yr(n) at the total delay D = m + mu."""
+    m = int(np.floor(total))
+    taps = farrow_taps(total - m)
+    base = np.arange(capture.length) + m + Y_LEAD
+    resampled = np.zeros(capture.length, dtype=np.complex128)
+    for k, tap in zip(range(-1, 3), taps):
+        resampled += tap * capture.y[base + k]
+    return resampled
+
+
+def error_at(capture, total):
+    """Least-squares gain, z and E at the total delay D."""
+    x = capture.x
+    resampled = resample(capture, total)
+    x_power = float(np.sum(np.abs(x) ** 2))
+    gain = complex(np.sum(resampled * np.conj(x)) / x_power) if x_power > 0 else complex(0.0)
+    z = resampled / gain if gain != 0 else np.zeros(capture.length, dtype=np.complex128)
+    diff_i = np.clip(z.real - x.real, DIFF_MIN, DIFF_MAX)
+    diff_q = np.clip(z.imag - x.imag, DIFF_MIN, DIFF_MAX)
+    return gain, z, float(np.sum(diff_i ** 2 + diff_q ** 2))
+
+
+def quantize_delta(delta):
+    delta = np.round(delta * float(1 << DELTA_FRAC)) / float(1 << DELTA_FRAC)
+    return float(min(max(delta, DELTA_MIN), DELTA_MAX))
+
+
+def best_delta(capture, d0):
+    """Fractional delay of least E within the delta range, by fine search."""
+    grid = np.append(np.arange(DELTA_MIN, DELTA_MAX, SEARCH_GRID), DELTA_MAX)
+    errors = [error_at(capture, d0 + delta)[2] for delta in grid]
+    index = int(np.argmin(errors))
+    low = grid[max(index - 1, 0)]
+    high = grid[min(index + 1, len(grid) - 1)]
+    ratio = (np.sqrt(5.0) - 1.0) / 2.0
+    for _ in range(SEARCH_STEPS):
+        left = high - ratio * (high - low)
+        right = low + ratio * (high - low)
+        if error_at(capture, d0 + left)[2] < error_at(capture, d0 + right)[2]:
+            high = right
+        else:
+            low = left
+    return 0.5 * (low + high)
+
+
+def best_nmse_db(error, power_sum):
+    """E/P at the best delay; not a number without signal, where no delay is best."""
+    if power_sum <= 0:
+        return float("nan")
+    return 10.0 * np.log10(error / power_sum) if error > 0 else float("-inf")
+
+
+def align(capture, corr_len, clip_limit, search=True):
     """Expected results of a capture, in the units of the registers."""
-    length = capture.length
     x, u, y = capture.x, capture.u, capture.y
     lags = list(range(-1, NUM_LAGS + 1))
     r_i, r_q = correlation(u, y, corr_len, lags)
@@ -180,35 +236,33 @@ def align(capture, corr_len, clip_limit):
     magnitude = np.sqrt(power.astype(np.float64))
     a, b, c = magnitude[d0], magnitude[d0 + 1], magnitude[d0 + 2]
     denominator = a - 2.0 * b + c
-    delta = 0.0 if denominator >= 0.0 else (a - c) / (2.0 * denominator)
-    delta = min(max(delta, DELTA_MIN), DELTA_MAX)
+    fitted = quantize_delta((a - c) / (2.0 * denominator) if denominator < 0.0 else 0.0)
+
+    # Trials at -1/2, 0 and +1/2 from the fit, then the vertex of their errors
+    trial = [error_at(capture, d0 + fitted + step)[2] for step in (-TRIAL_STEP, 0.0, TRIAL_STEP)]
+    curvature = trial[0] + trial[2] - 2.0 * trial[1]
+    vertex = (trial[0] - trial[2]) / (4.0 * curvature) if curvature > 0.0 else 0.0
+    vertex = min(max(vertex, DELTA_MIN), DELTA_MAX)
+    delta = quantize_delta(fitted + vertex)
     total = d0 + delta
-    m = int(np.floor(total))
-    mu = total - m
 
-    # Farrow resampling of y_c(n + m + k)
-    taps = farrow_taps(mu)
-    base = np.arange(length) + m + Y_LEAD
-    resampled = np.zeros(length, dtype=np.complex128)
-    for k, tap in zip(range(-1, 3), taps):
-        resampled += tap * y[base + k]
-
-    # Gain, normalized observation, error and power
-    x_power = float(np.sum(np.abs(x) ** 2))
-    gain = complex(np.sum(resampled * np.conj(x)) / x_power) if x_power > 0 else complex(0.0)
-    z = resampled / gain if gain != 0 else np.zeros(length, dtype=np.complex128)
-    diff_i = np.clip(z.real - x.real, DIFF_MIN, DIFF_MAX)
-    diff_q = np.clip(z.imag - x.imag, DIFF_MIN, DIFF_MAX)
-    error = float(np.sum(diff_i ** 2 + diff_q ** 2))
+    # Gain, normalized observation, error and power at the final delay
+    gain, z, error = error_at(capture, total)
     x_i, x_q = integer_parts(x)
     power_sum = int(np.sum(x_i * x_i + x_q * x_q))
     clips = clip_count(y)
+    best = best_delta(capture, d0) if search else None
+    best_error = error_at(capture, d0 + best)[2] if search else 0.0
     return {
         "d0": d0,
+        "fitted": fitted,
         "delta": delta,
-        "mu": mu,
-        "m": m,
+        "best": best,
+        "best_nmse_db": best_nmse_db(best_error, power_sum),
+        "mu": total - int(np.floor(total)),
+        "m": int(np.floor(total)),
         "gain": gain,
+        "z": z,
         "err": error,
         "pwr": power_sum,
         "clip_count": clips,
@@ -266,11 +320,16 @@ def compare_results(reference, observed):
     if "delta" in observed and abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
         errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
                       f"within 2^-10")
+    if "delta" in observed and reference.get("best") is not None and \
+            reference["best_nmse_db"] <= BEST_DELAY_NMSE_DB and \
+            abs(observed["delta"] - reference["best"]) > BEST_DELAY_BOUND:
+        errors.append(f"delta {observed['delta']:+.6f}, the delay of least error is "
+                      f"{reference['best']:+.6f}, bound {BEST_DELAY_BOUND}")
     if "gain" in observed:
         gain = saturate_gain(reference["gain"])
         bound = GAIN_BOUND * abs(reference["gain"])
-        if abs(reference["gain"]) < GAIN_BOUND_MIN or gain != reference["gain"]:
-            bound += GAIN_REGISTER_STEP
+        if gain != reference["gain"]:
+            bound += 2.0 ** -(GAIN_FRAC + 1) * np.sqrt(2.0)
         if abs(observed["gain"] - gain) > bound:
             errors.append(f"G {observed['gain']:.5f}, expected {gain:.5f} within {bound:.2e}")
     if observed.get("pwr") != reference["pwr"]:
@@ -293,7 +352,8 @@ def main(argv):
     corr_len = capture.register("CORR_LEN") or 4096
     reference = align(capture, corr_len, capture.register("CLIP_LIMIT") or 0)
     observed = decode(capture)
-    print(f"reference: d0 {reference['d0']} delta {reference['delta']:+.6f} G {reference['gain']:.5f} "
+    print(f"reference: d0 {reference['d0']} delta {reference['delta']:+.6f} (least error "
+          f"{reference['best']:+.6f}) G {reference['gain']:.5f} "
           f"E {reference['err']:.0f} P {reference['pwr']} NMSE {reference['nmse_db']:.2f} dB "
           f"clips {reference['clip_count']}")
     print(f"observed:  {observed}")

@@ -405,6 +405,17 @@ def correlate(capture, corr_len):
     return lags, corr
 
 
+def _resampled_error(capture, total):
+    """yr, least-squares gain and E at the total delay D (2.4 and 2.5)."""
+    whole = int(math.floor(total))
+    n = np.arange(capture.length)
+    yr = np.zeros(capture.length, dtype=np.complex128)
+    for k, tap in zip(range(-1, 3), farrow_taps(total - whole)):
+        yr += tap * capture.y_at(n + whole + k)
+    gain = np.sum(yr * np.conj(capture.x)) / np.sum(np.abs(capture.x) ** 2)
+    return yr, gain, float(np.sum(np.abs(yr / gain - capture.x) ** 2))
+
+
 def align(capture, corr_len):
     """Section 2.2 to 2.5 in double precision."""
     lags, corr = correlate(capture, corr_len)
@@ -414,17 +425,15 @@ def align(capture, corr_len):
     a, b, c = np.abs(truncated[d0:d0 + 3])
     denominator = 2.0 * (a - 2.0 * b + c)
     delta = (a - c) / denominator if denominator < 0 else 0.0
-    delta = min(max(delta, -0.5), 0.5 - 2.0 ** -16)
+    delta = min(max(round(delta * 65536.0) / 65536.0, -0.5), 0.5 - 2.0 ** -16)
 
-    total = d0 + delta
-    whole = int(math.floor(total))
-    mu = total - whole
-    n = np.arange(capture.length)
-    yr = np.zeros(capture.length, dtype=np.complex128)
-    for k, tap in zip(range(-1, 3), farrow_taps(mu)):
-        yr += tap * capture.y_at(n + whole + k)
+    # Vertex of the errors at -1/2, 0 and +1/2 from the fitted delay (2.3)
+    trial = [_resampled_error(capture, d0 + delta + step)[2] for step in (-0.5, 0.0, 0.5)]
+    curvature = trial[0] + trial[2] - 2.0 * trial[1]
+    vertex = (trial[0] - trial[2]) / (4.0 * curvature) if curvature > 0 else 0.0
+    delta = min(max(delta + min(max(vertex, -0.5), 0.5 - 2.0 ** -16), -0.5), 0.5 - 2.0 ** -16)
 
-    gain = np.sum(yr * np.conj(capture.x)) / np.sum(np.abs(capture.x) ** 2)
+    yr, gain, _ = _resampled_error(capture, d0 + delta)
     z = yr / gain
     err = float(np.sum(np.abs(z - capture.x) ** 2))
     pwr = float(np.sum(np.abs(capture.x) ** 2))

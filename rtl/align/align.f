@@ -3,6 +3,8 @@ rtl/align/tdv_align_seed_pkg.sv
 rtl/align/tdv_align_mem.sv
 rtl/align/tdv_align_fifo.sv
 rtl/align/tdv_align_recip.sv
+rtl/align/tdv_align_root.sv
+rtl/align/tdv_align_mul.sv
 rtl/align/tdv_align_capture.sv
 rtl/align/tdv_align_corr.sv
 rtl/align/tdv_align_fit.sv

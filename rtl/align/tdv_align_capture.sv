@@ -8,6 +8,7 @@ module tdv_align_capture
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_abort,
     input  logic                            i_start,
     input  capture_cfg_t                    i_cfg,
     input  csample_t                        i_tap_x,
@@ -66,6 +67,8 @@ module tdv_align_capture
       x_end_r   <= '0;
       win_end_r <= '0;
       y_count_r <= '0;
+    end else if (i_abort) begin
+      active_r <= 1'b0;
     end else if (i_start) begin
       active_r <= 1'b1;
       win_r <= WIN_START;
@@ -92,7 +95,7 @@ module tdv_align_capture
   csample_t                 obs_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       x_take_r <= 1'b0;
       y_take_r <= 1'b0;
     end else begin
@@ -147,6 +150,8 @@ module tdv_align_capture
       clip_count_r  <= '0;
       clip_limit_r  <= '0;
       done_r        <= 1'b0;
+    end else if (i_abort) begin
+      done_r <= 1'b0;
     end else begin
       done_r <= last_cycle;
       if (i_start) begin

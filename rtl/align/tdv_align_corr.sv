@@ -8,6 +8,7 @@ module tdv_align_corr
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_abort,
     input  logic                     i_start,
     input  logic     [CAP_LEN_W-1:0] i_corr_len,
     output logic                     o_u_rd,
@@ -51,6 +52,8 @@ module tdv_align_corr
       read_r     <= '0;
       read_end_r <= '0;
       corr_len_r <= '0;
+    end else if (i_abort) begin
+      reading_r <= 1'b0;
     end else if (i_start) begin
       reading_r  <= 1'b1;
       pass_r     <= '0;
@@ -83,7 +86,7 @@ module tdv_align_corr
   logic [MEM_LATENCY-1:0] tag_last_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       tag_valid_r <= '0;
       tag_u_r     <= '0;
       tag_half_r  <= '0;
@@ -114,6 +117,9 @@ module tdv_align_corr
       for (int lane = 0; lane < LANES; lane++) begin
         u_line_r[lane] <= '0;
       end
+    end else if (i_abort) begin
+      line_valid_r <= 1'b0;
+      line_last_r  <= 1'b0;
     end else begin
       line_valid_r <= tag_valid_r[MEM_LATENCY-1];
       line_last_r  <= tag_last_r[MEM_LATENCY-1];
@@ -147,7 +153,7 @@ module tdv_align_corr
   logic signed [CORR_ACC_W-1:0] acc_q_r      [LANES];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       prod_valid_r <= 1'b0;
       prod_last_r  <= 1'b0;
       sum_valid_r  <= 1'b0;
@@ -206,7 +212,7 @@ module tdv_align_corr
   assign next_pass = acc_done_r && !pass_last;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       running_r <= 1'b0;
     end else if (i_start) begin
       running_r <= 1'b1;
@@ -218,24 +224,44 @@ module tdv_align_corr
   // ---------------------------------------------------------------------------
   // Lag drain
   // ---------------------------------------------------------------------------
+  // One lag leaves the drain every SQUARE_PARTS cycles, because its square is
+  // formed from that many partial products on one multiplier per part.
+  localparam int SQUARE_PARTS = 3;
+  localparam int PHASE_W = 2;
+
   logic signed [CORR_ACC_W-1:0] drain_i_r     [LANES];
   logic signed [CORR_ACC_W-1:0] drain_q_r     [LANES];
   logic        [     LANES-1:0] drain_valid_r;
   logic signed [ LAG_TAG_W-1:0] drain_lag_r;
   logic                         drain_final_r;
+  logic        [   PHASE_W-1:0] drain_phase_r;
+  logic                         drain_step;
+  logic                         drain_new;
+
+  assign drain_step = drain_phase_r == PHASE_W'(SQUARE_PARTS - 1);
+  assign drain_new  = drain_valid_r[0] && (drain_phase_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_valid_r <= '0;
       drain_lag_r   <= '0;
       drain_final_r <= 1'b0;
+      drain_phase_r <= '0;
+    end else if (i_abort) begin
+      drain_valid_r <= '0;
+      drain_final_r <= 1'b0;
+      drain_phase_r <= '0;
     end else if (acc_done_r) begin
       drain_valid_r <= '1;
       drain_lag_r   <= $signed(LAG_TAG_W'(FIRST_LAG) + LAG_TAG_W'(pass_r) * LAG_TAG_W'(LANES));
       drain_final_r <= pass_last;
-    end else begin
+      drain_phase_r <= '0;
+    end else if (drain_step) begin
       drain_valid_r <= drain_valid_r >> 1;
       drain_lag_r   <= drain_lag_r + LAG_TAG_W'(1);
+      drain_phase_r <= '0;
+    end else begin
+      drain_phase_r <= drain_phase_r + PHASE_W'(1);
     end
   end
 
@@ -245,7 +271,7 @@ module tdv_align_corr
         drain_i_r[lane] <= acc_i_r[lane];
         drain_q_r[lane] <= acc_q_r[lane];
       end
-    end else begin
+    end else if (drain_step) begin
       for (int lane = 0; lane < LANES - 1; lane++) begin
         drain_i_r[lane] <= drain_i_r[lane+1];
         drain_q_r[lane] <= drain_q_r[lane+1];
@@ -256,13 +282,13 @@ module tdv_align_corr
   // ---------------------------------------------------------------------------
   // |Rt|^2 pipeline
   // ---------------------------------------------------------------------------
-  // Rt = floor(R / 2^16). |Rt| is split at bit 16 so the squares are formed
-  // from 15x15, 15x16 and 16x16 partial products.
+  // Rt = floor(R / 2^16). |Rt| is split at bit 16, and the high-high,
+  // high-low and low-low products of I and Q take one cycle each on two
+  // multipliers.
   logic signed [     RT_W-1:0] rt_i;
   logic signed [     RT_W-1:0] rt_q;
   logic        [ RT_MAG_W-1:0] abs_i_r;
   logic        [ RT_MAG_W-1:0] abs_q_r;
-  logic                        abs_valid_r;
   logic                        abs_last_r;
   logic signed [LAG_TAG_W-1:0] abs_lag_r;
 
@@ -272,69 +298,83 @@ module tdv_align_corr
   end
 
   always_ff @(posedge i_clk) begin
-    abs_i_r   <= $unsigned(rt_i[RT_W-1] ? -rt_i : rt_i);
-    abs_q_r   <= $unsigned(rt_q[RT_W-1] ? -rt_q : rt_q);
-    abs_lag_r <= drain_lag_r;
+    if (drain_new) begin
+      abs_i_r <= $unsigned(rt_i[RT_W-1] ? -rt_i : rt_i);
+      abs_q_r <= $unsigned(rt_q[RT_W-1] ? -rt_q : rt_q);
+      abs_lag_r <= drain_lag_r;
+      abs_last_r <= !drain_valid_r[1] && drain_final_r;
+    end
   end
 
-  logic        [ 2*HALF_W-1:0] hh_i_r;
-  logic        [ 2*HALF_W-1:0] hl_i_r;
-  logic        [ 2*HALF_W-1:0] ll_i_r;
-  logic        [ 2*HALF_W-1:0] hh_q_r;
-  logic        [ 2*HALF_W-1:0] hl_q_r;
-  logic        [ 2*HALF_W-1:0] ll_q_r;
-  logic        [   MAG2_W-1:0] square_i_r;
-  logic        [   MAG2_W-1:0] square_q_r;
-  logic        [   MAG2_W-1:0] mag2_r;
-  logic                        part_valid_r;
-  logic                        square_valid_r;
-  logic                        mag2_valid_r;
-  logic                        part_last_r;
-  logic                        square_last_r;
-  logic                        mag2_last_r;
-  logic signed [LAG_TAG_W-1:0] part_lag_r;
-  logic signed [LAG_TAG_W-1:0] square_lag_r;
-  logic signed [LAG_TAG_W-1:0] mag2_lag_r;
+  logic        [SQUARE_PARTS-1:0] part_sel_r;
+  logic        [SQUARE_PARTS-1:0] prod_part_r;
+  logic        [      HALF_W-1:0] factor_a_i;
+  logic        [      HALF_W-1:0] factor_b_i;
+  logic        [      HALF_W-1:0] factor_a_q;
+  logic        [      HALF_W-1:0] factor_b_q;
+  logic        [    2*HALF_W-1:0] prod_i_r;
+  logic        [    2*HALF_W-1:0] prod_q_r;
+  logic        [      MAG2_W-1:0] square_i_r;
+  logic        [      MAG2_W-1:0] square_q_r;
+  logic        [      MAG2_W-1:0] mag2_r;
+  logic                           square_done_r;
+  logic                           mag2_valid_r;
+  logic                           square_last_r;
+  logic                           mag2_last_r;
+  logic signed [   LAG_TAG_W-1:0] square_lag_r;
+  logic signed [   LAG_TAG_W-1:0] mag2_lag_r;
 
-  always_ff @(posedge i_clk) begin
-    hh_i_r <= (2 * HALF_W)'(abs_i_r[RT_MAG_W-1:HALF_W]) * (2 * HALF_W)'(abs_i_r[RT_MAG_W-1:HALF_W]);
-    hl_i_r <= (2 * HALF_W)'(abs_i_r[RT_MAG_W-1:HALF_W]) * (2 * HALF_W)'(abs_i_r[HALF_W-1:0]);
-    ll_i_r <= (2 * HALF_W)'(abs_i_r[HALF_W-1:0]) * (2 * HALF_W)'(abs_i_r[HALF_W-1:0]);
-    hh_q_r <= (2 * HALF_W)'(abs_q_r[RT_MAG_W-1:HALF_W]) * (2 * HALF_W)'(abs_q_r[RT_MAG_W-1:HALF_W]);
-    hl_q_r <= (2 * HALF_W)'(abs_q_r[RT_MAG_W-1:HALF_W]) * (2 * HALF_W)'(abs_q_r[HALF_W-1:0]);
-    ll_q_r <= (2 * HALF_W)'(abs_q_r[HALF_W-1:0]) * (2 * HALF_W)'(abs_q_r[HALF_W-1:0]);
-    part_lag_r <= abs_lag_r;
+  always_comb begin
+    factor_a_i = HALF_W'(abs_i_r[RT_MAG_W-1:HALF_W]);
+    factor_b_i = HALF_W'(abs_i_r[RT_MAG_W-1:HALF_W]);
+    factor_a_q = HALF_W'(abs_q_r[RT_MAG_W-1:HALF_W]);
+    factor_b_q = HALF_W'(abs_q_r[RT_MAG_W-1:HALF_W]);
+    if (part_sel_r[1]) begin
+      factor_b_i = abs_i_r[HALF_W-1:0];
+      factor_b_q = abs_q_r[HALF_W-1:0];
+    end
+    if (part_sel_r[2]) begin
+      factor_a_i = abs_i_r[HALF_W-1:0];
+      factor_b_i = abs_i_r[HALF_W-1:0];
+      factor_a_q = abs_q_r[HALF_W-1:0];
+      factor_b_q = abs_q_r[HALF_W-1:0];
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    square_i_r   <= (MAG2_W'(hh_i_r) << (2 * HALF_W)) + (MAG2_W'(hl_i_r) << (HALF_W + 1)) +
-                    MAG2_W'(ll_i_r);
-    square_q_r   <= (MAG2_W'(hh_q_r) << (2 * HALF_W)) + (MAG2_W'(hl_q_r) << (HALF_W + 1)) +
-                    MAG2_W'(ll_q_r);
-    square_lag_r <= part_lag_r;
-    mag2_r <= square_i_r + square_q_r;
-    mag2_lag_r <= square_lag_r;
+    prod_i_r <= (2 * HALF_W)'(factor_a_i) * (2 * HALF_W)'(factor_b_i);
+    prod_q_r <= (2 * HALF_W)'(factor_a_q) * (2 * HALF_W)'(factor_b_q);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abs_valid_r    <= 1'b0;
-      abs_last_r     <= 1'b0;
-      part_valid_r   <= 1'b0;
-      part_last_r    <= 1'b0;
-      square_valid_r <= 1'b0;
-      square_last_r  <= 1'b0;
-      mag2_valid_r   <= 1'b0;
-      mag2_last_r    <= 1'b0;
+    if (prod_part_r[0]) begin
+      square_i_r    <= MAG2_W'(prod_i_r) << (2 * HALF_W);
+      square_q_r    <= MAG2_W'(prod_q_r) << (2 * HALF_W);
+      square_lag_r  <= abs_lag_r;
+      square_last_r <= abs_last_r;
+    end else if (prod_part_r[1]) begin
+      square_i_r <= square_i_r + (MAG2_W'(prod_i_r) << (HALF_W + 1));
+      square_q_r <= square_q_r + (MAG2_W'(prod_q_r) << (HALF_W + 1));
+    end else if (prod_part_r[2]) begin
+      square_i_r <= square_i_r + MAG2_W'(prod_i_r);
+      square_q_r <= square_q_r + MAG2_W'(prod_q_r);
+    end
+    mag2_r      <= square_i_r + square_q_r;
+    mag2_lag_r  <= square_lag_r;
+    mag2_last_r <= square_last_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      part_sel_r    <= '0;
+      prod_part_r   <= '0;
+      square_done_r <= 1'b0;
+      mag2_valid_r  <= 1'b0;
     end else begin
-      abs_valid_r    <= drain_valid_r[0];
-      abs_last_r     <= drain_valid_r[0] && !drain_valid_r[1] && drain_final_r;
-      part_valid_r   <= abs_valid_r;
-      part_last_r    <= abs_last_r;
-      square_valid_r <= part_valid_r;
-      square_last_r  <= part_last_r;
-      mag2_valid_r   <= square_valid_r;
-      mag2_last_r    <= square_last_r;
+      part_sel_r    <= {part_sel_r[SQUARE_PARTS-2:0], drain_new};
+      prod_part_r   <= part_sel_r;
+      square_done_r <= prod_part_r[SQUARE_PARTS-1];
+      mag2_valid_r  <= square_done_r;
     end
   end
 
@@ -367,6 +407,8 @@ module tdv_align_corr
       after_mag2_r  <= '0;
       best_lag_r    <= '0;
       done_r        <= 1'b0;
+    end else if (i_abort) begin
+      done_r <= 1'b0;
     end else begin
       done_r <= mag2_valid_r && mag2_last_r;
       if (mag2_valid_r) begin

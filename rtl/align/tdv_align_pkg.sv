@@ -58,8 +58,35 @@ package tdv_align_pkg;
   localparam int POLY_W = 19;  // polynomial factors, signed, 16 fraction bits
   localparam int SIXTH_FRAC = 18;
   localparam int SIXTH = 43691;  // 2^18 / 6, rounded
-  localparam int SIXTH_W = 17;
   localparam int SHIFT_OFFSET_W = 8;  // signed, m from -1 to 63
+
+  // ---------------------------------------------------------------------------
+  // Delay refinement
+  // ---------------------------------------------------------------------------
+  // Trials at the fitted delay minus, at and plus half a sample, then the
+  // final delay. A trial offset is a multiple of 2^TRIAL_SHIFT in mu units.
+  localparam int TRIALS = 3;
+  localparam int TRIAL_IDX_W = 2;
+  localparam int TRIAL_SHIFT = MU_W - 1;
+  localparam int ERR_PAD_W = MAG2_W - EP_W;  // E placed at the top of a square
+
+  // ---------------------------------------------------------------------------
+  // Shared products of the fit and the gain solution
+  // ---------------------------------------------------------------------------
+  localparam int SHARED_W = 19;
+  localparam int SHARED_PROD_W = 2 * SHARED_W;
+
+  typedef struct packed {
+    logic signed [SHARED_W-1:0] a1;
+    logic signed [SHARED_W-1:0] b1;
+    logic signed [SHARED_W-1:0] a0;
+    logic signed [SHARED_W-1:0] b0;
+  } mul_ops_t;
+
+  typedef struct packed {
+    logic signed [SHARED_PROD_W-1:0] p1;
+    logic signed [SHARED_PROD_W-1:0] p0;
+  } mul_products_t;
 
   // ---------------------------------------------------------------------------
   // Streaming passes and gain
@@ -91,6 +118,14 @@ package tdv_align_pkg;
     ALIGN_ERROR_PASS = 3'd6,
     ALIGN_REPLAY     = 3'd7
   } align_state_e;
+
+  // Delay from the correlation, vertex of the trial errors, or coefficients
+  // only for a new trial offset
+  typedef enum logic [1:0] {
+    FIT_MODE_CORR  = 2'd0,
+    FIT_MODE_ERROR = 2'd1,
+    FIT_MODE_COEF  = 2'd2
+  } fit_mode_e;
 
   typedef logic signed [H_W-1:0] farrow_coef_t[FARROW_TAPS];
 

@@ -7,6 +7,7 @@ module tdv_align_recip
 (
     input  logic              i_clk,
     input  logic              i_rst_n,
+    input  logic              i_clear,
     input  logic              i_valid,
     input  logic [MANT_W-1:0] i_mant,
     output logic              o_valid,
@@ -69,7 +70,7 @@ module tdv_align_recip
   // Valid
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       valid_r <= '0;
     end else begin
       valid_r <= {valid_r[NEWTON_STEPS*3-1:0], i_valid};
@@ -81,6 +82,8 @@ module tdv_align_recip
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
       result_r       <= '0;
+    end else if (i_clear) begin
+      result_valid_r <= 1'b0;
     end else begin
       result_valid_r <= valid_r[NEWTON_STEPS*3];
       if (valid_r[NEWTON_STEPS*3]) begin

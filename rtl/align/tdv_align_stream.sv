@@ -8,6 +8,7 @@ module tdv_align_stream
 (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
+    input  logic                              i_abort,
     input  logic                              i_start,
     input  stream_mode_e                      i_mode,
     input  logic         [     CAP_LEN_W-1:0] i_cap_len,
@@ -97,6 +98,9 @@ module tdv_align_stream
       issuing_r     <= 1'b0;
       read_r        <= '0;
       outstanding_r <= '0;
+    end else if (i_abort) begin
+      issuing_r     <= 1'b0;
+      outstanding_r <= '0;
     end else begin
       if (i_start) begin
         issuing_r <= 1'b1;
@@ -131,7 +135,7 @@ module tdv_align_stream
   logic [MEM_LATENCY-1:0] tag_last_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       tag_valid_r   <= '0;
       tag_produce_r <= '0;
       tag_half_r    <= '0;
@@ -163,7 +167,7 @@ module tdv_align_stream
   logic [STAGES-1:0] last_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       valid_r <= '0;
       first_r <= '0;
       last_r  <= '0;
@@ -387,7 +391,7 @@ module tdv_align_stream
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(i_start),
+      .i_clear(i_start || i_abort),
       .i_push (push),
       .i_data (push_data),
       .o_valid(o_replay_valid),
@@ -410,7 +414,7 @@ module tdv_align_stream
   assign error_end = valid_r[ST_TERM] && last_r[ST_TERM];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       running_r    <= 1'b0;
       error_done_r <= 1'b0;
       popped_r     <= 1'b0;
@@ -473,7 +477,7 @@ module tdv_align_stream
       issue |-> int'(y_index) < int'(last_index_r) + Y_EXTRA);
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_replay_valid && !i_replay_ready |=> o_replay_valid && $stable(
+      o_replay_valid && !i_replay_ready && !i_abort |=> o_replay_valid && $stable(
       o_replay
   ));
   a_z_shift_range :

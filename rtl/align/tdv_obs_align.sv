@@ -16,6 +16,7 @@ module tdv_obs_align
     output logic                            o_obs_tready,
     input  logic            [CSAMPLE_W-1:0] i_obs_tdata,
     input  capture_cfg_t                    i_cfg,
+    input  logic                            i_abort,
     input  logic                            i_capture_start,
     output logic                            o_busy,
     output logic                            o_capture_done,
@@ -52,28 +53,47 @@ module tdv_obs_align
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  align_state_e                 state_r;
-  logic         [CAP_LEN_W-1:0] cap_len_r;
-  logic         [CAP_LEN_W-1:0] corr_len_r;
-  logic                         accepted_r;
-  logic                         capture_start;
-  logic                         replay_start;
-  logic                         capture_done;
-  logic                         corr_done;
-  logic                         fit_done;
-  logic                         stream_done;
-  logic                         gain_done;
-  logic         [  CAUSE_W-1:0] capture_cause;
-  logic                         stream_start;
-  stream_mode_e                 stream_mode;
+  // Three trials at the fitted delay minus, at and plus half a sample each
+  // take a gain pass, a gain solution and an error pass. The vertex of their
+  // errors gives the final delay, which takes the same three steps.
+  align_state_e                   state_r;
+  logic         [  CAP_LEN_W-1:0] cap_len_r;
+  logic         [  CAP_LEN_W-1:0] corr_len_r;
+  logic                           accepted_r;
+  logic         [TRIAL_IDX_W-1:0] trial_r;
+  logic         [       EP_W-1:0] trial_err_r   [TRIALS];
+  logic         [       EP_W-1:0] err;
+  logic                           abort;
+  logic                           capture_start;
+  logic                           replay_start;
+  logic                           capture_done;
+  logic                           corr_done;
+  logic                           fit_done;
+  logic                           stream_done;
+  logic                           gain_done;
+  logic         [    CAUSE_W-1:0] capture_cause;
+  logic                           stream_start;
+  stream_mode_e                   stream_mode;
+  logic                           fit_start;
+  fit_mode_e                      fit_mode;
+  logic signed  [            1:0] fit_trial;
+  logic                           error_end;
+  logic                           final_trial;
 
-  assign capture_start = (state_r == ALIGN_IDLE) && i_capture_start;
-  assign replay_start = (state_r == ALIGN_IDLE) && !i_capture_start && i_replay_start && accepted_r;
+  // An abort in the cycle of a start wins, and an abort while idle does nothing.
+  assign abort = i_abort && (state_r != ALIGN_IDLE);
+  assign capture_start = (state_r == ALIGN_IDLE) && i_capture_start && !i_abort;
+  assign replay_start = (state_r == ALIGN_IDLE) && !i_capture_start && i_replay_start &&
+      accepted_r && !i_abort;
+  assign error_end = (state_r == ALIGN_ERROR_PASS) && stream_done;
+  assign final_trial = trial_r == TRIAL_IDX_W'(TRIALS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= ALIGN_IDLE;
       accepted_r <= 1'b0;
+    end else if (abort) begin
+      state_r <= ALIGN_IDLE;
     end else begin
       case (state_r)
         ALIGN_IDLE: begin
@@ -95,8 +115,12 @@ module tdv_obs_align
         ALIGN_GAIN_SOLVE: if (gain_done) state_r <= ALIGN_ERROR_PASS;
         ALIGN_ERROR_PASS: begin
           if (stream_done) begin
-            state_r    <= ALIGN_IDLE;
-            accepted_r <= 1'b1;
+            if (final_trial) begin
+              state_r    <= ALIGN_IDLE;
+              accepted_r <= 1'b1;
+            end else begin
+              state_r <= ALIGN_FIT;
+            end
           end
         end
         ALIGN_REPLAY:     if (stream_done) state_r <= ALIGN_IDLE;
@@ -107,11 +131,48 @@ module tdv_obs_align
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      trial_r <= '0;
+    end else if (capture_start) begin
+      trial_r <= '0;
+    end else if (error_end && !final_trial) begin
+      trial_r <= trial_r + TRIAL_IDX_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (error_end && !final_trial) begin
+      trial_err_r[trial_r] <= err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       cap_len_r  <= '0;
       corr_len_r <= '0;
     end else if (capture_start) begin
       cap_len_r  <= i_cfg.cap_len;
       corr_len_r <= i_cfg.corr_len;
+    end
+  end
+
+  // Trial 0 fits the delay, trials 1 and 2 move it, and the last step fits
+  // the vertex of the three errors.
+  always_comb begin
+    fit_start = 1'b0;
+    fit_mode  = FIT_MODE_CORR;
+    fit_trial = -2'sd1;
+    if (state_r == ALIGN_CORRELATE && corr_done) begin
+      fit_start = 1'b1;
+    end
+    if (error_end && !final_trial) begin
+      fit_start = 1'b1;
+      if (trial_r == TRIAL_IDX_W'(TRIALS - 1)) begin
+        fit_mode  = FIT_MODE_ERROR;
+        fit_trial = 2'sd0;
+      end else begin
+        fit_mode  = FIT_MODE_COEF;
+        fit_trial = (trial_r == '0) ? 2'sd0 : 2'sd1;
+      end
     end
   end
 
@@ -149,6 +210,7 @@ module tdv_obs_align
   tdv_align_capture u_capture (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_abort     (abort),
       .i_start     (capture_start),
       .i_cfg       (i_cfg),
       .i_tap_x     (i_tap_x),
@@ -188,6 +250,7 @@ module tdv_obs_align
   tdv_align_corr u_corr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_abort      (abort),
       .i_start      (state_r == ALIGN_CAPTURE && capture_done && capture_cause == '0),
       .i_corr_len   (corr_len_r),
       .o_u_rd       (corr_u_rd),
@@ -203,18 +266,39 @@ module tdv_obs_align
       .o_mag2_after (mag2_after)
   );
 
-  logic signed  [        FRAC_W-1:0] frac;
-  logic signed  [SHIFT_OFFSET_W-1:0] offset;
-  farrow_coef_t                      coef;
+  logic signed   [        FRAC_W-1:0] frac;
+  logic signed   [SHIFT_OFFSET_W-1:0] offset;
+  farrow_coef_t                       coef;
+  logic                               fit_recip_start;
+  logic          [        MANT_W-1:0] fit_recip_mant;
+  mul_ops_t                           fit_ops;
+  logic                               gain_recip_start;
+  logic          [        MANT_W-1:0] gain_recip_mant;
+  mul_ops_t                           gain_ops;
+  logic                               recip_valid;
+  logic          [        MANT_W-1:0] recip;
+  mul_products_t                      products;
 
   tdv_align_fit u_fit (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_start      (state_r == ALIGN_CORRELATE && corr_done),
+      .i_abort      (abort),
+      .i_start      (fit_start),
+      .i_mode       (fit_mode),
+      .i_trial      (fit_trial),
       .i_delay      (delay),
       .i_mag2_before(mag2_before),
       .i_mag2_peak  (mag2_peak),
       .i_mag2_after (mag2_after),
+      .i_err_minus  (trial_err_r[0]),
+      .i_err_zero   (trial_err_r[1]),
+      .i_err_plus   (trial_err_r[2]),
+      .o_recip_start(fit_recip_start),
+      .o_recip_mant (fit_recip_mant),
+      .i_recip_valid(recip_valid),
+      .i_recip      (recip),
+      .o_ops        (fit_ops),
+      .i_products   (products),
       .o_done       (fit_done),
       .o_frac       (frac),
       .o_offset     (offset),
@@ -231,7 +315,6 @@ module tdv_obs_align
   logic signed [NUM_ACC_W-1:0] num_i;
   logic signed [NUM_ACC_W-1:0] num_q;
   logic        [     EP_W-1:0] den;
-  logic        [     EP_W-1:0] err;
   cgain_t                      gain;
   logic signed [    INV_W-1:0] inv_i;
   logic signed [    INV_W-1:0] inv_q;
@@ -240,6 +323,7 @@ module tdv_obs_align
   tdv_align_stream u_stream (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_abort       (abort),
       .i_start       (stream_start),
       .i_mode        (stream_mode),
       .i_cap_len     (cap_len_r),
@@ -265,17 +349,49 @@ module tdv_obs_align
   );
 
   tdv_align_gain u_gain (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (state_r == ALIGN_GAIN_PASS && stream_done),
-      .i_num_i  (num_i),
-      .i_num_q  (num_q),
-      .i_den    (den),
-      .o_done   (gain_done),
-      .o_gain   (gain),
-      .o_inv_i  (inv_i),
-      .o_inv_q  (inv_q),
-      .o_z_shift(z_shift)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (abort),
+      .i_start      (state_r == ALIGN_GAIN_PASS && stream_done),
+      .i_num_i      (num_i),
+      .i_num_q      (num_q),
+      .i_den        (den),
+      .o_recip_start(gain_recip_start),
+      .o_recip_mant (gain_recip_mant),
+      .i_recip_valid(recip_valid),
+      .i_recip      (recip),
+      .o_ops        (gain_ops),
+      .i_products   (products),
+      .o_done       (gain_done),
+      .o_gain       (gain),
+      .o_inv_i      (inv_i),
+      .o_inv_q      (inv_q),
+      .o_z_shift    (z_shift)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reciprocal and products shared by the fit and the gain solution
+  // ---------------------------------------------------------------------------
+  // The two never run at once, so the gain solution takes the unit only in
+  // its own state.
+  logic gain_solving;
+
+  assign gain_solving = state_r == ALIGN_GAIN_SOLVE;
+
+  tdv_align_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(abort),
+      .i_valid(gain_solving ? gain_recip_start : fit_recip_start),
+      .i_mant (gain_solving ? gain_recip_mant : fit_recip_mant),
+      .o_valid(recip_valid),
+      .o_recip(recip)
+  );
+
+  tdv_align_mul u_mul (
+      .i_clk     (i_clk),
+      .i_ops     (gain_solving ? gain_ops : fit_ops),
+      .o_products(products)
   );
 
   // ---------------------------------------------------------------------------
@@ -388,6 +504,8 @@ module tdv_obs_align
     if (!i_rst_n) begin
       result_r <= '0;
       done_r   <= 1'b0;
+    end else if (abort) begin
+      done_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
       if (capture_start) begin
@@ -399,7 +517,7 @@ module tdv_obs_align
         result_r.clip_count <= clip_count;
         done_r              <= capture_cause != '0;
       end
-      if (state_r == ALIGN_ERROR_PASS && stream_done) begin
+      if (error_end && final_trial) begin
         result_r.delay <= delay;
         result_r.frac  <= frac;
         result_r.gain  <= gain;
@@ -444,9 +562,19 @@ module tdv_obs_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_replay_valid |-> o_busy);
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_replay_valid && !i_replay_ready |=> o_replay_valid && $stable(
+      o_replay_valid && !i_replay_ready && !abort |=> o_replay_valid && $stable(
       o_replay
   ));
+  a_abort_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |=> !o_busy);
+  a_abort_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort |=> !o_capture_done && !o_replay_valid);
+  a_trial_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(trial_r) <= TRIALS);
+  a_shared_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(gain_solving ? fit_recip_start : gain_recip_start));
   a_single_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != ALIGN_CAPTURE |-> !cap_xu_wr && !cap_y_wr);

@@ -40,9 +40,9 @@ package tdv_adapt_pkg;
     logic     last;
   } replay_t;
 
-  // Complex gain G, signed with 12 fraction bits in the register view
+  // Complex gain G, signed with 14 fraction bits in the register view
   localparam int GAIN_W = 16;
-  localparam int GAIN_FRAC = 12;
+  localparam int GAIN_FRAC = 14;
 
   typedef struct packed {
     logic signed [GAIN_W-1:0] q;

@@ -5,8 +5,12 @@
 """Write the stimulus and the expected results of the alignment unit test.
 
 The expected results evaluate the equations of the adaptation specification,
-section 2, in double precision on the same captured samples. Only the integer
-delay, the bank, the causes, the clip count and P are exact integers.
+section 2, in double precision on the same captured samples, through the
+alignment reference model. Only the integer delay, the bank, the causes, the
+clip count and P are exact integers. The delay sweep cases drive an OFDM-like
+stream at eight times oversampling through the testbench amplifier's
+Wiener-Hammerstein equations, and their delta is also held against the delay
+of least error.
 
 Row r of a stimulus file is driven in the cycle r after the capture start
 pulse, so x(0) and u(0) are on row 4 and y_c(k) is on row 4 + COARSE_DELAY + k.
@@ -16,9 +20,10 @@ bit 2 observation valid) and the observation sample.
 cases.txt holds one line per case:
 
   id name cap_len corr_len coarse clip_limit rows exp_cause exp_bank
-  exp_clip d0 delta g_i g_q err pwr
+  exp_clip d0 delta g_i g_q err pwr best
 
-with delta and g as reals and the rest integers. z_<id>.txt holds the
+with delta, g and best as reals and the rest integers. best is the delay of
+least error, or 9 where the case does not check it. z_<id>.txt holds the
 expected z(n) in units of 2^-15, I and Q, one line per n.
 """
 
@@ -26,6 +31,9 @@ import os
 import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import tdv_align_model as align_model  # noqa: E402
 
 LEAD = 4
 Y_EXTRA = 72
@@ -35,6 +43,17 @@ CAUSE_GAP = 1
 CAUSE_STALL = 2
 CAUSE_CLIP = 4
 CAUSE_BANK = 8
+NO_BEST = 9.0
+
+# Testbench amplifier defaults: 3-tap filters, Rapp curve, AM/PM, gain, phase
+AMP_IN_TAPS = np.array([1.0, 0.08 - 0.04j, -0.02 + 0.015j])
+AMP_OUT_TAPS = np.array([1.0, -0.06 + 0.03j, 0.012 - 0.01j])
+AMP_SATURATION = 1.0
+AMP_KNEE = 2.0
+AMP_PM_DEG = 10.0
+AMP_REFERENCE_RMS = 0.2
+OFDM_EDGE = 0.026  # occupied band edge, fraction of the clock rate
+SWEEP_DELAYS = 16
 
 
 # -----------------------------------------------------------------------------
@@ -60,6 +79,27 @@ def delay_fft(signal, delay):
     return np.fft.ifft(np.fft.fft(signal) * np.exp(-2j * np.pi * freq * delay))
 
 
+def ofdm_like(rng, length, rms):
+    """QPSK carriers up to OFDM_EDGE of the rate, the DC carrier empty."""
+    freq = np.fft.fftfreq(length)
+    used = (np.abs(freq) < OFDM_EDGE) & (freq != 0.0)
+    spectrum = np.zeros(length, dtype=np.complex128)
+    count = int(np.count_nonzero(used))
+    spectrum[used] = rng.choice([-1.0, 1.0], count) + 1j * rng.choice([-1.0, 1.0], count)
+    signal = np.fft.ifft(spectrum)
+    return signal * rms / np.sqrt(np.mean(np.abs(signal) ** 2))
+
+
+def amplifier(u, delay, gain, phase_deg):
+    """Input filter, Rapp AM/AM with AM/PM, output filter, delay, gain, phase."""
+    filtered = np.convolve(u, AMP_IN_TAPS)[:len(u)]
+    ratio = np.abs(filtered) / AMP_SATURATION
+    compress = 1.0 / (1.0 + ratio ** (2.0 * AMP_KNEE)) ** (1.0 / (2.0 * AMP_KNEE))
+    turn = np.deg2rad(AMP_PM_DEG) * ratio * ratio / (1.0 + ratio * ratio)
+    out = np.convolve(compress * filtered * np.exp(1j * turn), AMP_OUT_TAPS)[:len(u)]
+    return gain * np.exp(1j * np.deg2rad(phase_deg)) * delay_fft(out, delay)
+
+
 def make_case(rng, case):
     cap_len = case["cap_len"]
     coarse = case["coarse"]
@@ -71,6 +111,10 @@ def make_case(rng, case):
     # periodic stream makes lags one period apart tie exactly.
     if case.get("period"):
         x = np.tile(band_limited(rng, case["period"], 0.5, 0.12), length // case["period"])
+    elif case.get("amplifier"):
+        x = ofdm_like(rng, length, case["rms"])
+    elif case.get("zero"):
+        x = np.zeros(length, dtype=np.complex128)
     else:
         x = band_limited(rng, length, 0.03, 0.12)
     scale = np.minimum(1.0, (1.0 - 2.0**-15) / np.maximum(np.abs(x), 1e-12))
@@ -85,6 +129,11 @@ def make_case(rng, case):
     if case.get("period"):
         y_i = np.roll(u_i, coarse + int(case["delay"]))
         y_q = np.roll(u_q, coarse + int(case["delay"]))
+    elif case.get("amplifier"):
+        y = amplifier(uf, coarse + case["delay"], case["gain"], case["phase"])
+        noise_rms = AMP_REFERENCE_RMS * 10.0 ** (NOISE_DB / 20.0)
+        y = y + noise_rms / np.sqrt(2.0) * (rng.normal(size=length) + 1j * rng.normal(size=length))
+        y_i, y_q = to_int(y)
     else:
         gain = case["gain"] * np.exp(1j * np.deg2rad(case["phase"]))
         y = gain * delay_fft(uf, coarse + case["delay"])
@@ -127,30 +176,17 @@ def make_case(rng, case):
 # -----------------------------------------------------------------------------
 # Reference, adaptation specification section 2
 # -----------------------------------------------------------------------------
-def farrow(mu):
-    return np.array([
-        -mu * (mu - 1) * (mu - 2) / 6.0,
-        (mu + 1) * (mu - 1) * (mu - 2) / 2.0,
-        -(mu + 1) * mu * (mu - 2) / 2.0,
-        (mu + 1) * mu * (mu - 1) / 6.0,
-    ])
-
-
 def reference(case, stim):
     cap_len = case["cap_len"]
-    corr_len = case["corr_len"]
     coarse = case["coarse"]
-    x_i = stim["x_i"][LEAD:LEAD + cap_len]
-    x_q = stim["x_q"][LEAD:LEAD + cap_len]
-    u_i = stim["u_i"][LEAD:LEAD + cap_len]
-    u_q = stim["u_q"][LEAD:LEAD + cap_len]
     first = LEAD + coarse - LEAD
     span = slice(first, first + cap_len + Y_EXTRA)
-    yc_i = stim["y_i"][span]
-    yc_q = stim["y_q"][span]
-
-    def yc(k_i, k_q, k):  # y_c(k) for an index array k >= -4
-        return k_i[k + LEAD], k_q[k + LEAD]
+    capture = align_model.Capture(length=cap_len)
+    capture.x = (stim["x_i"][LEAD:LEAD + cap_len] + 1j * stim["x_q"][LEAD:LEAD + cap_len]).astype(
+        np.complex128)
+    capture.u = (stim["u_i"][LEAD:LEAD + cap_len] + 1j * stim["u_q"][LEAD:LEAD + cap_len]).astype(
+        np.complex128)
+    capture.y = (stim["y_i"][span] + 1j * stim["y_q"][span]).astype(np.complex128)
 
     # Causes
     window = slice(LEAD, LEAD + coarse + cap_len + Y_EXTRA - LEAD)
@@ -159,51 +195,22 @@ def reference(case, stim):
         cause |= CAUSE_GAP
     if np.any(stim["valid"][window] == 0):
         cause |= CAUSE_STALL
-    clipped = ((yc_i == FULL) | (yc_i == -32768) | (yc_q == FULL) | (yc_q == -32768))
-    clip_count = int(np.count_nonzero(clipped))
+    clip_count = align_model.clip_count(capture.y)
     if clip_count > case["clip_limit"]:
         cause |= CAUSE_CLIP
     bank = int(stim["bank"][LEAD])
     if stim["bank"][LEAD + cap_len - 1] != bank:
         cause |= CAUSE_BANK
     result = {"cause": cause, "bank": bank, "clip": clip_count, "d0": 0, "delta": 0.0,
-              "g": 0j, "err": 0.0, "pwr": 0, "z": None}
+              "g": 0j, "err": 0.0, "pwr": 0, "z": None, "best": NO_BEST}
     if cause:
         return result
-
-    # Integer delay, exact
-    n = np.arange(corr_len)
-    mags = {}
-    for lag in range(-1, 65):
-        y_i, y_q = yc(yc_i, yc_q, n + lag)
-        r_i = int(np.sum(y_i * u_i[:corr_len] + y_q * u_q[:corr_len]))
-        r_q = int(np.sum(y_q * u_i[:corr_len] - y_i * u_q[:corr_len]))
-        rt_i = r_i >> 16
-        rt_q = r_q >> 16
-        mags[lag] = rt_i * rt_i + rt_q * rt_q
-    d0 = max(range(64), key=lambda lag: (mags[lag], -lag))
-
-    # Fractional delay
-    a, b, c = (np.sqrt(float(mags[lag])) for lag in (d0 - 1, d0, d0 + 1))
-    den = 2.0 * (a - 2.0 * b + c)
-    delta = 0.0 if den >= 0 else (a - c) / den
-    delta = np.round(delta * 65536.0) / 65536.0
-    delta = float(np.clip(delta, -0.5, 0.5 - 2.0**-16))
-    total = d0 + delta
-    m = int(np.floor(total))
-    mu = total - m
-
-    # Resampling, gain, z, E and P
-    h = farrow(mu)
-    k = np.arange(cap_len)
-    yf = (yc_i + 1j * yc_q) / 32768.0
-    yr = sum(h[t] * yf[k + m + t - 1 + LEAD] for t in range(4))
-    xf = (x_i + 1j * x_q) / 32768.0
-    g = np.sum(yr * np.conj(xf)) / np.sum(np.abs(xf) ** 2)
-    z = yr / g * 32768.0
-    err = float(np.sum((z.real - x_i) ** 2 + (z.imag - x_q) ** 2))
-    pwr = int(np.sum(x_i * x_i + x_q * x_q))
-    result.update(d0=d0, delta=delta, g=g, err=err, pwr=pwr, z=z)
+    model = align_model.align(capture, case["corr_len"], case["clip_limit"],
+                              search=case.get("amplifier", False))
+    result.update(d0=model["d0"], delta=model["delta"], g=model["gain"], err=model["err"],
+                  pwr=model["pwr"], z=model["z"])
+    if model["best"] is not None:
+        result["best"] = model["best"]
     return result
 
 
@@ -247,6 +254,16 @@ CASES = [
          gain=1.0, phase=0.0, period=16),
     dict(name="flat_fit", cap_len=2048, corr_len=2048, coarse=40, delay=-12.0,
          gain=1.0, phase=0.0),
+    dict(name="zero_capture", cap_len=1024, corr_len=512, coarse=16, delay=3.3,
+         gain=1.0, phase=0.0, zero=True),
+]
+
+# Delay sweep across one sample through the amplifier, noise at -55 dB
+CASES += [
+    dict(name=f"sweep_{index:02d}", cap_len=2048, corr_len=1024, coarse=12,
+         delay=17.0 + index / SWEEP_DELAYS, gain=0.8, phase=25.0 + 20.0 * index,
+         amplifier=True, rms=0.25)
+    for index in range(SWEEP_DELAYS)
 ]
 
 
@@ -280,9 +297,9 @@ def main():
             f"{index} {case['name']} {case['cap_len']} {case['corr_len']} {case['coarse']} "
             f"{case['clip_limit']} {rows} {ref['cause']} {ref['bank']} {ref['clip']} "
             f"{ref['d0']} {ref['delta']:.9f} {ref['g'].real:.9f} {ref['g'].imag:.9f} "
-            f"{ref['err']:.3f} {ref['pwr']}")
+            f"{ref['err']:.3f} {ref['pwr']} {ref['best']:.9f}")
         print(f"case {index} {case['name']}: cause {ref['cause']} d0 {ref['d0']} "
-              f"delta {ref['delta']:.5f} |G| {abs(ref['g']):.4f} "
+              f"delta {ref['delta']:.5f} best {ref['best']:.5f} |G| {abs(ref['g']):.4f} "
               f"E/P {10 * np.log10(max(ref['err'], 1e-30) / max(ref['pwr'], 1)):.1f} dB")
     with open(os.path.join(out, "cases.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -21,7 +21,7 @@ if ! python3 dv/unit/align/align_vectors.py "$build/vectors" "$seed" >"$build/ve
 fi
 
 if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps -j 0 -Mdir "$build/obj" --top-module tb_align -o tb_align \
+  --timescale 1ns/1ps -j "${JOBS:-2}" -Mdir "$build/obj" --top-module tb_align -o tb_align \
   -Wno-fatal scripts/lint_waivers.vlt rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv \
   rtl/common/tdv_ram_1p.sv rtl/common/tdv_isqrt.sv -f rtl/align/align.f \
   dv/unit/align/tb_align.sv >"$build/build.log" 2>&1; then

@@ -4,23 +4,27 @@
 module tb_align;
   import tdv_pkg::*;
   import tdv_adapt_pkg::*;
+  import tdv_align_pkg::*;
 
-  localparam int MAX_CASES = 32;
+  localparam int MAX_CASES = 48;
   localparam int MAX_ROWS = 16384 + 65536 + 256;
   localparam int Y_WORDS = CAP_MAX + Y_EXTRA;
   localparam longint WATCHDOG_CYCLES = 20_000_000;
   localparam int DONE_TIMEOUT = 400_000;
   localparam real DELTA_BOUND = 1.0 / 1024.0;
+  localparam real BEST_BOUND = 0.003;
+  localparam real NO_BEST = 9.0;
+  localparam real GAIN_SCALE = real'(1 << GAIN_FRAC);
   localparam real GAIN_BOUND = 1.0 / 4096.0;
   localparam real Z_BOUND = 1.0 / 1048576.0;
   localparam real E_RELATIVE = 0.02;
   localparam real E_POWER = 1.0 / 4194304.0;
   localparam int REPLAY_FIRST = 17;
   localparam int REJECT_CYCLES = 72;
-  localparam int ALIGN_CYCLES = 329;
-  localparam real GAIN_FORMAT_LIMIT = 0.7071;
-  localparam real GAIN_ROUNDING = 1.4143 / 8192.0;
+  localparam int ALIGN_CYCLES = 651;
   localparam int REPLAY_TAIL_MAX = 4;
+  localparam int ABORT_IDLE_MAX = 16;
+  localparam int ABORT_QUIET = 3000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -53,6 +57,7 @@ module tb_align;
   logic                            obs_tready;
   logic            [CSAMPLE_W-1:0] obs_tdata;
   capture_cfg_t                    cfg;
+  logic                            abort;
   logic                            capture_start;
   logic                            busy;
   logic                            capture_done;
@@ -77,6 +82,7 @@ module tb_align;
       .o_obs_tready   (obs_tready),
       .i_obs_tdata    (obs_tdata),
       .i_cfg          (cfg),
+      .i_abort        (abort),
       .i_capture_start(capture_start),
       .o_busy         (busy),
       .o_capture_done (capture_done),
@@ -96,33 +102,34 @@ module tb_align;
   // ---------------------------------------------------------------------------
   string         vector_dir;
   int            case_count;
-  string         case_name      [MAX_CASES];
-  int            case_cap       [MAX_CASES];
-  int            case_corr      [MAX_CASES];
-  int            case_coarse    [MAX_CASES];
-  int            case_limit     [MAX_CASES];
-  int            case_rows      [MAX_CASES];
-  int            exp_cause      [MAX_CASES];
-  int            exp_bank       [MAX_CASES];
-  int            exp_clip       [MAX_CASES];
-  int            exp_d0         [MAX_CASES];
-  real           exp_delta      [MAX_CASES];
-  real           exp_g_i        [MAX_CASES];
-  real           exp_g_q        [MAX_CASES];
-  real           exp_err        [MAX_CASES];
-  longint        exp_pwr        [MAX_CASES];
+  string         case_name    [MAX_CASES];
+  int            case_cap     [MAX_CASES];
+  int            case_corr    [MAX_CASES];
+  int            case_coarse  [MAX_CASES];
+  int            case_limit   [MAX_CASES];
+  int            case_rows    [MAX_CASES];
+  int            exp_cause    [MAX_CASES];
+  int            exp_bank     [MAX_CASES];
+  int            exp_clip     [MAX_CASES];
+  int            exp_d0       [MAX_CASES];
+  real           exp_delta    [MAX_CASES];
+  real           exp_g_i      [MAX_CASES];
+  real           exp_g_q      [MAX_CASES];
+  real           exp_err      [MAX_CASES];
+  longint        exp_pwr      [MAX_CASES];
+  real           exp_best     [MAX_CASES];
 
-  logic   [31:0] row_x          [ MAX_ROWS];
-  logic   [31:0] row_u          [ MAX_ROWS];
-  logic   [ 3:0] row_flags      [ MAX_ROWS];
-  logic   [31:0] row_obs        [ MAX_ROWS];
-  real           z_ref_i        [  CAP_MAX];
-  real           z_ref_q        [  CAP_MAX];
+  logic   [31:0] row_x        [ MAX_ROWS];
+  logic   [31:0] row_u        [ MAX_ROWS];
+  logic   [ 3:0] row_flags    [ MAX_ROWS];
+  logic   [31:0] row_obs      [ MAX_ROWS];
+  real           z_ref_i      [  CAP_MAX];
+  real           z_ref_q      [  CAP_MAX];
   int            loaded_rows;
 
   int            errors;
   int            checks;
-  int            known_failures;
+  int            first_errors;
 
   task automatic fail(input string what);
     errors++;
@@ -144,7 +151,7 @@ module tb_align;
       int index;
       count = $fscanf(
           handle,
-          "%d %s %d %d %d %d %d %d %d %d %d %f %f %f %f %d\n",
+          "%d %s %d %d %d %d %d %d %d %d %d %f %f %f %f %d %f\n",
           index,
           case_name[case_count],
           case_cap[case_count],
@@ -160,9 +167,10 @@ module tb_align;
           exp_g_i[case_count],
           exp_g_q[case_count],
           exp_err[case_count],
-          exp_pwr[case_count]
+          exp_pwr[case_count],
+          exp_best[case_count]
       );
-      if (count == 16) case_count++;
+      if (count == 17) case_count++;
     end
     $fclose(handle);
   endtask
@@ -346,8 +354,8 @@ module tb_align;
       fail($sformatf("%s: clip count %0d, expected %0d", name, result.clip_count, exp_clip[index]));
     if (exp_cause[index] != 0) return;
     delta = real'(result.frac) / 65536.0;
-    g_i   = real'(result.gain.i) / 4096.0;
-    g_q   = real'(result.gain.q) / 4096.0;
+    g_i   = real'(result.gain.i) / GAIN_SCALE;
+    g_q   = real'(result.gain.q) / GAIN_SCALE;
     g_abs = $sqrt(exp_g_i[index] ** 2 + exp_g_q[index] ** 2);
     g_err = $sqrt((g_i - exp_g_i[index]) ** 2 + (g_q - exp_g_q[index]) ** 2);
     e_err = real'(result.err) - exp_err[index];
@@ -358,25 +366,18 @@ module tb_align;
       fail($sformatf("%s: P %0d, expected %0d", name, result.pwr, exp_pwr[index]));
     if ((delta - exp_delta[index]) > DELTA_BOUND || (exp_delta[index] - delta) > DELTA_BOUND)
       fail($sformatf("%s: delta %f, expected %f", name, delta, exp_delta[index]));
-    // GAIN carries 12 fraction bits, so below abs(G) = 0.71 its rounding alone
-    // can exceed the relative bound. Such a miss is a known failure as long as
-    // it stays within that rounding.
-    if (g_err > GAIN_BOUND * g_abs) begin
-      if (g_abs < GAIN_FORMAT_LIMIT && g_err <= GAIN_BOUND * g_abs + GAIN_ROUNDING) begin
-        known_failures++;
-        $display(
-            "XFAIL %s_gain_bound: G (%f, %f), expected (%f, %f), bound below the GAIN rounding",
-            name, g_i, g_q, exp_g_i[index], exp_g_q[index]);
-      end else begin
-        fail($sformatf(
-             "%s: G (%f, %f), expected (%f, %f)", name, g_i, g_q, exp_g_i[index], exp_g_q[index]));
-      end
-    end
+    if (exp_best[index] < NO_BEST &&
+        ((delta - exp_best[index]) > BEST_BOUND || (exp_best[index] - delta) > BEST_BOUND))
+      fail($sformatf("%s: delta %f, least error at %f", name, delta, exp_best[index]));
+    if (g_err > GAIN_BOUND * g_abs)
+      fail($sformatf(
+           "%s: G (%f, %f), expected (%f, %f)", name, g_i, g_q, exp_g_i[index], exp_g_q[index]));
     if (e_err > E_RELATIVE * exp_err[index] + E_POWER * real'(exp_pwr[index]))
       fail($sformatf("%s: E %0d, expected %f", name, result.err, exp_err[index]));
-    $display("INFO %s: d0 %0d delta %f (ref %f) G (%f, %f) err %0d (ref %.1f) P %0d", name,
-             result.delay, delta, exp_delta[index], g_i, g_q, result.err, exp_err[index],
-             result.pwr);
+    $display(
+        "INFO %s: d0 %0d delta %f (ref %f, least error %f) G (%f, %f) err %0d (ref %.1f) P %0d",
+        name, result.delay, delta, exp_delta[index], exp_best[index], g_i, g_q, result.err,
+        exp_err[index], result.pwr);
   endtask
 
   task automatic run_replay(input int index, input int ready_percent);
@@ -431,7 +432,7 @@ module tb_align;
            Z_BOUND
            ));
     $display("INFO %s: replay z error %.2f dB of the reference at %0d%% ready", case_name[index],
-             10.0 * $log10(error_sum / ref_sum + 1e-30), ready_percent);
+             10.0 * $log10((error_sum + 1e-30) / (ref_sum + 1e-30)), ready_percent);
     tail = 0;
     while (busy && tail < 40) begin
       @(negedge clk);
@@ -501,13 +502,16 @@ module tb_align;
 
   // One capture with its checks, replay and readback
   task automatic run_case(input int index, input int ready_percent);
-    int cycles;
-    int expected_cycles;
-    int pulses_before;
     load_stimulus(index);
     unwritten_reads = 0;
-    pulses_before   = done_pulses;
     start_capture(index);
+    finish_case(index, ready_percent, done_pulses);
+  endtask
+
+  // The checks of a capture whose start was sampled on the last rising edge
+  task automatic finish_case(input int index, input int ready_percent, input int pulses_before);
+    int cycles;
+    int expected_cycles;
     wait_done(index, cycles);
     @(negedge clk);
     #1;
@@ -515,7 +519,7 @@ module tb_align;
     // The done pulse is seen in the cycle after the edge that counted it.
     expected_cycles = case_coarse[index] + case_cap[index] + REJECT_CYCLES;
     if (exp_cause[index] == 0) begin
-      expected_cycles = case_coarse[index] + 3 * case_cap[index] + 9 * case_corr[index] +
+      expected_cycles = case_coarse[index] + 9 * case_cap[index] + 9 * case_corr[index] +
           ALIGN_CYCLES;
     end
     $display("INFO %s: done %0d cycles after the start", case_name[index], cycles);
@@ -539,15 +543,83 @@ module tb_align;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  // No done pulse, replay triple or busy cycle may follow an abort.
+  task automatic expect_quiet(input string name, input int cycles);
+    int pulses_before;
+    pulses_before = done_pulses;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (busy || replay_valid) begin
+        fail($sformatf("%s: busy or replay valid after the abort", name));
+        break;
+      end
+    end
+    if (done_pulses != pulses_before) fail($sformatf("%s: done pulse after the abort", name));
+  endtask
+
+  // Abort a capture of case index some cycles into a step. With restart set, a
+  // new capture of the same case starts in the first cycle after busy falls
+  // and is checked in full. Otherwise the unit must stay quiet, and the case
+  // then runs again from the start.
+  task automatic abort_capture(input string name, input int index, input align_state_e state,
+                               input int delay, input bit restart);
+    int pulses_before;
+    first_errors = errors;
+    load_stimulus(index);
+    unwritten_reads = 0;
+    start_capture(index);
+    while (u_dut.state_r != state) @(negedge clk);
+    repeat (delay) @(negedge clk);
+    pulses_before = done_pulses;
+    abort = 1'b1;
+    if (restart) begin
+      #1;
+      start_pending = 1'b1;
+    end
+    @(negedge clk);
+    abort = 1'b0;
+    if (busy) fail($sformatf("%s: busy in the cycle after the abort", name));
+    if (restart) begin
+      @(posedge clk);
+      @(negedge clk);
+      if (!busy) fail($sformatf("%s: start in the first cycle after the abort refused", name));
+      finish_case(index, 100, pulses_before);
+    end else begin
+      expect_quiet(name, ABORT_QUIET);
+      run_case(index, 100);
+    end
+    if (errors == first_errors) $display("PASS %s", name);
+  endtask
+
+  // Abort a replay pass of the last accepted case, then replay again in the
+  // first cycle after busy falls
+  task automatic abort_replay(input string name, input int index);
+    first_errors = errors;
+    replay_start = 1'b1;
+    @(negedge clk);
+    replay_start = 1'b0;
+    replay_ready = 1'b1;
+    repeat (200) @(negedge clk);
+    replay_ready = 1'b0;
+    abort        = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    if (busy || replay_valid) fail($sformatf("%s: busy or replay valid after the abort", name));
+    run_replay(index, 100);
+    check_readback(index);
+    if (errors == first_errors) $display("PASS %s", name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  int first_errors;
-
   initial begin
     if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = "build/align/vectors";
     errors           = 0;
-    known_failures   = 0;
     checks           = 0;
+    abort            = 1'b0;
     cycle            = 0;
     done_pulses      = 0;
     playing          = 1'b0;
@@ -636,8 +708,37 @@ module tb_align;
       if (errors == first_errors) $display("PASS replay_after_reject");
     end
 
-    $display("INFO %0d checks, %0d errors, %0d known failures, %0d cycles", checks, errors,
-             known_failures, cycle);
+    // Aborts in each step of a capture and in a replay pass
+    abort_capture("abort_capture_window", 3, ALIGN_CAPTURE, 900, 1'b0);
+    abort_capture("abort_correlator", 3, ALIGN_CORRELATE, 1500, 1'b1);
+    abort_capture("abort_fit", 24, ALIGN_FIT, 20, 1'b1);
+    abort_capture("abort_gain_pass", 24, ALIGN_GAIN_PASS, 700, 1'b0);
+    abort_capture("abort_gain_solve", 3, ALIGN_GAIN_SOLVE, 12, 1'b1);
+    abort_capture("abort_error_pass", 24, ALIGN_ERROR_PASS, 1000, 1'b1);
+    abort_replay("abort_replay", 24);
+
+    // An abort while idle does nothing, and an abort wins over a start
+    begin
+      first_errors = errors;
+      @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      if (busy) fail("abort_idle: busy after an abort while idle");
+      run_replay(24, 100);
+      check_readback(24);
+      #1;
+      start_pending = 1'b1;
+      @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      expect_quiet("abort_idle", 100);
+      run_replay(24, 100);
+      if (errors == first_errors) $display("PASS abort_idle");
+    end
+
+    $display("INFO %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) $display("PASS run");
     else $display("FAIL run: %0d errors", errors);
     $finish;
