@@ -77,14 +77,50 @@ the fit below.
 2.3 Fractional delay
 --------------------
 
-With ``a = |Rt(d0 - 1)|``, ``b = |Rt(d0)|`` and ``c = |Rt(d0 + 1)|``, the
-fractional delay is
+The fractional delay is found in two steps. A parabolic fit of the correlation
+magnitude gives a first estimate, and the error of the capture itself then
+places the final delay.
 
-``delta = (a - c) / (2 (a - 2 b + c))``
+With ``a = |Rt(d0 - 1)|``, ``b = |Rt(d0)|`` and ``c = |Rt(d0 + 1)|``, the
+fitted delay is
+
+``delta_f = (a - c) / (2 (a - 2 b + c))``
 
 limited to the range -0.5 to 0.5 - 2^-16, and zero when the denominator is not
-negative. It is held with 16 fraction bits. The total delay is D = d0 + delta,
-its integer part is ``m = floor(D)`` and ``mu = D - m`` lies in [0, 1).
+negative. It is held with 16 fraction bits.
+
+Three trials then resample the capture (section 2.4) at the total delays
+d0 + delta_f - 1/2, d0 + delta_f and d0 + delta_f + 1/2, and each takes its
+own least-squares gain and error sum E (section 2.5). With these errors E-,
+E0 and E+, the vertex of the parabola through them is
+
+``v = (E- - E+) / (4 (E- + E+ - 2 E0))``
+
+limited to -0.5 to 0.5 - 2^-16, and zero when the denominator is not positive.
+The fractional delay is ``delta = delta_f + v``, limited to -0.5 to 0.5 - 2^-16
+and held with 16 fraction bits. The total delay is D = d0 + delta, its integer
+part is ``m = floor(D)`` and ``mu = D - m`` lies in [0, 1).
+
+The error is the criterion because E/P is what the sequencer compares. With
+the least-squares gain, E = P (P Y / abs(C)^2 - 1), where C is the sum of
+yr conj(x) and Y the sum of abs(yr)^2, so the delay of least error is the one
+that maximizes abs(C)^2 / Y. That delay is not the peak of abs(R). R correlates
+y with u, whose group delay differs from that of x by the predistorter's
+filters, abs(R) is not a parabola between lags, and Y changes with the delay
+through the Farrow response and the ends of the capture. The parabolic fit
+alone was found 0.04 samples from the delay of least error on a closed-loop
+capture.
+
+Near its minimum, the error of a least-squares fit is an even function of the
+delay error, so the vertex of three points half a sample apart lies close to
+the minimum. For a first estimate e from the minimum, the fourth-order term of
+the error moves the vertex by about e (2 pi)^2 (E[f^4] / E[f^2]) (s^2 - 4 e^2)
+/ 12, with s = 1/2 and f in cycles per sample. For power spread evenly up to
+0.05 of the clock rate, that is under 2 10^-4 samples for e up to 1/4 and
+1.8 10^-3 samples at e = 1/2. The delay of least error is therefore found
+whenever delta_f lies within half a sample of it. Observation noise adds a
+term that changes with mu by the Farrow noise gain, which moves the vertex by
+less than 10^-4 samples at -55 dB.
 
 2.4 Resampling
 --------------
@@ -112,11 +148,21 @@ Every pass, and the pass that ends alignment, accumulates
 
 over all n, with z and x taken as integers of their 15-fraction-bit formats, so
 E and P are in units of 2^-30. Both are 48-bit unsigned and cannot overflow.
-The values of the alignment pass are the capture's result, stored with the
-capture's bank.
+The values of the error pass at the final delay are the capture's result,
+stored with the capture's bank.
 
 2.6 Accuracy
 ------------
+
+A delay error tau leaves a residual of (2 pi tau)^2 E[f^2] of the signal power
+in E/P. For power spread evenly up to 0.05 of the clock rate, E[f^2] is
+0.05^2 / 3, so a residual 10 dB below the observation noise of -55 dB
+(-65 dB) needs tau of 0.003 samples or less. The final delta must therefore
+lie within 0.003 samples of the delta that minimizes E over the range -0.5 to
+0.5 - 2^-16, whenever delta_f lies within half a sample of that delta and E/P
+at that delta is -20 dB or lower. Above that level the error is not close to a
+parabola in the delay (a capture with many clipped samples, for example), and
+the bound is not given.
 
 The integer delay, the bank, the causes and P are exact. The other results
 may differ from the same equations evaluated in double precision on the same
@@ -129,18 +175,21 @@ capture by no more than the bounds below.
    * - Result
      - Bound
    * - delta
-     - 2^-10
+     - 2^-10 against the double-precision delta, and 0.003 samples against
+       the delta of least error
    * - G
-     - 2^-12 of abs(G)
+     - 2^-12 of abs(G), for abs(G) from 1/4 to 2 with each part below 2 in
+       magnitude
    * - z
      - sum of abs(z - z_ref)^2 at most 2^-20 of the sum of abs(z_ref)^2
    * - E
      - 0.02 E_ref + 2^-22 P
 
-The G bound applies to the value in ``GAIN``, whose rounding to 12 fraction
-bits is up to 2^-13 per part. For abs(G) below 0.71 that rounding alone can
-exceed the bound, which is an open conflict between this bound and the
-register format. z uses the unrounded gain.
+The G bound applies to the value in ``GAIN``, whose rounding to 14 fraction
+bits is at most 2^-14.5 in magnitude, and so is within the bound together with
+the 2^-16 error of the reciprocal down to abs(G) = 1/4. A gain outside the
+stated range is saturated part by part or may exceed the bound. z uses the
+unrounded gain.
 
 2.7 Internal formats
 --------------------
@@ -164,10 +213,18 @@ relative error.
      - integer square roots of the three squares after one common even left
        shift that brings the largest to bit 61 or 60, so the roots carry 30 or
        31 significant bits
-   * - delta
+   * - delta_f
      - (c - a) times the reciprocal of 2 (2b - a - c), each normalized to 18
        bits, rounded to nearest at 2^-16. The clamp is decided exactly before
        the division
+   * - E-, E0, E+
+     - the E sums of the trials, 48-bit, shifted together so that the largest
+       has its leading one at bit 30 or 29 of a 31-bit value
+   * - v
+     - (E- - E+) times the reciprocal of 4 (E- + E+ - 2 E0) from the shifted
+       values, normalized and rounded as delta_f, clamp decided exactly
+   * - delta
+     - delta_f + v, saturated to 16 fraction bits
    * - h_k(mu)
      - signed, 16 fraction bits in 18 bits, from mu with 16 fraction bits,
        truncated at each product
@@ -177,12 +234,55 @@ relative error.
      - 50-bit signed sums of yr conj(x), exact. The denominator is P
    * - G
      - 18-bit block mantissa times the reciprocal of P, reported rounded to
-       nearest and saturated to 12 fraction bits in 16 bits
+       nearest and saturated to 14 fraction bits in 16 bits
    * - 1/G
      - conj(G) times the reciprocal of abs(G)^2, 18-bit signed mantissa with a
        shift of 1 to 63
    * - z(n)
      - yr(n) times the 1/G mantissa, shifted, rounded to nearest and saturated
+
+The unit holds 56 multipliers, each with a registered output. The table
+below gives the reason for each group. The fit and the gain solution never
+run at once, so they share one reciprocal unit and one pair of 19 x 19
+multipliers, whose operands are registered and whose products are read two
+steps after they are issued. The correlator and the streaming passes also run
+in different phases, but the streaming products take a new sample every cycle
+with 18-bit operands, while the lanes are 16 x 16, so widening all 32 lanes
+to carry them was not done.
+
+.. list-table:: Alignment multipliers
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Group
+     - Count
+     - Reason
+   * - Correlator lanes
+     - 32, 16 x 16
+     - one complex product y conj(u) a cycle in each of eight lanes, so nine
+       passes of ``CORR_LEN`` cover the 72 lags
+   * - Correlator squares
+     - 2, 16 x 16
+     - ``|Rt|^2`` of I and Q from three partial products each, one lag every
+       three cycles while the next pass runs
+   * - Shared fit and gain pair
+     - 2, 19 x 19
+     - delta_f and v times the reciprocal, mu^2, the four Farrow polynomial
+       products and two sixths in the fit, and G, abs(G)^2 and 1/G in the
+       gain solution
+   * - Shared reciprocal
+     - 4, 18 x 18
+     - two Newton steps of two products each
+   * - Farrow filter
+     - 8, 18 x 16
+     - four taps of I and Q, one resampled sample a cycle
+   * - Stream products
+     - 4, 18 x 18
+     - yr conj(x) in a gain pass, and yr times the 1/G mantissa in an error or
+       replay pass
+   * - Power and error
+     - 4, 16 x 16 and 17 x 17
+     - abs(x)^2 for P and abs(z - x)^2 for E, one sample a cycle
 
 x and u share one 64-bit word in eight RM_IHPSG13_1P_2048x64 macros. y is kept
 two samples a word in four RM_IHPSG13_1P_2048x64 macros and one
@@ -193,16 +293,35 @@ the same capture.
 ------------------
 
 The correlator runs nine passes of eight lags (lags -4 to 67) over the capture,
-each of ``CORR_LEN`` + 14 cycles. The fit, the gain pass, the gain solution and
-the error pass follow. The done pulse of an accepted capture comes
+each of ``CORR_LEN`` + 14 cycles. The fit and four rounds of a gain pass, a
+gain solution and an error pass follow, three for the trials and one for the
+final delay. The done pulse of an accepted capture comes
 
-``COARSE_DELAY + 3 CAP_LEN + 9 CORR_LEN + 329``
+``COARSE_DELAY + 9 CAP_LEN + 9 CORR_LEN + 651``
 
-cycles after the start pulse, whether delta is fitted, clamped or zero. That is
-86,361 cycles (1.18 ms) for a 16K capture with the reset settings and 196,953
-cycles (2.69 ms) with ``CORR_LEN`` = 16384. A replay pass offers its
-first triple 17 cycles after the request and, with ready held high, delivers
-one triple a cycle. ``o_busy`` falls within four cycles of the last transfer.
+cycles after the start pulse, whether delta_f and v are fitted, clamped or
+zero. That is 184,987 cycles (2.53 ms) for a 16K capture with the reset
+settings and 295,579 cycles (4.04 ms) with ``CORR_LEN`` = 16384. A replay pass
+offers its first triple 17 cycles after the request and, with ready held high,
+delivers one triple a cycle. ``o_busy`` falls within four cycles of the last
+transfer.
+
+2.9 Abort
+---------
+
+A one-cycle pulse on ``i_abort`` stops a capture, its alignment or a replay
+pass in any step. The unit is idle with ``o_busy`` low in the cycle after the
+pulse, at most 16 cycles after it, and issues no ``o_capture_done`` and no
+``o_replay_valid`` until the next start. From that cycle a replay triple that
+was offered is withdrawn. A capture or replay start is accepted in the first
+cycle after ``o_busy`` falls. An abort while the unit is idle does nothing,
+and an abort in the cycle of a start wins, so the start is ignored.
+
+An aborted capture leaves no result. ``o_result`` holds what it held at the
+abort, and the next replay start is refused until a capture is accepted. An
+aborted replay pass leaves the last accepted capture and its results intact,
+so it can be replayed again. The capture readback port works as before when
+the unit is idle.
 
 3 Regression
 ============

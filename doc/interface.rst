@@ -945,7 +945,7 @@ The adaptation registers are listed below.
      - RO
      - 0
      - Complex gain G of the last accepted capture, I in bits 15:0 and Q in
-       bits 31:16, signed with 12 fraction bits, saturated
+       bits 31:16, signed with 14 fraction bits, saturated
    * - 0x25C
      - ``CAP_STATUS``
      - RO
@@ -1052,13 +1052,13 @@ listed below.
      - ``I``
      - RO
      - 0
-     - Real part of G
+     - Real part of G, signed with 14 fraction bits
    * - ``GAIN``
      - 31:16
      - ``Q``
      - RO
      - 0
-     - Imaginary part of G
+     - Imaginary part of G, signed with 14 fraction bits
    * - ``CAP_STATUS``
      - 3:0
      - ``CAUSE``

@@ -150,7 +150,6 @@ yet built.
 | Long closed-loop cases not in CI | `loop_8rounds`, `loop_a3_cubic`, `loop_limiter_r2` and `loop_rollback_32k` take 7 to 35 minutes each and run only with `LOOP_LONG=1` or `make adapt-figures`; they passed or failed as listed here when last run |
 | Knot hold below the highest trained knot not shown at the top level | `loop_limiter_r2` trained knots 0 to 20 with none sparse below them, so only the extension above knot 20 was exercised there; the hold is covered by `unit_regress` and `unit_adapt` |
 | Adaptation round longer than its budget | at a 16K capture one pass over the three problems takes about 1.77 million cycles against the planned 1.5 million, because the input-filter problem builds only four Jacobian lanes and needs 28 passes |
-| `GAIN` register rounding exceeds the stated G bound below abs(G) 0.71 | the register has 12 fraction bits, so its rounding alone can exceed 2^-12 abs(G); the alignment unit case `flat_fit_gain_bound` is known failing, and the top-level checker adds the register rounding below abs(G) 0.9 |
 | Cover point `c_adapt_capture_other_bank` not reached | no test accepts a capture whose bank differs from the bank in use at its done; several sequencer branches (rollback switch timeout, STOP while a capture waits) are not reached either |
 | Sequencer has no timeout of its own | a neighbouring unit that never answers hangs the sequence, and STOP takes effect only after the step in progress, including the remaining inner iterations of a problem |
 | Intake fails timing after placement | `make place DESIGN=tdv_intake` gives -7.254 ns from `i_cfg` to the descriptor registers and -5.369 ns from `i_tr_rd_pair` to the macro address pins; the logic meets timing before placement (+5.477 ns), and the loss is wire delay across the 48-macro floorplan; the fix is a register stage on the stream, configuration and store-port inputs, which moves D_F and the store read latency by one cycle |
