@@ -61,7 +61,9 @@ Test case (dv/tests/cases/NAME.json)
     * ``idle``: the APB master waits ``cycles`` cycles.
     * ``amplifier``: changes amplifier settings at once (``saturation``,
       ``smoothness``, ``am_pm_deg``, ``delay``, ``gain``, ``phase_deg``,
-      ``noise_db``, ``reference_rms``, ``cubic``).
+      ``noise_db``, ``reference_rms``, ``cubic``), or with ``record`` set to
+      a cycle count writes the amplifier output before the observation
+      noise into ``amp.txt`` for that many cycles.
     * ``repeat``: runs the operations in ``ops`` ``count`` times. A tag in
       round r gets the suffix ``_r``.
 
@@ -253,7 +255,7 @@ REACTIVE_OPS = {
     "amplifier": "AMP",
 }
 AMPLIFIER_LIVE = ("saturation", "smoothness", "knee", "am_pm_deg", "delay", "gain", "phase_deg",
-                  "noise_db", "reference_rms", "cubic")
+                  "noise_db", "reference_rms", "cubic", "record")
 WAIT_TIMEOUT = 4_000_000
 WAIT_POLL = 200
 SCHEDULE_DELAY_MIN = 2

@@ -14,6 +14,7 @@ module tdv_tb_amplifier
     // DAC stream as seen on the wire
     input logic              i_dac_tvalid,
     input logic [DATA_W-1:0] i_dac_tdata,
+    input logic              i_dac_tuser,
 
     // Amplifier output in full-scale units, with observation noise
     output real o_out_i,
@@ -43,6 +44,10 @@ module tdv_tb_amplifier
 
   int unsigned noise_state = 5;
 
+  // Pre-noise output log, one line per cycle while cycles remain
+  int          record_fd = 0;
+  longint      record_left = 0;
+
   task automatic set_filters(input real in_i[FILTER_TAPS], input real in_q[FILTER_TAPS],
                              input real out_i[FILTER_TAPS], input real out_q[FILTER_TAPS]);
     in_tap_i  = in_i;
@@ -67,6 +72,12 @@ module tdv_tb_amplifier
     noise_rms = reference_rms * $pow(10.0, noise_db / 20.0);
     cubic = cubic_term;
     noise_state = seed_state(seed, 4);
+  endtask
+
+  // The log goes to an open file, so the caller owns and closes it
+  task automatic record(input int fd, input longint cycles);
+    record_fd   = fd;
+    record_left = cycles;
   endtask
 
   // One setting changed in mid-run, by its case name
@@ -202,6 +213,11 @@ module tdv_tb_amplifier
     // Gain and phase offset, then observation noise
     acc_i = gain * (y_i * $cos(phase_rad) - y_q * $sin(phase_rad));
     acc_q = gain * (y_i * $sin(phase_rad) + y_q * $cos(phase_rad));
+    if (record_fd != 0 && record_left > 0) begin
+      $fdisplay(record_fd, "%0d %0d %08h %0d %.17e %.17e", tdv_tb_top.cycle, i_dac_tvalid,
+                i_dac_tdata, i_dac_tuser, acc_i, acc_q);
+      record_left--;
+    end
     if (noise_rms > 0.0) begin
       radius = noise_rms * $sqrt(-$ln(uniform_open()));
       angle  = 2.0 * PI * uniform_open();

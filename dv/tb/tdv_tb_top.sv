@@ -137,6 +137,7 @@ module tdv_tb_top;
       .i_clk       (clk),
       .i_dac_tvalid(dac_tvalid),
       .i_dac_tdata (dac_tdata),
+      .i_dac_tuser (dac_tuser[0]),
       .o_out_i     (amp_out_i),
       .o_out_q     (amp_out_q)
   );
@@ -196,6 +197,7 @@ module tdv_tb_top;
   string                op_tag           [$];
   int                   dac_fd = 0;
   int                   obs_fd = 0;
+  int                   amp_fd = 0;
   int                   current_beat = 0;
   bit                   finished = 1'b0;
 
@@ -597,6 +599,17 @@ module tdv_tb_top;
     $fclose(fd);
   endtask
 
+  // Pre-noise amplifier output into amp.txt, a header line per window
+  task automatic record_amplifier(input longint cycles);
+    if (amp_fd == 0) amp_fd = $fopen({run_dir, "/amp.txt"}, "w");
+    if (amp_fd == 0) begin
+      tb_error($sformatf("cannot write to %s", run_dir));
+      return;
+    end
+    $fdisplay(amp_fd, "record %0d %0d", cycle, cycles);
+    u_amplifier.record(amp_fd, cycles);
+  endtask
+
   task automatic run_op(input apb_op_t op);
     logic [31:0] rdata;
     bit slverr;
@@ -621,7 +634,8 @@ module tdv_tb_top;
       OP_DAC_STALL:    u_sink.schedule_stall(cycle + op.amount, op.length);
       OP_IDLE:         repeat (op.amount) tick();
       OP_AMPLIFIER: begin
-        if (!u_amplifier.set_value(op_tag[op.index], op.value))
+        if (op_tag[op.index] == "record") record_amplifier(longint'(op.value));
+        else if (!u_amplifier.set_value(op_tag[op.index], op.value))
           tb_error($sformatf("amplifier setting %s unknown", op_tag[op.index]));
         log_event($sformatf("amp %0d %s %g", cycle, op_tag[op.index], op.value));
       end
@@ -713,6 +727,9 @@ module tdv_tb_top;
     if (events_fd != 0) $fclose(events_fd);
     if (dac_fd != 0) $fclose(dac_fd);
     if (obs_fd != 0) $fclose(obs_fd);
+    if (amp_fd != 0) $fclose(amp_fd);
+    u_amplifier.record_fd = 0;
+    amp_fd = 0;
     events_fd = 0;
     dac_fd = 0;
     obs_fd = 0;
