@@ -173,16 +173,19 @@ the model.
        reserve
    * - ``loop_8rounds``
      - eight rounds against the testbench amplifier with observation noise at
-       -55 dB, run by ``make adapt-figures``. The NMSE is the E/P of a
-       capture of the final bank, aligned by ``check_adapt.py`` in double
-       precision. The floating-point result repeats every round on the same
-       captures in double precision (``tdv_als_model.py``), following the
-       DUT's rollbacks, and runs the resulting bank and the DUT's final bank
-       through the model amplifier on the x of that capture. ACLR compares
-       the observed output of that capture with a bypass capture.
+       -55 dB, run by ``make adapt-figures``, with the three closed-loop
+       figures measured as section 2.4 defines
    * - ``loop_a3_cubic``
      - cubic amplifier y = u (1 - 0.15 abs(u)^2), limiter at full scale and
-       8 dB above rms, knot range 1.03, NMSE at or below -40 dB
+       8 dB above rms, knot range 1.03, the same three figures
+   * - ``loop_scatter``
+     - one bank near convergence loaded in frozen mode on the stimulus and
+       amplifier of ``loop_8rounds``, 16 software captures, spread of E/P and
+       of the fractional delay against the best delay of each capture
+   * - ``loop_margin``
+     - damping zero, observation noise raised by half of ``NMSE_MARGIN`` and
+       then by twice it, bank kept after the first step and rolled back by
+       the final check after the second
    * - ``loop_limiter_r2``
      - limiter at 0.7 of full scale with knot range 1.0, sparse knots held
        below the highest trained knot and extrapolated above it
@@ -513,6 +516,73 @@ missing E and P entry at the failed-check limit. The missed cover point is an
 accepted capture whose bank differs from the bank in use when it completes,
 which is the case of section 5.3 of the adaptation specification where a
 missing entry counts as a failed check.
+
+2.4 Closed-loop measurement
+---------------------------
+
+The closed-loop figures of the requirements are measured on the amplifier
+output before the observation noise, so that they rate the predistorter and
+not one noisy capture. The testbench amplifier writes that output, with the
+DAC word, its valid flag and the symbol-start marker, into ``amp.txt`` of the
+run folder for a given number of cycles when the case's ``amplifier``
+operation sets ``record``. A window is one software capture
+(``ADAPT_CTRL.CAPTURE``) taken in that time. Its u is placed in the recorded
+DAC words, and its x, which ``check_top.py`` holds to the model's DPD input,
+is the reference. Every cycle of a window must carry a DAC transfer.
+
+The procedure is the same for every figure and both chains:
+
+1. Take at least four disjoint windows of 16,384 samples after the last
+   round, with ``CTRL.DPD_MODE`` frozen. One window in four holds a
+   symbol-start marker and the others lie inside one symbol, so that
+   boundaries appear at about the rate of the stimulus (one per 73,728
+   samples for 8K symbols with guard 1/8). The case waits for a change of
+   ``CNT_SYM_OUT`` and then an idle time before each ``CAPTURE`` to place
+   them.
+2. Leave out the first 64 samples of each window, which fill the filter
+   histories of the model chain.
+3. Delay x by the amplifier's known delay with the amplifier's own four-tap
+   Lagrange interpolator, fit the least-squares complex gain G of the output
+   y against it, and take the normalized output NMSE as the sum of
+   abs(y / G - x_d)^2 over the sum of abs(x_d)^2.
+4. Take the adjacent-channel ratio of y as the adjacent power over the
+   channel power. The channel is the occupied band of the stimulus, centred
+   on DC, of width w equal to the occupied fraction over eight in units of
+   the DAC rate. The two adjacent bands cover 0.55 w to 1.55 w on either
+   side. The spectrum is the sum of Blackman-windowed 4,096-point periodograms
+   at half overlap.
+5. Report the mean over the windows in linear power and the spread as the
+   range of the per-window values in dB.
+
+The bypass reference takes the same number of windows, placed the same way,
+with ``CTRL.DPD_MODE`` at bypass before the first round. The adjacent-channel
+gain is the bypass ratio less the adapted ratio.
+
+The floating-point ALS repeats every round on the captures the RTL took and
+starts each round from the floating-point bank of the round whose bank the
+RTL had in use, so it follows the RTL's rollbacks. Its final bank is rounded
+to the bank format and run through the fixed-point DPD model and the Python
+copy of the testbench amplifier on the x of the same windows. The DAC
+saturation and the amplifier are therefore the same in both chains, and only
+the ALS arithmetic differs. The checker holds the fixed-point DPD model with
+the RTL's final bank bit-exact to the recorded DAC words of every window, and
+the Python amplifier on the recorded DAC words of every record to within
+-120 dB of the output rms. The E/P of the sequencer's final check capture is
+printed beside the figures and is not one of them.
+
+The spread of a single capture is measured by ``loop_scatter``, which loads
+one bank in frozen mode and takes 16 software captures of the loop stimulus.
+The checker prints E/P and the fractional delay of each capture next to the
+delay that minimizes that capture's error, found by a grid and golden-section
+search of the alignment of section 2.5 of the adaptation specification.
+``loop_margin`` shows the rollback rule of section 5.1 of that specification
+at one ``NMSE_MARGIN``. With damping at zero every round writes a copy of the
+bank in use, and on a nearly linear amplifier the observation noise sets E,
+so the noise is raised by half the margin after the first round and by twice
+the margin after the second. The bank of the second round must be kept and
+the final check must roll back. ``gen_margin_case.py`` in the case folder
+writes the case for the reset value of ``NMSE_MARGIN`` in the register header
+or for a value given.
 
 3 Correctness Properties
 ========================

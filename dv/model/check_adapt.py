@@ -13,9 +13,22 @@ The case is RUN_DIR/case.json when present, otherwise the case of the same
 name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
 
 ``figures``
-    The three closed-loop figures of the requirements from the captures
-    ``bypass``, ``round1`` to ``roundN``, ``check`` (or ``final``) and the
-    banks ``start`` to ``done``.
+    The three closed-loop figures of the requirements, measured on the
+    windows named by ``windows`` as the verification plan (section 7.1)
+    defines, with the floating-point ALS run on the captures ``round1`` to
+    ``roundN`` and the banks ``start`` to ``done``.
+``windows``
+    Tag prefixes of the ``bypass`` and ``final`` window captures and their
+    ``count``. Each window capture is placed in the pre-noise amplifier
+    log (amp.txt) by its u.
+``scatter``
+    Tag prefix and count of software captures of one frozen bank. E/P and
+    the fractional delay of each are reported with the delay that minimizes
+    its error, found by a fine search here.
+``margin``
+    Rollback margin case: the round capture tags whose E/P ratio must stay
+    within ``NMSE_MARGIN`` and the tag whose ratio exceeds it, with the
+    rollback expected after it only.
 ``alignment``
     Capture tags whose alignment results are held to the bounds of the
     adaptation specification, section 2.6.
@@ -70,6 +83,9 @@ STATUS_BITS = {
 
 # Evaluation noise seed of the model amplifier, fixed so figures repeat
 EVAL_SEED = 7
+
+# Python amplifier against the testbench's, relative to the output rms
+AMP_COPY_DB = -120.0
 
 # Allowance for the register views of delta and G, half an LSB
 GAIN_LSB = 2.0 ** -12
@@ -137,6 +153,7 @@ class CaptureDump:
         self.length = scalars.get("CAP_LEN", len(lists.get("CAP_X", [])))
         self.x = _complex_words(lists.get("CAP_X", []))
         self.u = _complex_words(lists.get("CAP_U", []))
+        self.u_words = np.asarray(lists.get("CAP_U", []), dtype=np.int64)
         self.y = _complex_words(lists.get("CAP_Y", []))
 
     @property
@@ -193,6 +210,47 @@ class BankDump:
 
     def coefs(self, index=None):
         return als.Coefs.from_bank(self.bank(self.active if index is None else index))
+
+
+class AmpLog:
+    """Windows of amp.txt, the amplifier output before the observation noise.
+
+    A ``record <cycle> <length>`` line opens a window, and each following
+    ``cycle valid word marker out_i out_q`` line is one clock cycle.
+    """
+
+    def __init__(self, path):
+        self.windows = []
+        rows = None
+        for line in Path(path).read_text().splitlines():
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "record":
+                rows = []
+                self.windows.append(rows)
+            elif rows is not None and len(fields) == 6:
+                rows.append((int(fields[0]), int(fields[1]), int(fields[2], 16), int(fields[3]),
+                             float(fields[4]), float(fields[5])))
+            else:
+                raise ValueError(f"{Path(path).name}: bad line '{line}'")
+        self.cycles = [np.array([row[0] for row in rows], dtype=np.int64) for rows in self.windows]
+        self.valid = [np.array([row[1] for row in rows], dtype=bool) for rows in self.windows]
+        self.words = [np.array([row[2] for row in rows], dtype=np.int64) for rows in self.windows]
+        self.marker = [np.array([row[3] for row in rows], dtype=bool) for rows in self.windows]
+        self.out = [np.array([complex(row[4], row[5]) for row in rows]) for rows in self.windows]
+
+    def dac(self, index):
+        return np.where(self.valid[index], _complex_words(self.words[index]), 0.0)
+
+    def place(self, u_words):
+        """(window, offset) where the recorded DAC words run through u, or None."""
+        length = len(u_words)
+        for index, words in enumerate(self.words):
+            for start in np.nonzero(words[:max(0, len(words) - length + 1)] == u_words[0])[0]:
+                if np.array_equal(words[start:start + length], u_words):
+                    return index, int(start)
+        return None
 
 
 # =============================================================================
@@ -311,20 +369,158 @@ class Checker:
         return reference
 
     # -------------------------------------------------------------------------
+    # Measurement windows
+    # -------------------------------------------------------------------------
+    def amp_log(self):
+        if not hasattr(self, "_amp_log"):
+            self._amp_log = AmpLog(self.run_dir / "amp.txt")
+        return self._amp_log
+
+    def window(self, tag):
+        """Capture, recorded output and DAC samples of one window.
+
+        The window is the capture's u placed in the amplifier log. Every cycle
+        from the settling samples to the end must carry a DAC transfer.
+        """
+        dump = self.capture(tag)
+        log = self.amp_log()
+        if len(dump.x) != als.WINDOW:
+            raise ValueError(f"window {tag}: {len(dump.x)} samples, expected {als.WINDOW}")
+        placed = log.place(dump.u_words)
+        if placed is None:
+            raise ValueError(f"window {tag}: capture u not found in amp.txt")
+        index, start = placed
+        span = slice(start, start + als.WINDOW)
+        cycles = log.cycles[index][span]
+        if not log.valid[index][span].all() or np.any(np.diff(cycles) != 1):
+            raise ValueError(f"window {tag}: DAC stream not valid in every cycle")
+        return dump, log.out[index][span], bool(log.marker[index][span].any()), cycles[0]
+
+    def amplifier_copy(self):
+        """Largest error of the Python amplifier on the recorded DAC samples, in dB."""
+        log = self.amp_log()
+        worst = -math.inf
+        for index in range(len(log.windows)):
+            model_out = als.Amplifier(self.amp).noiseless(log.dac(index))
+            settled = slice(32, len(model_out))
+            error = np.max(np.abs(model_out[settled] - log.out[index][settled]))
+            scale = np.sqrt(np.mean(np.abs(log.out[index][settled]) ** 2))
+            worst = max(worst, 20.0 * math.log10(max(error / scale, 1e-300)))
+        return worst
+
+    def measure_windows(self, prefix, count, bank=None, float_bank=None):
+        """Figures of the windows of one prefix, in the recorded and model chains.
+
+        Returns lists of recorded figures, model figures of ``bank`` and of
+        ``float_bank`` (empty without them), the DPD-input ACLR and whether
+        each window holds a symbol boundary.
+        """
+        occupied = self.checks.get("occupied", 0.42)
+        recorded, model, floating, source, boundaries = [], [], [], [], []
+        settle = slice(als.WINDOW_SETTLE, als.WINDOW)
+        for number in range(count):
+            tag = f"{prefix}_{number}"
+            dump, out, boundary, first_cycle = self.window(tag)
+            boundaries.append(boundary)
+            recorded.append(als.measure_window(out, dump.x, self.amp.delay, occupied))
+            source.append(als.aclr_db(dump.x[settle], occupied))
+            if bank is not None:
+                dac = als.dac_stream(dump.x, bank)
+                wrong = np.count_nonzero(dac[settle] != dump.u[settle])
+                if wrong:
+                    self.error(f"window {tag}: fixed-point DPD model differs from the DAC in "
+                               f"{wrong} samples")
+                out_model = als.Amplifier(self.amp).noiseless(dac)
+                model.append(als.measure_window(out_model, dump.x, self.amp.delay, occupied))
+            if float_bank is not None:
+                out_float = als.Amplifier(self.amp).noiseless(als.dac_stream(dump.x, float_bank))
+                floating.append(als.measure_window(out_float, dump.x, self.amp.delay, occupied))
+            self.note(f"WINDOW {tag}: cycle {first_cycle}, NMSE {recorded[-1].nmse_db:7.2f} dB"
+                      + (f" (model {model[-1].nmse_db:7.2f}" if model else "")
+                      + (f", float {floating[-1].nmse_db:7.2f} dB)" if floating else
+                         (")" if model else ""))
+                      + f", ACLR {recorded[-1].aclr_db:7.2f} dB, boundary {int(boundary)}")
+        if sum(boundaries) != count // 4:
+            self.error(f"{sum(boundaries)} windows of {prefix} hold a symbol boundary, expected "
+                       f"{count // 4}")
+        return recorded, model, floating, source, boundaries
+
+    # -------------------------------------------------------------------------
     # Closed-loop figures
     # -------------------------------------------------------------------------
-    def figures(self):
-        rounds = self.settings.rounds
-        occupied = self.checks.get("occupied", 0.42)
-        tag = self.figure_capture()
-        final = self.capture(tag)
-        reference = als.align(final.capture(), self.settings.corr_len)
-        rtl_db = reference.nmse_db
-        reported_db = 10.0 * math.log10(max(final.err, 1) / max(final.pwr, 1))
+    def scatter(self):
+        """E/P and fractional delay of repeated captures of one frozen bank."""
+        spec = self.checks["scatter"]
+        count = int(spec.get("count", 16))
+        reported, best_db, offsets = [], [], []
+        for number in range(count):
+            tag = f"{spec['tag']}_{number}"
+            dump = self.capture(tag)
+            if dump.causes:
+                self.error(f"capture {tag} rejected (causes {dump.causes:#x})")
+                continue
+            capture = dump.capture()
+            estimate = dump.delay + dump.frac
+            best = als.best_delay(capture, estimate)
+            at_best = als.align_at(capture, best)
+            reported.append(10.0 * math.log10(max(dump.err, 1) / max(dump.pwr, 1)))
+            best_db.append(at_best.nmse_db)
+            offsets.append(estimate - best)
+            self.note(f"SCATTER {tag}: E/P {reported[-1]:7.2f} dB at d0 + delta {estimate:8.4f}, "
+                      f"best delay {best:8.4f} gives {at_best.nmse_db:7.2f} dB, offset "
+                      f"{offsets[-1]:+.4f}")
+        if len(reported) < 2:
+            self.error("fewer than two accepted scatter captures")
+            return
+        self.note(f"SCATTER summary over {len(reported)} captures: E/P mean {np.mean(reported):.2f} "
+                  f"dB, std {np.std(reported, ddof=1):.2f} dB, range {np.ptp(reported):.2f} dB; at "
+                  f"the best delay mean {np.mean(best_db):.2f} dB, std "
+                  f"{np.std(best_db, ddof=1):.2f} dB, range {np.ptp(best_db):.2f} dB")
+        self.note(f"SCATTER delay offset mean {np.mean(offsets):+.4f}, std "
+                  f"{np.std(offsets, ddof=1):.4f}, range {np.ptp(offsets):.4f} samples")
+        ratio = 10.0 * math.log10(1.0 + self.settings.nmse_margin / 32768.0)
+        spread = float(np.std(reported, ddof=1))
+        self.note(f"SCATTER NMSE_MARGIN {self.settings.nmse_margin:#x} is {ratio:.3f} dB; three "
+                  f"times the E/P std is {3 * spread:.3f} dB, or NMSE_MARGIN "
+                  f"{math.ceil(32768.0 * (10.0 ** (0.3 * spread) - 1.0)):#x}")
 
-        # Floating-point ALS over the round captures. Each round starts from
-        # the floating-point bank of the round whose bank the DUT had in use,
-        # so rollbacks are followed as the DUT took them.
+    def margin(self):
+        """Rollback decisions against NMSE_MARGIN on the stored E and P.
+
+        Each pair names the capture of the previous bank and of the new one.
+        The first pair must be within the margin and keep the new bank, the
+        second must exceed it and roll back.
+        """
+        spec = self.checks["margin"]
+        margin = self.settings.nmse_margin
+        margin_db = 10.0 * math.log10(1.0 + margin / 32768.0)
+        outcomes = []
+        for (previous_tag, new_tag), wanted in ((spec["within"], False), (spec["beyond"], True)):
+            previous = self.capture(previous_tag)
+            new = self.capture(new_tag)
+            worse = not als.nmse_better(new.err, new.pwr, previous.err, previous.pwr, margin)
+            ratio_db = 10.0 * math.log10((new.err * previous.pwr) / (previous.err * new.pwr))
+            outcomes.append(worse)
+            self.note(f"MARGIN {previous_tag} to {new_tag}: E/P up {ratio_db:+.3f} dB against "
+                      f"{margin_db:.3f} dB ({margin:#x}), {'worse' if worse else 'within'}")
+            if worse != wanted:
+                self.error(f"{new_tag} is {'worse than' if worse else 'within'} the margin over "
+                           f"{previous_tag} ({ratio_db:+.3f} dB against {margin_db:.3f} dB)")
+        events = self.status_events()
+        rollbacks = [number for number, value in enumerate(events)
+                     if value >> STATUS_BITS["ROLLBACK"] & 1]
+        expected = [len(events) - 1]
+        self.note(f"MARGIN status seen by each wait: {' '.join(f'{v:08x}' for v in events)}")
+        if rollbacks != expected:
+            self.error(f"ROLLBACK seen by waits {rollbacks}, expected only by the last ({expected})")
+
+    def float_als_bank(self):
+        """Floating-point ALS over the round captures, following the rollbacks.
+
+        Each round starts from the floating-point bank of the round whose bank
+        the DUT had in use, so rollbacks are followed as the DUT took them.
+        """
+        rounds = self.settings.rounds
         written = [self.banks("start").in_use().to_words()]
         float_banks = [self.banks("start").coefs()]
         for index in range(1, rounds + 1):
@@ -338,27 +534,58 @@ class Checker:
             written.append(after.in_use().to_words())
         source = self._bank_source(self.banks("done").in_use().to_words(), written)
         self.note(f"FLOAT bank in use at the end was written by round {source}")
-        float_db = als.evaluate_bank(final.x, float_banks[source], self.amp, self.settings,
-                                     False, EVAL_SEED).nmse_db
-        rtl_model_db = als.evaluate_bank(final.x, self.banks("done").coefs(), self.amp,
-                                         self.settings, True, EVAL_SEED).nmse_db
+        return float_banks[source]
 
-        bypass = self.capture("bypass")
-        aclr_bypass = als.aclr_db(bypass.y, occupied)
-        aclr_final = als.aclr_db(final.y, occupied)
+    def figures(self):
+        windows = self.checks["windows"]
+        count = int(windows.get("count", 4))
+        if count < 4:
+            self.error(f"{count} windows, the procedure needs at least 4")
+        done = self.banks("done").in_use()
+        float_bank = self.float_als_bank().to_bank()
+
+        copy_db = self.amplifier_copy()
+        self.note(f"AMPCOPY Python amplifier against the recorded output on the RTL DAC "
+                  f"stream: largest error {copy_db:.1f} dB of the output rms")
+        if copy_db > AMP_COPY_DB:
+            self.error(f"Python amplifier differs from the testbench by {copy_db:.1f} dB")
+
+        bypass, _, _, _, bypass_edges = self.measure_windows(windows["bypass"], count)
+        final, model, floating, source, final_edges = self.measure_windows(
+            windows["final"], count, done, float_bank)
+
+        # Mean in linear power over the windows, spread as the range in dB
+        def stats(values):
+            mean = 10.0 * math.log10(np.mean([10.0 ** (value / 10.0) for value in values]))
+            return mean, float(np.max(values) - np.min(values))
+
+        rtl_db, rtl_spread = stats([f.nmse_db for f in final])
+        model_db, _ = stats([f.nmse_db for f in model])
+        float_db, float_spread = stats([f.nmse_db for f in floating])
+        aclr_bypass, bypass_spread = stats([f.aclr_db for f in bypass])
+        aclr_final, final_spread = stats([f.aclr_db for f in final])
+        aclr_source, _ = stats(source)
         gain = aclr_bypass - aclr_final
+        inner_gain = (stats([f.aclr_db for f, edge in zip(bypass, bypass_edges) if not edge])[0]
+                      - stats([f.aclr_db for f, edge in zip(final, final_edges) if not edge])[0])
+        check = self.capture("check")
+        on_chip_db = 10.0 * math.log10(max(check.err, 1) / max(check.pwr, 1))
 
         verdict = {True: "PASS", False: "FAIL"}
         match = abs(rtl_db - float_db) <= FLOAT_MATCH_DB
-        self.note(f"FIGURE capture {tag}")
-        self.note(f"FIGURE nmse_db       {rtl_db:8.2f}   target <= {NMSE_TARGET_DB:.1f}   "
-                  f"{verdict[rtl_db <= NMSE_TARGET_DB]}   (E/P reported {reported_db:.2f} dB)")
-        self.note(f"FIGURE float_als_db  {float_db:8.2f}   difference {rtl_db - float_db:+.2f}"
-                  f" within {FLOAT_MATCH_DB}   {verdict[match]}   (RTL bank in the model "
-                  f"{rtl_model_db:.2f} dB)")
-        self.note(f"FIGURE aclr_gain_db  {gain:8.2f}   target >= {ACLR_GAIN_DB:.1f}   "
+        self.note(f"FIGURE windows       {count} of {als.WINDOW} samples after the last round, "
+                  f"bypass windows before the first")
+        self.note(f"FIGURE nmse_db       {rtl_db:8.2f}   spread {rtl_spread:5.2f}   target <= "
+                  f"{NMSE_TARGET_DB:.1f}   {verdict[rtl_db <= NMSE_TARGET_DB]}   (RTL bank in the "
+                  f"model chain {model_db:.2f} dB)")
+        self.note(f"FIGURE float_als_db  {float_db:8.2f}   spread {float_spread:5.2f}   difference "
+                  f"{rtl_db - float_db:+.2f} within {FLOAT_MATCH_DB}   {verdict[match]}")
+        self.note(f"FIGURE aclr_gain_db  {gain:8.2f}   spread {bypass_spread:5.2f} / "
+                  f"{final_spread:4.2f}   target >= {ACLR_GAIN_DB:.1f}   "
                   f"{verdict[gain >= ACLR_GAIN_DB]}   (bypass {aclr_bypass:.2f} dB, adapted "
-                  f"{aclr_final:.2f} dB, limiter output {als.aclr_db(final.x, occupied):.2f} dB)")
+                  f"{aclr_final:.2f} dB, DPD input {aclr_source:.2f} dB, {inner_gain:.2f} dB gain "
+                  f"over the windows inside a symbol)")
+        self.note(f"FIGURE on_chip_ep_db {on_chip_db:8.2f}   final check capture, for reference")
         if rtl_db > NMSE_TARGET_DB:
             self.error(f"NMSE {rtl_db:.2f} dB above {NMSE_TARGET_DB} dB")
         if not match:
@@ -409,25 +636,6 @@ class Checker:
             written.append(after.in_use().to_words())
             before = after
 
-    def figure_capture(self):
-        """The capture that measures the final bank.
-
-        The final check of the sequencer takes its capture a fixed time
-        after a symbol marker, so it lies inside one symbol. A software
-        capture can straddle a symbol boundary, where the DPD input itself
-        has adjacent-channel power about 37 dB below the channel, so it is
-        used only when the check capture does not measure the bank in use
-        at the end.
-        """
-        if (self.run_dir / "capture_check.txt").exists():
-            check = self.capture("check")
-            last = self.banks(f"round{self.settings.rounds}")
-            done = self.banks("done")
-            if (not check.causes
-                    and last.bank(check.bank).to_words() == done.in_use().to_words()):
-                return "check"
-        return "final"
-
     def _bank_source(self, words, written):
         """Index of the round that wrote these bank words, 0 for the start."""
         for index in range(len(written) - 1, -1, -1):
@@ -463,6 +671,15 @@ class Checker:
         self.note(f"KNOTS trained {int(np.count_nonzero(trained))}, highest {top}, "
                   f"held below {held}")
 
+    def status_events(self):
+        """STATUS value logged by every wait, in order."""
+        values = []
+        for line in (self.run_dir / "events.txt").read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 5 and fields[0] == "status":
+                values.append(int(fields[3], 16))
+        return values
+
     def seen_bits(self):
         """OR of the STATUS values logged by every wait, or None."""
         path = self.run_dir / "events.txt"
@@ -483,6 +700,10 @@ class Checker:
             if checks.get("figures"):
                 self.trajectory()
                 self.figures()
+            if "scatter" in checks:
+                self.scatter()
+            if "margin" in checks:
+                self.margin()
             elif "nmse_max_db" in checks:
                 reference = als.align(self.capture("final").capture(), self.settings.corr_len)
                 self.note(f"NMSE final {reference.nmse_db:.2f} dB")

@@ -431,6 +431,42 @@ def align(capture, corr_len):
     return Alignment(d0, delta, complex(gain), z, err, pwr, corr)
 
 
+def align_at(capture, total):
+    """Section 2.5 with the delay d0 + delta given as one number."""
+    whole = int(math.floor(total))
+    mu = total - whole
+    n = np.arange(capture.length)
+    yr = np.zeros(capture.length, dtype=np.complex128)
+    for k, tap in zip(range(-1, 3), farrow_taps(mu)):
+        yr += tap * capture.y_at(n + whole + k)
+    gain = np.sum(yr * np.conj(capture.x)) / np.sum(np.abs(capture.x) ** 2)
+    z = yr / gain
+    err = float(np.sum(np.abs(z - capture.x) ** 2))
+    pwr = float(np.sum(np.abs(capture.x) ** 2))
+    return Alignment(whole, mu, complex(gain), z, err, pwr, None)
+
+
+def best_delay(capture, around, reach=0.5, step=2.0 ** -10):
+    """Delay within reach of around that minimizes the error of section 2.5.
+
+    A grid of step 2^-6 is refined by golden-section search down to step.
+    """
+    grid = np.arange(around - reach, around + reach + 1e-12, 2.0 ** -6)
+    errors = [align_at(capture, value).err for value in grid]
+    best = int(np.argmin(errors))
+    low = grid[max(best - 1, 0)]
+    high = grid[min(best + 1, len(grid) - 1)]
+    ratio = (math.sqrt(5.0) - 1.0) / 2.0
+    while high - low > step:
+        left = high - ratio * (high - low)
+        right = low + ratio * (high - low)
+        if align_at(capture, left).err < align_at(capture, right).err:
+            high = right
+        else:
+            low = left
+    return 0.5 * (low + high)
+
+
 def nmse_better(err_new, pwr_new, err_prev, pwr_prev, margin):
     """False when the new bank is worse by the sequencer's rule (5.1, step 3)."""
     return not (err_new * pwr_prev * 32768.0 > err_prev * pwr_new * (32768.0 + margin))
@@ -832,6 +868,57 @@ def aclr_db(signal, occupied, oversampling=8, segment=4096):
     channel = freq <= width / 2.0
     adjacent = (freq >= 0.55 * width) & (freq <= 1.55 * width)
     return 10.0 * math.log10(np.sum(psd[adjacent]) / np.sum(psd[channel]))
+
+
+# =============================================================================
+# Measurement windows
+# =============================================================================
+
+WINDOW = 16384
+WINDOW_SETTLE = 64
+
+
+def delayed(x, delay):
+    """x delayed by whole and fractional samples with the amplifier's Lagrange taps."""
+    whole = int(math.floor(delay))
+    frac = delay - whole
+    out = np.zeros(len(x), dtype=np.complex128)
+    for k, coef in enumerate(lagrange_taps(frac)):
+        out += coef * tm._delayed(np.asarray(x, dtype=np.complex128), whole - 1 + k)
+    return out
+
+
+@dataclass
+class WindowFigure:
+    nmse_db: float
+    aclr_db: float
+    gain: complex
+
+
+def measure_window(out, x, delay, occupied, settle=WINDOW_SETTLE):
+    """Output NMSE and ACLR of one window (verification plan, section 2.4).
+
+    out is the amplifier output before the observation noise and x the DPD
+    input of the same DAC samples. The first ``settle`` samples only fill
+    filter histories and are left out of both figures.
+    """
+    reference = delayed(x, delay)[settle:]
+    observed = np.asarray(out)[settle:]
+    power = float(np.sum(np.abs(reference) ** 2))
+    gain = complex(np.sum(observed * np.conj(reference)) / power)
+    error = float(np.sum(np.abs(observed / gain - reference) ** 2))
+    nmse = 10.0 * math.log10(max(error / power, 1e-30))
+    return WindowFigure(nmse, aclr_db(observed, occupied), gain)
+
+
+def dac_stream(x, bank):
+    """DAC samples of one bank over x through the fixed-point DPD, zero history."""
+    x_i = np.round(x.real * FULL_SCALE).astype(np.int64)
+    x_q = np.round(x.imag * FULL_SCALE).astype(np.int64)
+    u_i, u_q = tm.dpd(x_i, x_q, 0, False, [bank], fixed=True)
+    u = (u_i + 1j * u_q) / FULL_SCALE
+    return np.clip(u.real, CODE_MIN / FULL_SCALE, CODE_MAX / FULL_SCALE) + 1j * \
+        np.clip(u.imag, CODE_MIN / FULL_SCALE, CODE_MAX / FULL_SCALE)
 
 
 # =============================================================================
