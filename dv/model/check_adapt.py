@@ -253,6 +253,28 @@ class AmpLog:
         return None
 
 
+class WindowSet:
+    """Per-window figures of one set of measurement windows."""
+
+    def __init__(self):
+        self.recorded = []
+        self.model = []
+        self.floating = []
+        self.source_aclr = []
+        self.bypass_aclr = []
+        self.boundary = []
+
+    def inner(self, values):
+        """The values of the windows that hold no symbol boundary."""
+        return [value for value, edge in zip(values, self.boundary) if not edge]
+
+
+def power_mean(values_db):
+    """Mean in linear power and range in dB of per-window figures."""
+    mean = 10.0 * math.log10(np.mean([10.0 ** (value / 10.0) for value in values_db]))
+    return mean, float(np.max(values_db) - np.min(values_db))
+
+
 # =============================================================================
 # Case settings
 # =============================================================================
@@ -411,39 +433,46 @@ class Checker:
     def measure_windows(self, prefix, count, bank=None, float_bank=None):
         """Figures of the windows of one prefix, in the recorded and model chains.
 
-        Returns lists of recorded figures, model figures of ``bank`` and of
-        ``float_bank`` (empty without them), the DPD-input ACLR and whether
-        each window holds a symbol boundary.
+        With ``bank`` the fixed-point DPD model runs that bank into the model
+        amplifier and is held bit-exact to the DAC, and the model amplifier
+        also runs in bypass on the same x. With ``float_bank`` that bank runs
+        through the same model chain.
         """
         occupied = self.checks.get("occupied", 0.42)
-        recorded, model, floating, source, boundaries = [], [], [], [], []
+        result = WindowSet()
         settle = slice(als.WINDOW_SETTLE, als.WINDOW)
         for number in range(count):
             tag = f"{prefix}_{number}"
             dump, out, boundary, first_cycle = self.window(tag)
-            boundaries.append(boundary)
-            recorded.append(als.measure_window(out, dump.x, self.amp.delay, occupied))
-            source.append(als.aclr_db(dump.x[settle], occupied))
+            result.boundary.append(boundary)
+            result.recorded.append(als.measure_window(out, dump.x, self.amp.delay, occupied))
+            result.source_aclr.append(als.aclr_db(dump.x[settle], occupied))
+            text = ""
             if bank is not None:
                 dac = als.dac_stream(dump.x, bank)
                 wrong = np.count_nonzero(dac[settle] != dump.u[settle])
                 if wrong:
                     self.error(f"window {tag}: fixed-point DPD model differs from the DAC in "
                                f"{wrong} samples")
-                out_model = als.Amplifier(self.amp).noiseless(dac)
-                model.append(als.measure_window(out_model, dump.x, self.amp.delay, occupied))
+                model_out = als.Amplifier(self.amp).noiseless(dac)
+                result.model.append(als.measure_window(model_out, dump.x, self.amp.delay,
+                                                       occupied))
+                bypass_out = als.Amplifier(self.amp).noiseless(dump.x)
+                result.bypass_aclr.append(als.aclr_db(bypass_out[settle], occupied))
+                text += f", model {result.model[-1].nmse_db:7.2f} dB"
             if float_bank is not None:
-                out_float = als.Amplifier(self.amp).noiseless(als.dac_stream(dump.x, float_bank))
-                floating.append(als.measure_window(out_float, dump.x, self.amp.delay, occupied))
-            self.note(f"WINDOW {tag}: cycle {first_cycle}, NMSE {recorded[-1].nmse_db:7.2f} dB"
-                      + (f" (model {model[-1].nmse_db:7.2f}" if model else "")
-                      + (f", float {floating[-1].nmse_db:7.2f} dB)" if floating else
-                         (")" if model else ""))
-                      + f", ACLR {recorded[-1].aclr_db:7.2f} dB, boundary {int(boundary)}")
-        if sum(boundaries) != count // 4:
-            self.error(f"{sum(boundaries)} windows of {prefix} hold a symbol boundary, expected "
-                       f"{count // 4}")
-        return recorded, model, floating, source, boundaries
+                float_out = als.Amplifier(self.amp).noiseless(als.dac_stream(dump.x, float_bank))
+                result.floating.append(als.measure_window(float_out, dump.x, self.amp.delay,
+                                                          occupied))
+                text += f", float {result.floating[-1].nmse_db:7.2f} dB"
+            self.note(f"WINDOW {tag}: cycle {first_cycle}, NMSE "
+                      f"{result.recorded[-1].nmse_db:7.2f} dB{text}, ACLR "
+                      f"{result.recorded[-1].aclr_db:7.2f} dB, DPD input "
+                      f"{result.source_aclr[-1]:7.2f} dB, boundary {int(boundary)}")
+        if sum(result.boundary) != count // 4:
+            self.error(f"{sum(result.boundary)} windows of {prefix} hold a symbol boundary, "
+                       f"expected {count // 4}")
+        return result
 
     # -------------------------------------------------------------------------
     # Closed-loop figures
@@ -550,24 +579,19 @@ class Checker:
         if copy_db > AMP_COPY_DB:
             self.error(f"Python amplifier differs from the testbench by {copy_db:.1f} dB")
 
-        bypass, _, _, _, bypass_edges = self.measure_windows(windows["bypass"], count)
-        final, model, floating, source, final_edges = self.measure_windows(
-            windows["final"], count, done, float_bank)
+        bypass = self.measure_windows(windows["bypass"], count)
+        final = self.measure_windows(windows["final"], count, done, float_bank)
 
-        # Mean in linear power over the windows, spread as the range in dB
-        def stats(values):
-            mean = 10.0 * math.log10(np.mean([10.0 ** (value / 10.0) for value in values]))
-            return mean, float(np.max(values) - np.min(values))
-
-        rtl_db, rtl_spread = stats([f.nmse_db for f in final])
-        model_db, _ = stats([f.nmse_db for f in model])
-        float_db, float_spread = stats([f.nmse_db for f in floating])
-        aclr_bypass, bypass_spread = stats([f.aclr_db for f in bypass])
-        aclr_final, final_spread = stats([f.aclr_db for f in final])
-        aclr_source, _ = stats(source)
+        rtl_db, rtl_spread = power_mean([f.nmse_db for f in final.recorded])
+        model_db, _ = power_mean([f.nmse_db for f in final.model])
+        float_db, float_spread = power_mean([f.nmse_db for f in final.floating])
+        aclr_bypass, bypass_spread = power_mean([f.aclr_db for f in bypass.recorded])
+        aclr_final, final_spread = power_mean([f.aclr_db for f in final.recorded])
+        aclr_source, _ = power_mean(final.source_aclr)
+        aclr_model_bypass, _ = power_mean(final.bypass_aclr)
         gain = aclr_bypass - aclr_final
-        inner_gain = (stats([f.aclr_db for f, edge in zip(bypass, bypass_edges) if not edge])[0]
-                      - stats([f.aclr_db for f, edge in zip(final, final_edges) if not edge])[0])
+        inner_gain = (power_mean(bypass.inner([f.aclr_db for f in bypass.recorded]))[0]
+                      - power_mean(final.inner([f.aclr_db for f in final.recorded]))[0])
         check = self.capture("check")
         on_chip_db = 10.0 * math.log10(max(check.err, 1) / max(check.pwr, 1))
 
@@ -583,8 +607,9 @@ class Checker:
         self.note(f"FIGURE aclr_gain_db  {gain:8.2f}   spread {bypass_spread:5.2f} / "
                   f"{final_spread:4.2f}   target >= {ACLR_GAIN_DB:.1f}   "
                   f"{verdict[gain >= ACLR_GAIN_DB]}   (bypass {aclr_bypass:.2f} dB, adapted "
-                  f"{aclr_final:.2f} dB, DPD input {aclr_source:.2f} dB, {inner_gain:.2f} dB gain "
-                  f"over the windows inside a symbol)")
+                  f"{aclr_final:.2f} dB, DPD input {aclr_source:.2f} dB, model bypass on the "
+                  f"final windows {aclr_model_bypass:.2f} dB, gain over the windows inside a "
+                  f"symbol {inner_gain:.2f} dB)")
         self.note(f"FIGURE on_chip_ep_db {on_chip_db:8.2f}   final check capture, for reference")
         if rtl_db > NMSE_TARGET_DB:
             self.error(f"NMSE {rtl_db:.2f} dB above {NMSE_TARGET_DB} dB")
