@@ -31,7 +31,7 @@ test:
 dpd-figures:
 	@dv/unit/dpd/run.sh
 
-# Closed-loop figures: eight adaptation rounds against the testbench amplifier
+# Closed-loop figures of the eight-round case, mean and spread over its windows
 adapt-figures:
 	@SECONDS=0; LOOP_BUILD=$(BUILD)/tb_top KNOWN_FAILING=/dev/null dv/tests/run_loop.sh loop_8rounds; status=$$?; \
 	echo "commit $$(git rev-parse --short HEAD 2>/dev/null), wall time $$SECONDS s"; exit $$status

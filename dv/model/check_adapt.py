@@ -585,12 +585,12 @@ class Checker:
         rtl_db, rtl_spread = power_mean([f.nmse_db for f in final.recorded])
         model_db, _ = power_mean([f.nmse_db for f in final.model])
         float_db, float_spread = power_mean([f.nmse_db for f in final.floating])
-        aclr_bypass, bypass_spread = power_mean([f.aclr_db for f in bypass.recorded])
+        aclr_bypass, bypass_spread = power_mean(final.bypass_aclr)
         aclr_final, final_spread = power_mean([f.aclr_db for f in final.recorded])
         aclr_source, _ = power_mean(final.source_aclr)
-        aclr_model_bypass, _ = power_mean(final.bypass_aclr)
+        aclr_recorded_bypass, _ = power_mean([f.aclr_db for f in bypass.recorded])
         gain = aclr_bypass - aclr_final
-        inner_gain = (power_mean(bypass.inner([f.aclr_db for f in bypass.recorded]))[0]
+        inner_gain = (power_mean(final.inner(final.bypass_aclr))[0]
                       - power_mean(final.inner([f.aclr_db for f in final.recorded]))[0])
         check = self.capture("check")
         on_chip_db = 10.0 * math.log10(max(check.err, 1) / max(check.pwr, 1))
@@ -606,10 +606,10 @@ class Checker:
                   f"{rtl_db - float_db:+.2f} within {FLOAT_MATCH_DB}   {verdict[match]}")
         self.note(f"FIGURE aclr_gain_db  {gain:8.2f}   spread {bypass_spread:5.2f} / "
                   f"{final_spread:4.2f}   target >= {ACLR_GAIN_DB:.1f}   "
-                  f"{verdict[gain >= ACLR_GAIN_DB]}   (bypass {aclr_bypass:.2f} dB, adapted "
-                  f"{aclr_final:.2f} dB, DPD input {aclr_source:.2f} dB, model bypass on the "
-                  f"final windows {aclr_model_bypass:.2f} dB, gain over the windows inside a "
-                  f"symbol {inner_gain:.2f} dB)")
+                  f"{verdict[gain >= ACLR_GAIN_DB]}   (bypass {aclr_bypass:.2f} dB and adapted "
+                  f"{aclr_final:.2f} dB on the same windows, DPD input {aclr_source:.2f} dB, "
+                  f"{inner_gain:.2f} dB gain inside symbols, recorded bypass windows "
+                  f"{aclr_recorded_bypass:.2f} dB)")
         self.note(f"FIGURE on_chip_ep_db {on_chip_db:8.2f}   final check capture, for reference")
         if rtl_db > NMSE_TARGET_DB:
             self.error(f"NMSE {rtl_db:.2f} dB above {NMSE_TARGET_DB} dB")
