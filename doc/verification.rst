@@ -183,7 +183,7 @@ the model.
        amplifier of ``loop_8rounds``, 16 software captures, spread of E/P and
        of the fractional delay against the best delay of each capture
    * - ``loop_margin``
-     - damping zero, observation noise raised by half of ``NMSE_MARGIN`` and
+     - damping 1/16, observation noise raised by half of ``NMSE_MARGIN`` and
        then by twice it, bank kept after the first step and rolled back by
        the final check after the second
    * - ``loop_limiter_r2``
@@ -395,63 +395,150 @@ test`` took 40 to 220 s each and 324 s as a suite, build included.
      - ``LOOP_LONG=1``
      - pass, final E/P -40.8 dB
    * - ``loop_8rounds``
-     - 21.4 M
-     - 2,005 s
+     - 25.1 M
+     - 2,887 s
      - ``make adapt-figures``
      - known failing, figures below
    * - ``loop_a3_cubic``
-     - 21.4 M
-     - 1,279 s
+     - 25.1 M
+     - 2,951 s
      - ``LOOP_LONG=1``
-     - known failing, NMSE -44.4 dB, float comparison 6.0 dB, ACLR gain
-       12.9 dB
+     - known failing, figures below
+   * - ``loop_scatter``
+     - 5.96 M
+     - 457 s
+     - ``LOOP_LONG=1``
+     - pass, figures below
+   * - ``loop_margin``
+     - 5.30 M
+     - 301 s
+     - ``LOOP_LONG=1``
+     - known failing at 0x800, pass at 0x2000
 
 Note that the fractional delay of section 2.3 of the adaptation specification
 is biased by up to about 0.04 of a sample on these captures, and the RTL
 reproduces it exactly. At the E/P levels reached here that bias can cost
-several dB on its own. The final capture of ``loop_limiter_r2`` gives -46.8 dB
-with the specified delay and -52.5 dB at the best delay, while the check
-capture of the same bank gives -52.6 dB. One capture is therefore a noisy
-measure of a bank, which shows in the figures below and in rollbacks of banks
-that the model rates better.
+several dB on one capture, so the on-chip E/P is a noisy measure of a bank.
+``loop_scatter`` measures that spread (figures below), and the closed-loop
+figures are taken by the procedure of section 2.4 instead.
 
 ``make adapt-figures`` runs ``loop_8rounds`` and prints the three closed-loop
-figures of the requirements. They are measured on the final check capture of
-the sequencer, which lies inside one symbol. The software capture taken after
-``ADAPT_DONE`` is used only when the check capture does not measure the bank in
-use at the end, because a capture that straddles a symbol boundary sees the
-boundary itself. Its DPD input has adjacent-channel power 37.5 dB below the
-channel, against 85.5 dB inside a symbol. The last run, on the RTL of commit
-7dcb477, took 21.4 million cycles and 2,005 s of simulation. The whole DAC
-stream matched the model, and the sequencer rolled back three banks on the
-way. Its figures are listed below.
+figures of the requirements with their mean and spread. The last runs of
+``loop_8rounds`` and ``loop_a3_cubic`` (``LOOP_LONG=1 dv/tests/run_loop.sh``,
+both on the RTL of commit c8cee0a) matched the whole DAC stream to the model,
+and the Python amplifier matched the recorded output on the RTL's DAC stream
+to -295.8 and -298.9 dB of its rms. The fixed-point DPD model with the RTL's
+final bank was bit-exact to the DAC in every window. Their figures are listed
+below.
 
-.. list-table:: Closed-loop figures of ``loop_8rounds``
+.. list-table:: Closed-loop figures, mean over four windows and range
    :header-rows: 1
-   :widths: 40 18 24 18
+   :widths: 34 16 25 25
 
    * - Figure
      - Target
-     - Measured
-     - Result
-   * - NMSE after eight rounds
+     - ``loop_8rounds``
+     - ``loop_a3_cubic``
+   * - Output NMSE after eight rounds
      - -40 dB or less
-     - -55.0 dB
-     - pass
-   * - Difference from the floating-point ALS
+     - -49.49 dB, range 20.24 dB, pass
+     - -44.05 dB, range 4.08 dB, pass
+   * - Floating-point ALS, same chain
      - within 1.5 dB
-     - -2.6 dB (float -52.4 dB)
-     - fail
+     - -49.50 dB, +0.01 dB, pass
+     - -44.05 dB, 0.00 dB, pass
    * - Adjacent-channel power below bypass
      - 20 dB or more
-     - 24.4 dB
-     - pass
+     - 0.82 dB, fail
+     - 5.39 dB, fail
+   * - Bypass and adapted ratio, same windows
+     - none
+     - -31.74 and -32.56 dB
+     - -33.18 and -38.57 dB
+   * - Ratio of the DPD input x
+     - none
+     - -32.61 dB
+     - -39.85 dB
+   * - Gain over the three windows inside a symbol
+     - none
+     - 9.98 dB
+     - 6.98 dB
+   * - E/P of the final check capture
+     - none
+     - -51.86 dB
+     - -38.38 dB
 
-The miss comes from the measurement, not from the arithmetic. Run through the
-model amplifier on the x of the same capture, the bank in use at every round
-and its floating-point counterpart agree within 0.05 dB, and the final banks
-give -52.4 dB each. The measured E/P is one draw from the scatter described
-above. The case is listed in ``dv/tests/known_failing.txt``.
+The adjacent-channel figure is set by the stimulus, not by the predistorter.
+The DPD input itself holds adjacent power from every symbol boundary (-26.6 dB
+in the boundary window of ``loop_8rounds``) and from the limiter wherever it
+acts (-49.2 dB in its last window, -85.8 dB in a window without either). The
+predistorter cannot remove power that its input carries, so the adapted ratio
+stays within 0.1 dB of that of x in ``loop_8rounds``. The NMSE also varies
+with the content of each window, from -64.7 dB in the boundary window to
+-44.5 dB in the window where the limiter acts. In ``loop_a3_cubic`` the DPD output reaches the
+DAC's full scale in 0.16% of the samples, and that saturation sets the error
+of both banks alike, so the floating-point bank and the RTL bank give the same
+figure although 86 of their 97 words differ. Both cases are listed in
+``dv/tests/known_failing.txt``.
+
+``loop_scatter`` took 16 captures of one frozen bank on the stimulus and
+amplifier of ``loop_8rounds``. The spread of one capture is listed below. The
+delay offset, in samples, is d0 + delta of the alignment less the delay that
+minimizes the error of the same capture.
+
+.. list-table:: Spread of one capture, 16 captures of one bank
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Quantity
+     - Mean
+     - Standard deviation
+     - Range
+   * - E/P as reported
+     - -46.00 dB
+     - 2.01 dB
+     - 6.85 dB
+   * - E/P at the best delay
+     - -49.85 dB
+     - 3.28 dB
+     - 11.05 dB
+   * - Delay offset
+     - -0.0365
+     - 0.0151
+     - 0.0532
+
+These figures were measured with the fractional-delay estimate of section
+2.3 of the adaptation specification as it stands. The estimate is biased by
+about 0.04 of a sample, which costs 3.9 dB on average, and the E/P at the
+best delay still varies by 11 dB from capture to capture. A rollback
+margin above three times the standard deviation of the reported E/P is
+6.0 dB, or ``NMSE_MARGIN`` of 0x1800C, against the default of 0x800
+(0.26 dB).
+
+``loop_margin`` was run at two margins, written by ``gen_loop_cases.py``. The
+E/P rise of each step, measured on the stored E and P of the two captures, is
+listed below against the margin.
+
+.. list-table:: Rollback margin case
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - ``NMSE_MARGIN``
+     - Step of half the margin
+     - Step of twice the margin
+     - Result
+   * - 0x2000 (0.97 dB)
+     - +0.69 dB, kept
+     - +1.63 dB, rolled back
+     - pass
+   * - 0x800 (0.26 dB)
+     - +0.34 dB, rolled back
+     - not reached
+     - fail
+
+A measured rise differs from the noise step by up to 0.3 dB, which is the
+scatter of one capture at this noise level. The committed case is written
+for the default of 0x800 and is known failing there.
 
 2.3 Coverage
 ------------
@@ -554,9 +641,13 @@ The procedure is the same for every figure and both chains:
 5. Report the mean over the windows in linear power and the spread as the
    range of the per-window values in dB.
 
-The bypass reference takes the same number of windows, placed the same way,
-with ``CTRL.DPD_MODE`` at bypass before the first round. The adjacent-channel
-gain is the bypass ratio less the adapted ratio.
+The bypass reference is measured on the same windows. In bypass the DAC
+carries x unchanged, so the Python amplifier copy driven by x gives the output
+that the testbench amplifier would give. The adjacent-channel gain is the
+bypass ratio less the adapted ratio. The case also records the same number of
+windows, placed the same way, with ``CTRL.DPD_MODE`` at bypass before the
+first round. Their ratio is printed beside the figure, with the ratio of x
+itself and the gain over the windows that lie inside a symbol.
 
 The floating-point ALS repeats every round on the captures the RTL took and
 starts each round from the floating-point bank of the round whose bank the
@@ -576,10 +667,12 @@ The checker prints E/P and the fractional delay of each capture next to the
 delay that minimizes that capture's error, found by a grid and golden-section
 search of the alignment of section 2.5 of the adaptation specification.
 ``loop_margin`` shows the rollback rule of section 5.1 of that specification
-at one ``NMSE_MARGIN``. With damping at zero every round writes a copy of the
-bank in use, and on a nearly linear amplifier the observation noise sets E,
-so the noise is raised by half the margin after the first round and by twice
-the margin after the second. The bank of the second round must be kept and
+at one ``NMSE_MARGIN``. With damping at 1/16 every round writes a bank within
+a few LSBs of the bank in use, and on a nearly linear amplifier the
+observation noise sets E, so the noise is raised by half the margin after the
+first round and by twice the margin after the second. A bank equal to the
+bank in use word for word would hide its switch from ``check_top.py``, which
+finds sequencer switches in the DAC stream. The bank of the second round must be kept and
 the final check must roll back. ``gen_margin_case.py`` in the case folder
 writes the case for the reset value of ``NMSE_MARGIN`` in the register header
 or for a value given.
