@@ -45,8 +45,8 @@ module tdv_tb_amplifier
   int unsigned noise_state = 5;
 
   // Pre-noise output log, one line per cycle while cycles remain
-  int          record_fd = 0;
-  longint      record_left = 0;
+  int record_fd = 0;
+  longint record_left = 0;
 
   task automatic set_filters(input real in_i[FILTER_TAPS], input real in_q[FILTER_TAPS],
                              input real out_i[FILTER_TAPS], input real out_q[FILTER_TAPS]);
