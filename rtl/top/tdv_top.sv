@@ -445,7 +445,6 @@ module tdv_top
       .o_obs_tready   (o_obs_tready),
       .i_obs_tdata    (i_obs_tdata),
       .i_cfg          (capture_cfg),
-      .i_abort        (1'b0),
       .i_capture_start(capture_start),
       .o_busy         (capture_busy),
       .o_capture_done (capture_done),
