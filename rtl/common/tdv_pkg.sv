@@ -46,6 +46,11 @@ package tdv_pkg;
     logic signed [COEF_W-1:0] i;
   } ccoef_t;
 
+  typedef struct packed {
+    logic signed [DPD_INT_W-1:0] q;
+    logic signed [DPD_INT_W-1:0] i;
+  } cint_t;
+
   // ---------------------------------------------------------------------------
   // Symbol store geometry
   // ---------------------------------------------------------------------------

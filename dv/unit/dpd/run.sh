@@ -16,7 +16,7 @@ status=0
 # Sources
 # -----------------------------------------------------------------------------
 sources=()
-for file in rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_power.sv; do
+for file in rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_power.sv rtl/common/tdv_pwl_gain.sv; do
   if [ -f "$file" ] && ! grep -qs "$(basename "$file")" rtl/dpd/dpd.f; then
     sources+=("$file")
   fi

@@ -10,7 +10,8 @@ mkdir -p "$build"
 
 if ! verilator --binary --timing --assert -Wno-fatal -j 4 \
   --top-module tdv_dpd_smoke_tb -Mdir "$build/obj" -o tdv_dpd_smoke_tb \
-  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_power.sv -f rtl/dpd/dpd.f \
+  rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_power.sv rtl/common/tdv_pwl_gain.sv \
+  -f rtl/dpd/dpd.f \
   dv/unit/dpd_smoke/tdv_dpd_smoke_tb.sv >"$build/build.log" 2>&1; then
   echo "FAIL dpd_smoke: build failed, see $build/build.log"
   tail -n 20 "$build/build.log"
