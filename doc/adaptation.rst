@@ -220,7 +220,7 @@ replay sample,
 * r(n), s(n), f(n), ``G(n)`` and ``w(n) = sat(rnd(v(n) G(n), 16), 18)`` exactly
   as in sections 4.2 and 4.3 of the datapath specification
 * ``p(n) = sum over t of h_out(t) w(n - t)`` and the residual
-  ``e(n) = u(n) - p(n)``, both exact with 35 fraction bits
+  ``e(n) = u(n) - p(n)``, both exact with 34 fraction bits
 
 Unlike the DPD output, p and e are neither rounded nor saturated, because a
 residual near the noise floor would otherwise keep only a few bits.
@@ -272,15 +272,15 @@ enters the output filter.
      - Definition
      - Format
    * - a_lo(m), a_hi(m)
-     - ``rnd(v (2^16 - f), 12)`` and ``rnd(v f, 12)``
-     - 22 bits, 19 fraction
+     - ``rnd(v (2^16 - f), 13)`` and ``rnd(v f, 13)``
+     - 21 bits, 18 fraction
    * - knot column
      - ``sum over t of h_out(t) a_k(m)``, with a_k = a_lo on knot s, a_hi on
        knot s + 1 and zero elsewhere, m = n - t
-     - exact, 35 fraction
+     - exact, 34 fraction
    * - output-filter column
      - w(n - t)
-     - exact, 35 fraction
+     - exact, 34 fraction
    * - nu
      - v_I / r and v_Q / r, truncated toward zero, zero where r = 0
      - 18 bits, 16 fraction
@@ -295,11 +295,16 @@ enters the output filter.
      - ``sat(rnd(Re(conj(nu) dv), 14), 20)``
      - 20 bits, 17 fraction
    * - D(m)
-     - ``sat(rnd(G dv + g rho, 12), 22)``, the derivative of w(m)
-     - 22 bits, 19 fraction
+     - ``sat(rnd(G dv + g rho, 13), 21)``, the derivative of w(m)
+     - 21 bits, 18 fraction
    * - input-filter column
      - ``sum over t of h_out(t) D(n - t)``
-     - exact, 35 fraction
+     - exact, 34 fraction
+
+a_lo, a_hi and D share the two lane filters through h_out, so they have one
+format. It keeps 18 fraction bits because the lowest trained knot has small
+values on few samples. With 15 fraction bits the error of its diagonal entry
+is three times the bound of section 3.6 on the 16K knot case of the unit test.
 
 3.3 Knot classing
 -----------------
@@ -325,10 +330,9 @@ started.
 Column j is scaled by a block exponent c_j, and the target by c_t, found in the
 scan pass, so that every scaled value fits a signed 16-bit mantissa. The scan
 pass finds a bound B on the I and Q parts of each column and of the target,
-in units of 2^-35. With L the bit length of B, the shift is
+in units of 2^-34. With L the bit length of B, the shift is
 ``sh = max(0, L - 15)``, the mantissa is ``rnd(value, sh)`` clamped to 16
-bits, and the exponent
-is ``c = sh - 35``. The bounds are listed below, with
+bits, and the exponent is ``c = sh - 34``. The bounds are listed below, with
 ``H1 = sum over t of |h_out,I(t)| + |h_out,Q(t)|`` in units of 2^-16.
 
 .. list-table:: Column bounds
@@ -340,13 +344,13 @@ is ``c = sh - 35``. The bounds are listed below, with
    * - target
      - the largest ``|e_I|`` or ``|e_Q|`` over the summed samples
    * - output filter
-     - 2^20 times the largest ``|w_I|`` or ``|w_Q|`` of the pass, shared by
+     - 2^19 times the largest ``|w_I|`` or ``|w_Q|`` of the pass, shared by
        the 8 columns
    * - knot k
      - H1 times the largest ``|a_I|`` or ``|a_Q|`` of a_lo on knot s and a_hi
        on knot s + 1 over the pass
    * - input filter
-     - ``H1 min(2^21, floor(Lambda Z 2^-12) + 1)``, shared by the 16 columns,
+     - ``H1 min(2^20, floor(Lambda Z 2^-13) + 1)``, shared by the 16 columns,
        with Z the largest ``|z_I|`` or ``|z_Q|`` and Lambda the largest
        ``|G_I| + |G_Q| + 6 max(|g_I|, |g_Q|)`` of the pass
 
@@ -364,15 +368,27 @@ the mantissa system is turned back into coefficient units by
 
 Accumulation is output-stationary. Each pass after the scan computes up to
 eight entries of A or b, one in each of eight complex accumulators, from
-columns built during the pass. The knot and output-filter problems take the
-entries in order through the upper triangle, row at most column, with each row
-closed by its cross entry and eight entries to a pass. The input-filter
-problem takes one pair of taps a < b per pass, which gives the four Gram
-entries between their unknowns and up to four of the entries within a or b or
-with the target that no earlier pass has computed.
+columns built during the pass. Two lane filters through h_out serve the knot
+and input-filter problems. The knot problem runs a_lo and a_hi through them and
+picks each knot column from the tap products by knot tag. The input-filter
+problem runs the D of one unknown through each.
 
-A pass takes ``CAP_LEN`` transfers and about 85 more cycles (request,
-pipeline drain, load and set-up). The counts for a full problem are listed below.
+The knot and output-filter problems take the entries in order through the
+upper triangle, row at most column, with each row closed by its cross entry
+and eight entries to a pass. The input-filter problem takes one pair of
+unknowns a < b per pass, in the order (0, 1), (0, 2) to (0, 15), (1, 2) and on
+to (14, 15). Every pass gives the entry (a, b). The passes with a = 0 also give
+the diagonal and cross entries of b, and the first pass also gives those of
+unknown 0.
+
+A pass takes ``CAP_LEN`` transfers and a fixed overhead of request, pipeline
+drain, load and set-up. A problem of P passes, scan included, takes about
+``P (CAP_LEN + 86)`` cycles when the replay source offers its first triple in
+the cycle after the request and then one a cycle. The replay of section 2.5
+offers its first triple 17 cycles after the request, which adds 16 cycles to
+every pass. The counts for a full problem are listed below, with the cycles
+measured by the unit test at ``CAP_LEN`` 16384 with no gaps in the replay
+stream.
 
 .. list-table:: Passes per problem
    :header-rows: 1
@@ -385,17 +401,19 @@ pipeline drain, load and set-up). The counts for a full problem are listed below
    * - ``PROB_KNOTS``, 32 knots
      - 560
      - 71
-     - 1.17 million
+     - 1,169,400
    * - ``PROB_HOUT``
      - 44
      - 7
-     - 0.12 million
+     - 115,320
    * - ``PROB_HIN``
      - 152
-     - 29
-     - 0.48 million
+     - 121
+     - 1,992,900
 
 A knot problem of n trained knots takes ``ceil(n (n + 3) / 16) + 1`` passes.
+One round with one inner iteration of each problem takes 3,277,620 cycles
+(44.8 ms) at ``CAP_LEN`` 16384 in the unit test.
 
 3.6 Accuracy
 ------------
@@ -407,6 +425,26 @@ section 3.2 without further rounding (``nu = v / |v|``),
 
 * ``|M(i, j) 2^(c_i + c_j) - A(i, j)| <= 2^-12 sqrt(A(i, i) A(j, j))``
 * ``|m(i) 2^(c_i + c_t) - b(i)| <= 2^-12 sqrt(A(i, i) E)``
+
+Over the cases of the unit test the largest error is 0.264 of this bound,
+on a knot problem.
+
+3.7 Abort
+---------
+
+A one-cycle pulse on ``i_abort`` stops the unit wherever it is. In the next
+cycle the unit is idle with ``o_busy`` low, and it issues no ``o_done``,
+``o_load_en`` or ``o_replay_start`` until the next start. ``o_size``,
+``o_trained``, the exponents and ``o_knot_reject`` are not valid until the
+next done. An abort while idle does nothing. An abort in the same cycle as a
+start wins, and the start is ignored.
+
+A replay pass that is in flight at the abort keeps ``o_replay_ready`` high
+until its last triple, so the replay source is never left holding a stream,
+and those triples are discarded. A start in the first cycle after
+``o_busy`` falls is taken. The first replay request of the new problem then
+waits until the aborted stream has ended and the samples already taken have
+left the pipeline, which is 68 cycles after the abort.
 
 4 Solver
 ========
@@ -862,7 +900,8 @@ replay pulse after a rejected capture, or before any capture, is ignored.
 working coefficients, which hold from the start until done. It requests its
 own replay passes, the scan pass and then the passes of section 3.5, and asks
 for a pass only after the last triple of the one before. ``o_replay_ready`` is
-high only inside a pass and is low in reset. As each pass ends, its entries of
+high only inside a pass and while an aborted pass drains (section 3.7), and is
+low in reset. As each pass ends, its entries of
 M (row at most column) and of m (``o_load_rhs`` set) are written into the
 solver through the solver's load port, one entry a cycle, so the solver must
 accept the entries in any order. Done then pulses with the number of unknowns,
@@ -881,6 +920,9 @@ The ports of ``tdv_regress`` are listed below.
    * - ``i_start``
      - in
      - one-cycle start, taken while ``o_busy`` is low
+   * - ``i_abort``
+     - in
+     - one-cycle abort of section 3.7
    * - ``i_problem``, ``i_work``
      - in
      - problem and working coefficients, held from start to done

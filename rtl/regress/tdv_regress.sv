@@ -9,6 +9,7 @@ module tdv_regress
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_start,
+    input  logic                            i_abort,
     input  problem_e                        i_problem,
     input  dpd_bank_t                       i_work,
     input  logic        [    CAP_LEN_W-1:0] i_cap_len,
@@ -24,7 +25,7 @@ module tdv_regress
     output logic                            o_replay_start,
     input  logic                            i_replay_valid,
     output logic                            o_replay_ready,
-    // x is not used by the regression, and first and last only by assertions
+    // x is not used by the regression, and first only by assertions
     /* verilator lint_off UNUSEDSIGNAL */
     input  replay_t                         i_replay,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,8 +39,8 @@ module tdv_regress
   // ---------------------------------------------------------------------------
   // Latencies and states
   // ---------------------------------------------------------------------------
-  localparam int INVERSE_LAT = 48;
-  localparam int COLUMNS_LAT = 13;
+  localparam int INVERSE_LAT = 49;
+  localparam int COLUMNS_LAT = 14;
   localparam int ACCUM_LAT = 3;
   localparam int DRAIN_CYCLES = 1 + INVERSE_LAT + COLUMNS_LAT + ACCUM_LAT + 1;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
@@ -76,8 +77,19 @@ module tdv_regress
   logic                         sched_finished;
   logic     [UNKNOWN_CNT_W-1:0] trained_count;
   logic     [UNKNOWN_CNT_W-1:0] size_nxt;
+  logic                         start_ok;
+  logic                         abort_now;
+  logic                         stream_r;
+  logic     [      DRAIN_W-1:0] flush_r;
+  logic                         request_ok;
 
-  assign accept = i_replay_valid && o_replay_ready;
+  assign accept    = i_replay_valid && o_replay_ready;
+  assign start_ok  = i_start && !i_abort;
+  assign abort_now = i_abort && state_r != ST_IDLE;
+
+  // A new pass is requested only once the stream of an aborted pass has
+  // drained and its samples have left the pipeline.
+  assign request_ok = !stream_r && flush_r == '0;
 
   always_comb begin
     case (problem_r)
@@ -91,11 +103,15 @@ module tdv_regress
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (i_start) begin
+        if (start_ok) begin
           state_nxt = ST_REQUEST;
         end
       end
-      ST_REQUEST: state_nxt = ST_RUN;
+      ST_REQUEST: begin
+        if (request_ok) begin
+          state_nxt = ST_RUN;
+        end
+      end
       ST_RUN: begin
         if (accept && index_r == cap_len_r - CAP_LEN_W'(1)) begin
           state_nxt = ST_DRAIN;
@@ -122,8 +138,11 @@ module tdv_regress
         end
       end
       ST_FINISH: state_nxt = ST_IDLE;
-      default: state_nxt = ST_IDLE;
+      default:   state_nxt = ST_IDLE;
     endcase
+    if (abort_now) begin
+      state_nxt = ST_IDLE;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -142,7 +161,7 @@ module tdv_regress
       state_r <= state_nxt;
       case (state_r)
         ST_IDLE: begin
-          if (i_start) begin
+          if (start_ok) begin
             problem_r <= i_problem;
             cap_len_r <= i_cap_len;
             scan_r    <= 1'b1;
@@ -175,6 +194,34 @@ module tdv_regress
         ST_UNLOAD: slot_r <= slot_r + ACC_IDX_W'(1);
         default: ;
       endcase
+      if (abort_now) begin
+        scan_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream in flight and flush after an abort
+  // ---------------------------------------------------------------------------
+  // An aborted pass keeps ready high until its stream has ended, so the replay
+  // source is never left holding a triple. The samples already taken are
+  // kept out of the scan and the accumulators until they have left the
+  // pipeline.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_r <= 1'b0;
+      flush_r  <= '0;
+    end else begin
+      if (o_replay_start) begin
+        stream_r <= 1'b1;
+      end else if (accept && i_replay.last) begin
+        stream_r <= 1'b0;
+      end
+      if (abort_now) begin
+        flush_r <= DRAIN_W'(DRAIN_CYCLES);
+      end else if (flush_r != '0) begin
+        flush_r <= flush_r - DRAIN_W'(1);
+      end
     end
   end
 
@@ -191,7 +238,7 @@ module tdv_regress
       in_valid_r <= 1'b0;
       in_sum_r   <= 1'b0;
     end else begin
-      in_valid_r <= accept;
+      in_valid_r <= accept && state_r == ST_RUN && !abort_now;
       in_sum_r   <= index_r >= CAP_LEN_W'(HISTORY);
     end
   end
@@ -199,6 +246,17 @@ module tdv_regress
   always_ff @(posedge i_clk) begin
     in_z_r <= i_replay.z;
     in_u_r <= i_replay.u;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Working bank
+  // ---------------------------------------------------------------------------
+  // The bank is held stable while busy. A registered copy keeps the port
+  // delay off the filter taps and the knot fetch.
+  dpd_bank_t work_r;
+
+  always_ff @(posedge i_clk) begin
+    work_r <= i_work;
   end
 
   // ---------------------------------------------------------------------------
@@ -214,19 +272,19 @@ module tdv_regress
       .i_sum   (in_sum_r),
       .i_z     (in_z_r),
       .i_u     (in_u_r),
-      .i_h_in  (i_work.h_in),
-      .i_knots (i_work.knot),
-      .i_scale (i_work.knot_scale),
+      .i_h_in  (work_r.h_in),
+      .i_knots (work_r.knot),
+      .i_scale (work_r.knot_scale),
       .o_valid (inv_valid),
       .o_sample(inv_sample)
   );
 
   slot_t  [  NUM_ACC-1:0] slots;
-  logic   [TAP_IDX_W-1:0] lane_tap     [      2];
+  logic   [HIN_IDX_W-1:0] lane_unknown [NUM_LANES];
   logic                   col_valid;
   logic                   col_sum;
-  cmant_t                 left         [NUM_ACC];
-  cmant_t                 right        [NUM_ACC];
+  cmant_t                 left         [  NUM_ACC];
+  cmant_t                 right        [  NUM_ACC];
   logic                   weight_valid;
   logic   [    SEG_W-1:0] weight_seg;
   clane_t                 weight_lo;
@@ -240,9 +298,9 @@ module tdv_regress
       .i_rst_n       (i_rst_n),
       .i_valid       (inv_valid),
       .i_sample      (inv_sample),
-      .i_h_out       (i_work.h_out),
+      .i_h_out       (work_r.h_out),
       .i_problem     (problem_r),
-      .i_lane_tap    (lane_tap),
+      .i_lane_unknown(lane_unknown),
       .i_slots       (slots),
       .o_valid       (col_valid),
       .o_sum         (col_sum),
@@ -264,13 +322,14 @@ module tdv_regress
   logic [SHIFT_W-1:0] target_shift;
   logic               scan_clear;
 
-  assign scan_clear = (state_r == ST_IDLE) && i_start;
+  assign scan_clear = (state_r == ST_IDLE) && start_ok;
 
   tdv_regress_scan u_scan (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (scan_clear),
-      .i_enable        (scan_r),
+      .i_abort         (abort_now),
+      .i_enable        (scan_r && flush_r == '0),
       .i_seg_valid     (inv_valid),
       .i_seg_sum       (inv_sample.sum),
       .i_seg           (inv_sample.seg),
@@ -285,7 +344,7 @@ module tdv_regress
       .i_e_valid       (e_valid),
       .i_e_sum         (e_sum),
       .i_e             (e_value),
-      .i_h_out         (i_work.h_out),
+      .i_h_out         (work_r.h_out),
       .i_knot_min_count(i_knot_min_count),
       .i_start         (state_r == ST_DRAIN && scan_r && drain_r == '0),
       .o_done          (scan_done),
@@ -313,7 +372,7 @@ module tdv_regress
       .i_lane_shift  (lane_shift),
       .i_target_shift(target_shift),
       .o_slots       (slots),
-      .o_lane_tap    (lane_tap),
+      .o_lane_unknown(lane_unknown),
       .o_finished    (sched_finished)
   );
 
@@ -324,8 +383,8 @@ module tdv_regress
   tdv_regress_accum u_accum (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(state_r == ST_REQUEST),
-      .i_valid(col_valid),
+      .i_clear(state_r == ST_REQUEST && request_ok),
+      .i_valid(col_valid && flush_r == '0),
       .i_sum(col_sum && !scan_r),
       .i_left(left),
       .i_right(right),
@@ -341,7 +400,7 @@ module tdv_regress
     if (!i_rst_n) begin
       o_load_en <= 1'b0;
     end else begin
-      o_load_en <= state_r == ST_UNLOAD && slots[slot_r].valid;
+      o_load_en <= state_r == ST_UNLOAD && slots[slot_r].valid && !i_abort;
     end
   end
 
@@ -367,7 +426,7 @@ module tdv_regress
     if (!i_rst_n) begin
       done_r <= 1'b0;
     end else begin
-      done_r <= state_r == ST_FINISH;
+      done_r <= state_r == ST_FINISH && !i_abort;
     end
   end
 
@@ -390,24 +449,38 @@ module tdv_regress
   assign o_knot_reject  = reject_r;
   assign o_size         = size_r;
   assign o_busy         = state_r != ST_IDLE || done_r;
-  assign o_replay_start = state_r == ST_REQUEST;
+  assign o_replay_start = state_r == ST_REQUEST && request_ok && !i_abort;
   // Ready is gated by reset, so no triple is taken while the state is unknown
-  assign o_replay_ready = i_rst_n && state_r == ST_RUN;
+  assign o_replay_ready = i_rst_n && (state_r == ST_RUN || stream_r);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && !i_abort |-> state_r == ST_IDLE);
 
   a_first_marks_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> i_replay.first == (index_r == '0));
+      accept && state_r == ST_RUN |-> i_replay.first == (index_r == '0));
 
   a_last_marks_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> i_replay.last == (index_r == cap_len_r - CAP_LEN_W'(1)));
+      accept && state_r == ST_RUN |-> i_replay.last == (index_r == cap_len_r - CAP_LEN_W'(1)));
+
+  // Within one cycle of an abort the unit is idle and issues nothing
+  a_abort_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort |=> state_r == ST_IDLE && !o_busy && !o_done && !o_load_en);
+
+  a_request_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_start |-> !stream_r && flush_r == '0);
+
+  a_flush_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r != '0 |-> state_r == ST_IDLE || state_r == ST_REQUEST);
 
   a_cap_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,7 +6,7 @@ module tdv_regress_columns
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
 #(
-    localparam int LATENCY    = 13,
+    localparam int LATENCY    = 14,
     localparam int E_LATENCY  = 6,
     localparam int WEIGHT_LAT = 2
 ) (
@@ -16,12 +16,12 @@ module tdv_regress_columns
     input  inverse_t                 i_sample,
     input  ccoef_t   [ FIR_TAPS-1:0] i_h_out,
     input  problem_e                 i_problem,
-    input  logic     [TAP_IDX_W-1:0] i_lane_tap    [      2],
+    input  logic     [HIN_IDX_W-1:0] i_lane_unknown[NUM_LANES],
     input  slot_t    [  NUM_ACC-1:0] i_slots,
     output logic                     o_valid,
     output logic                     o_sum,
-    output cmant_t                   o_left        [NUM_ACC],
-    output cmant_t                   o_right       [NUM_ACC],
+    output cmant_t                   o_left        [  NUM_ACC],
+    output cmant_t                   o_right       [  NUM_ACC],
     output logic                     o_weight_valid,
     output logic     [    SEG_W-1:0] o_weight_seg,
     output clane_t                   o_weight_lo,
@@ -36,13 +36,17 @@ module tdv_regress_columns
   // ---------------------------------------------------------------------------
   localparam int HAT_PROD_W = DPD_INT_W + WEIGHT_W + 1;
   localparam int HAT_SHIFT = SAMPLE_FRAC + WEIGHT_W - 1 - LANE_FRAC;
-  localparam int GZ_W = COEF_W + Z_W;
+  localparam int DV_W = Z_W + 1;
+  localparam int GZ_W = COEF_W + DV_W;
   localparam int GZ_SUM_W = GZ_W + 1;
-  localparam int NZ_W = NU_W + Z_W;
+  localparam int NZ_W = NU_W + DV_W;
   localparam int NZ_SUM_W = NZ_W + 1;
   localparam int RHO_SHIFT = NU_FRAC + Z_FRAC - RHO_FRAC;
-  localparam int GR_W = SLOPE_W + RHO_W;
-  localparam int D_SUM_W = GR_W + 1;
+  localparam int RHO_LOW_W = RHO_W / 2;
+  localparam int RHO_HIGH_W = RHO_W - RHO_LOW_W;
+  localparam int GR_HIGH_W = SLOPE_W + RHO_HIGH_W;
+  localparam int GR_LOW_W = SLOPE_W + RHO_LOW_W + 1;
+  localparam int D_SUM_W = SLOPE_W + RHO_W + 2;
   localparam int D_SHIFT = COEF_FRAC + Z_FRAC - LANE_FRAC;
   localparam int LANE_PROD_W = COEF_W + LANE_W + 1;
   localparam int LANE_SUM_W = LANE_PROD_W + 3;
@@ -51,8 +55,8 @@ module tdv_regress_columns
   localparam int SEL_QUAD_W = LANE_PROD_W + 2;
   localparam int HALF = FIR_TAPS / 2;
 
-  localparam int STAGE_LANE = 5;
-  localparam int LANE_SUM_LAT = 6;
+  localparam int STAGE_LANE = 6;
+  localparam int LANE_SUM_LAT = (LANE_W > 18) ? 6 : 5;
   localparam int STAGE_OP = STAGE_LANE + LANE_SUM_LAT;
   localparam int STAGE_RAW = STAGE_OP + 1;
   localparam int STAGE_MANT = STAGE_RAW + 1;
@@ -169,12 +173,13 @@ module tdv_regress_columns
   // ---------------------------------------------------------------------------
   // Input-filter Jacobian lanes
   // ---------------------------------------------------------------------------
-  // Lane 2p is the derivative by Re h_in(t_p) and lane 2p + 1 by Im h_in(t_p):
-  // D = G dv + g Re(conj(nu) dv) with dv = z(m - t_p) or j z(m - t_p).
+  // Lane l is the derivative by unknown u_l, Re h_in(t) for u = 2t and
+  // Im h_in(t) for u = 2t + 1: D = G dv + g Re(conj(nu) dv) with dv = z(m - t)
+  // or j z(m - t).
   zsample_t z_hist_r[FIR_TAPS];
-  ccoef_t   gain_r;
-  cslope_t  slope_r [     1:3];
-  cnu_t     nu_r;
+  ccoef_t   gain_r  [     1:2];
+  cslope_t  slope_r [     1:4];
+  cnu_t     nu_r    [     1:2];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -183,68 +188,74 @@ module tdv_regress_columns
         z_hist_r[t] <= z_hist_r[t-1];
       end
     end
-    gain_r     <= i_sample.gain;
+    gain_r[1]  <= i_sample.gain;
+    gain_r[2]  <= gain_r[1];
     slope_r[1] <= i_sample.slope;
-    for (int k = 2; k <= 3; k++) begin
+    for (int k = 2; k <= 4; k++) begin
       slope_r[k] <= slope_r[k-1];
     end
-    nu_r <= i_sample.nu;
+    nu_r[1] <= i_sample.nu;
+    nu_r[2] <= nu_r[1];
   end
 
   clane_t lane_d[NUM_LANES];
 
-  for (genvar p = 0; p < 2; p++) begin : g_pair
-    zsample_t                   dz;
-    logic signed [    GZ_W-1:0] gz_ii_r;
-    logic signed [    GZ_W-1:0] gz_qq_r;
-    logic signed [    GZ_W-1:0] gz_iq_r;
-    logic signed [    GZ_W-1:0] gz_qi_r;
-    logic signed [    NZ_W-1:0] nz_ii_r;
-    logic signed [    NZ_W-1:0] nz_qq_r;
-    logic signed [    NZ_W-1:0] nz_iq_r;
-    logic signed [    NZ_W-1:0] nz_qi_r;
-    logic signed [GZ_SUM_W-1:0] gz_re_r   [3:4];
-    logic signed [GZ_SUM_W-1:0] gz_im_r   [3:4];
-    logic signed [   RHO_W-1:0] rho_re_r;
-    logic signed [   RHO_W-1:0] rho_im_r;
-    logic signed [    GR_W-1:0] gr_i_re_r;
-    logic signed [    GR_W-1:0] gr_q_re_r;
-    logic signed [    GR_W-1:0] gr_i_im_r;
-    logic signed [    GR_W-1:0] gr_q_im_r;
-    clane_t                     d_re;
-    clane_t                     d_im;
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_jacobian
+    logic        [TAP_IDX_W-1:0] tap;
+    logic                        imag;
+    zsample_t                    dz;
+    logic signed [     DV_W-1:0] dv_i_r;
+    logic signed [     DV_W-1:0] dv_q_r;
+    logic signed [     GZ_W-1:0] gz_ii_r;
+    logic signed [     GZ_W-1:0] gz_qq_r;
+    logic signed [     GZ_W-1:0] gz_iq_r;
+    logic signed [     GZ_W-1:0] gz_qi_r;
+    logic signed [     NZ_W-1:0] nz_i_r;
+    logic signed [     NZ_W-1:0] nz_q_r;
+    logic signed [ GZ_SUM_W-1:0] gz_re_r     [4:5];
+    logic signed [ GZ_SUM_W-1:0] gz_im_r     [4:5];
+    logic signed [    RHO_W-1:0] rho_r;
+    logic signed [GR_HIGH_W-1:0] gr_i_high_r;
+    logic signed [GR_HIGH_W-1:0] gr_q_high_r;
+    logic signed [ GR_LOW_W-1:0] gr_i_low_r;
+    logic signed [ GR_LOW_W-1:0] gr_q_low_r;
 
-    assign dz = z_hist_r[i_lane_tap[p]];
+    assign tap  = i_lane_unknown[l][HIN_IDX_W-1:1];
+    assign imag = i_lane_unknown[l][0];
+    assign dz   = z_hist_r[tap];
 
+    // The tap select and the turn by j get a stage of their own ahead of the
+    // multipliers. dv is one bit wider, so j z never overflows.
     always_ff @(posedge i_clk) begin
-      gz_ii_r <= GZ_W'(gain_r.i) * GZ_W'(dz.i);
-      gz_qq_r <= GZ_W'(gain_r.q) * GZ_W'(dz.q);
-      gz_iq_r <= GZ_W'(gain_r.i) * GZ_W'(dz.q);
-      gz_qi_r <= GZ_W'(gain_r.q) * GZ_W'(dz.i);
-      nz_ii_r <= NZ_W'(nu_r.i) * NZ_W'(dz.i);
-      nz_qq_r <= NZ_W'(nu_r.q) * NZ_W'(dz.q);
-      nz_iq_r <= NZ_W'(nu_r.i) * NZ_W'(dz.q);
-      nz_qi_r <= NZ_W'(nu_r.q) * NZ_W'(dz.i);
-      gz_re_r[3] <= GZ_SUM_W'(gz_ii_r) - GZ_SUM_W'(gz_qq_r);
-      gz_im_r[3] <= GZ_SUM_W'(gz_iq_r) + GZ_SUM_W'(gz_qi_r);
-      rho_re_r <= round_rho(NZ_SUM_W'(nz_ii_r) + NZ_SUM_W'(nz_qq_r));
-      rho_im_r <= round_rho(NZ_SUM_W'(nz_qi_r) - NZ_SUM_W'(nz_iq_r));
-      gz_re_r[4] <= gz_re_r[3];
-      gz_im_r[4] <= gz_im_r[3];
-      gr_i_re_r <= GR_W'(slope_r[3].i) * GR_W'(rho_re_r);
-      gr_q_re_r <= GR_W'(slope_r[3].q) * GR_W'(rho_re_r);
-      gr_i_im_r <= GR_W'(slope_r[3].i) * GR_W'(rho_im_r);
-      gr_q_im_r <= GR_W'(slope_r[3].q) * GR_W'(rho_im_r);
+      dv_i_r <= imag ? -DV_W'(dz.q) : DV_W'(dz.i);
+      dv_q_r <= imag ? DV_W'(dz.i) : DV_W'(dz.q);
     end
 
-    // The lane register below holds D, so the rounding shares its stage
-    assign d_re.i = round_lane(D_SUM_W'(gz_re_r[4]) + D_SUM_W'(gr_i_re_r));
-    assign d_re.q = round_lane(D_SUM_W'(gz_im_r[4]) + D_SUM_W'(gr_q_re_r));
-    assign d_im.i = round_lane(D_SUM_W'(gr_i_im_r) - D_SUM_W'(gz_im_r[4]));
-    assign d_im.q = round_lane(D_SUM_W'(gz_re_r[4]) + D_SUM_W'(gr_q_im_r));
+    always_ff @(posedge i_clk) begin
+      gz_ii_r <= GZ_W'(gain_r[2].i) * GZ_W'(dv_i_r);
+      gz_qq_r <= GZ_W'(gain_r[2].q) * GZ_W'(dv_q_r);
+      gz_iq_r <= GZ_W'(gain_r[2].i) * GZ_W'(dv_q_r);
+      gz_qi_r <= GZ_W'(gain_r[2].q) * GZ_W'(dv_i_r);
+      nz_i_r <= NZ_W'(nu_r[2].i) * NZ_W'(dv_i_r);
+      nz_q_r <= NZ_W'(nu_r[2].q) * NZ_W'(dv_q_r);
+      gz_re_r[4] <= GZ_SUM_W'(gz_ii_r) - GZ_SUM_W'(gz_qq_r);
+      gz_im_r[4] <= GZ_SUM_W'(gz_iq_r) + GZ_SUM_W'(gz_qi_r);
+      rho_r <= round_rho(NZ_SUM_W'(nz_i_r) + NZ_SUM_W'(nz_q_r));
+      gz_re_r[5] <= gz_re_r[4];
+      gz_im_r[5] <= gz_im_r[4];
+      gr_i_high_r <= GR_HIGH_W'(slope_r[4].i) * GR_HIGH_W'($signed(rho_r[RHO_W-1:RHO_LOW_W]));
+      gr_q_high_r <= GR_HIGH_W'(slope_r[4].q) * GR_HIGH_W'($signed(rho_r[RHO_W-1:RHO_LOW_W]));
+      gr_i_low_r <= GR_LOW_W'(slope_r[4].i) * GR_LOW_W'($signed({1'b0, rho_r[RHO_LOW_W-1:0]}));
+      gr_q_low_r <= GR_LOW_W'(slope_r[4].q) * GR_LOW_W'($signed({1'b0, rho_r[RHO_LOW_W-1:0]}));
+    end
 
-    assign lane_d[2*p] = d_re;
-    assign lane_d[2*p+1] = d_im;
+    // g rho is split on rho, and its two parts meet G dv in the lane rounding
+    assign lane_d[l].i = round_lane(
+        D_SUM_W'(gz_re_r[5]) + (D_SUM_W'(gr_i_high_r) <<< RHO_LOW_W) + D_SUM_W'(gr_i_low_r)
+    );
+    assign lane_d[l].q = round_lane(
+        D_SUM_W'(gz_im_r[5]) + (D_SUM_W'(gr_q_high_r) <<< RHO_LOW_W) + D_SUM_W'(gr_q_low_r)
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -329,17 +340,27 @@ module tdv_regress_columns
   end
 
   // A knot sits on segment s or s + 1 of a sample, never both, so at most one
-  // of the two products of each tap is taken.
+  // of the two products of each tap is taken. The tags leave the lane filters
+  // a stage ahead of their products, so the compares are registered there.
   for (genvar o = 0; o < NUM_OPERANDS; o++) begin : g_select
-    logic signed [LANE_PROD_W-1:0] pick_i[FIR_TAPS];
-    logic signed [LANE_PROD_W-1:0] pick_q[FIR_TAPS];
+    logic                          match_r[NUM_LANES] [FIR_TAPS];
+    logic signed [LANE_PROD_W-1:0] pick_i [ FIR_TAPS];
+    logic signed [LANE_PROD_W-1:0] pick_q [ FIR_TAPS];
+
+    always_ff @(posedge i_clk) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int t = 0; t < FIR_TAPS; t++) begin
+          match_r[l][t] <= lane_ptag[l][t] == operand[o].index;
+        end
+      end
+    end
 
     always_comb begin
       for (int t = 0; t < FIR_TAPS; t++) begin
-        if (lane_ptag[0][t] == operand[o].index) begin
+        if (match_r[0][t]) begin
           pick_i[t] = lane_prod_i[0][t];
           pick_q[t] = lane_prod_q[0][t];
-        end else if (lane_ptag[1][t] == operand[o].index) begin
+        end else if (match_r[1][t]) begin
           pick_i[t] = lane_prod_i[1][t];
           pick_q[t] = lane_prod_q[1][t];
         end else begin
@@ -460,8 +481,8 @@ module tdv_regress_columns
               <<< (RAW_FRAC - SAMPLE_FRAC);
         end
         SRC_LANE: begin
-          raw_i_r[o] <= RAW_W'(lane_sum_i[operand[o].index[1:0]]);
-          raw_q_r[o] <= RAW_W'(lane_sum_q[operand[o].index[1:0]]);
+          raw_i_r[o] <= RAW_W'(lane_sum_i[operand[o].index[LANE_IDX_W-1:0]]);
+          raw_q_r[o] <= RAW_W'(lane_sum_q[operand[o].index[LANE_IDX_W-1:0]]);
         end
         default: begin
           raw_i_r[o] <= e_i_r[STAGE_OP];

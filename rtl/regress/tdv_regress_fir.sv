@@ -44,7 +44,7 @@ module tdv_regress_fir
   // ---------------------------------------------------------------------------
   logic             valid_r   [ SUM_LAT+1];
   logic [TAG_W-1:0] tag_hist_r[  FIR_TAPS];
-  logic [TAG_W-1:0] tag_r     [PROD_LAT-1] [FIR_TAPS];
+  logic [TAG_W-1:0] tag_r     [PROD_LAT-2] [FIR_TAPS];
 
   assign valid_r[0] = i_valid;
 
@@ -79,10 +79,11 @@ module tdv_regress_fir
     end
   end
 
-  // Tags follow the products, tag_r[k] standing at stage k + 2
+  // Tags follow the products, tag_r[k] standing at stage k + 2. They leave
+  // one stage ahead of their products, so a compare on them can be registered.
   always_ff @(posedge i_clk) begin
     tag_r[0] <= tag_hist_r;
-    for (int k = 1; k < PROD_LAT - 1; k++) begin
+    for (int k = 1; k < PROD_LAT - 2; k++) begin
       tag_r[k] <= tag_r[k-1];
     end
   end
@@ -190,7 +191,7 @@ module tdv_regress_fir
   assign o_prod_valid = valid_r[PROD_LAT];
   assign o_prod_i     = cprod_i_r;
   assign o_prod_q     = cprod_q_r;
-  assign o_prod_tag   = tag_r[PROD_LAT-2];
+  assign o_prod_tag   = tag_r[PROD_LAT-3];
 
   // ---------------------------------------------------------------------------
   // Sum over the taps

@@ -6,7 +6,7 @@ module tdv_regress_inverse
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
 #(
-    localparam int LATENCY = 48
+    localparam int LATENCY = 49
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -23,7 +23,7 @@ module tdv_regress_inverse
 
   localparam int FIR_SUM_W = COEF_W + Z_W + 4;
   localparam int FIR_LAT = 5;
-  localparam int GAIN_LAT = 42;
+  localparam int GAIN_LAT = 43;
   localparam int STAGE_V = FIR_LAT + 1;
   localparam logic signed [FIR_SUM_W-1:0] V_ROUND = FIR_SUM_W'(1) <<< (COEF_FRAC - 1);
 

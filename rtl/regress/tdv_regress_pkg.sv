@@ -9,9 +9,9 @@ package tdv_regress_pkg;
   // ---------------------------------------------------------------------------
   // Column formats
   // ---------------------------------------------------------------------------
-  localparam int LANE_W = 22;  // lane input (a or D), 19 fraction bits
-  localparam int LANE_FRAC = 19;
-  localparam int RAW_W = 46;  // column value before scaling, 35 fraction bits
+  localparam int LANE_W = 21;  // lane input (a or D), 18 fraction bits
+  localparam int LANE_FRAC = 18;
+  localparam int RAW_W = 45;  // column value before scaling, 34 fraction bits
   localparam int RAW_FRAC = COEF_FRAC + LANE_FRAC;
   localparam int MANT_W = 16;  // column mantissa
   localparam int SHIFT_W = 5;  // mantissa shift, 0 to RAW_W - MANT_W
@@ -36,10 +36,11 @@ package tdv_regress_pkg;
   // ---------------------------------------------------------------------------
   localparam int NUM_ACC = 8;  // accumulators, one Gram or cross entry each
   localparam int ACC_IDX_W = $clog2(NUM_ACC);
-  localparam int NUM_LANES = 4;
+  localparam int NUM_LANES = 2;
+  localparam int LANE_IDX_W = $clog2(NUM_LANES);
   localparam int TAP_IDX_W = $clog2(FIR_TAPS);
-  localparam int PAIR_ENTRIES = 5;  // Gram and cross entries of one h_in tap
   localparam int HIN_UNKNOWNS = 2 * FIR_TAPS;
+  localparam int HIN_IDX_W = $clog2(HIN_UNKNOWNS);
 
   typedef struct packed {
     logic signed [LANE_W-1:0] q;
@@ -70,11 +71,6 @@ package tdv_regress_pkg;
     logic signed [SLOPE_W-1:0] q;
     logic signed [SLOPE_W-1:0] i;
   } cslope_t;
-
-  typedef struct packed {
-    logic signed [DPD_INT_W-1:0] q;
-    logic signed [DPD_INT_W-1:0] i;
-  } cint_t;
 
   // Where an operand of an accumulator comes from
   typedef enum logic [1:0] {

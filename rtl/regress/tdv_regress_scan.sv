@@ -9,6 +9,7 @@ module tdv_regress_scan
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_clear,
+    input  logic                         i_abort,
     input  logic                         i_enable,
     input  logic                         i_seg_valid,
     input  logic                         i_seg_sum,
@@ -282,6 +283,10 @@ module tdv_regress_scan
       trained_r       <= '0;
       trained_count_r <= '0;
       done_r          <= 1'b0;
+    end else if (i_abort) begin
+      state_r <= SCAN_IDLE;
+      issue_r <= '0;
+      done_r  <= 1'b0;
     end else begin
       done_r  <= 1'b0;
       issue_r <= {issue_r[PIPE-2:0], state_r == SCAN_SWEEP};

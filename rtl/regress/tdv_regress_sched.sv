@@ -20,25 +20,31 @@ module tdv_regress_sched
     input  logic     [      SHIFT_W-1:0] i_lane_shift,
     input  logic     [      SHIFT_W-1:0] i_target_shift,
     output slot_t    [      NUM_ACC-1:0] o_slots,
-    output logic     [    TAP_IDX_W-1:0] o_lane_tap    [           2],
+    output logic     [    HIN_IDX_W-1:0] o_lane_unknown[   NUM_LANES],
     output logic                         o_finished
 );
 
-  localparam int PEND_W = 3;
-  localparam logic [PEND_W-1:0] PEND_DONE = PEND_W'(PAIR_ENTRIES);
-  localparam logic [TAP_IDX_W-1:0] TAP_LAST = TAP_IDX_W'(FIR_TAPS - 1);
+  localparam logic [HIN_IDX_W-1:0] HIN_LAST = HIN_IDX_W'(HIN_UNKNOWNS - 1);
+
+  // Input-filter slots
+  localparam logic [ACC_IDX_W-1:0] SLOT_PAIR = 0;
+  localparam logic [ACC_IDX_W-1:0] SLOT_DIAG_B = 1;
+  localparam logic [ACC_IDX_W-1:0] SLOT_CROSS_B = 2;
+  localparam logic [ACC_IDX_W-1:0] SLOT_DIAG_0 = 3;
+  localparam logic [ACC_IDX_W-1:0] SLOT_CROSS_0 = 4;
 
   // ---------------------------------------------------------------------------
   // Iterators
   // ---------------------------------------------------------------------------
   // Knot and output-filter problems walk the upper triangle row by row, with
   // the cross entry closing each row. The input-filter problem takes one pair
-  // of taps per pass, so its four lanes hold every column the pass needs.
+  // of unknowns a < b per pass, one on each lane. Every pass gives (a, b), the
+  // passes with a = 0 add the diagonal and cross entries of b, and the first
+  // pass adds those of unknown 0 as well.
   logic  [UNKNOWN_CNT_W-1:0] row_r;
   logic  [UNKNOWN_CNT_W-1:0] col_r;
-  logic  [    TAP_IDX_W-1:0] pair_a_r;
-  logic  [    TAP_IDX_W-1:0] pair_b_r;
-  logic  [       PEND_W-1:0] pend_r   [FIR_TAPS];
+  logic  [    HIN_IDX_W-1:0] pair_a_r;
+  logic  [    HIN_IDX_W-1:0] pair_b_r;
   slot_t [      NUM_ACC-1:0] slots_r;
 
   typedef struct packed {
@@ -48,42 +54,41 @@ module tdv_regress_sched
     logic [UNKNOWN_IDX_W-1:0] col;
   } entry_t;
 
-  entry_t                 entry;
-  logic                   take_a;
-  logic                   take_b;
-  logic   [TAP_IDX_W-1:0] pend_pair;
-  logic   [   PEND_W-1:0] pend_step;
+  entry_t entry;
+  logic   first_row;
+  logic   first_pair;
 
-  // Entry e of tap pair p: (2p, 2p), (2p, 2p + 1), (2p + 1, 2p + 1), then the
-  // cross entries of 2p and 2p + 1
-  function automatic entry_t pending_entry(input logic [TAP_IDX_W-1:0] pair,
-                                           input logic [PEND_W-1:0] step);
-    entry_t result;
-    result.valid = 1'b1;
-    result.rhs   = step >= PEND_W'(3);
-    result.row   = {1'b0, pair, (step == PEND_W'(2)) || (step == PEND_W'(4))};
-    result.col   = {1'b0, pair, (step == PEND_W'(1)) || (step == PEND_W'(2))};
-    if (result.rhs) begin
-      result.col = '0;
-    end
-    return result;
-  endfunction
-
-  assign take_a    = pend_r[pair_a_r] != PEND_DONE;
-  assign take_b    = !take_a && pend_r[pair_b_r] != PEND_DONE;
-  assign pend_pair = take_a ? pair_a_r : pair_b_r;
-  assign pend_step = pend_r[pend_pair];
+  assign first_row  = pair_a_r == '0;
+  assign first_pair = first_row && pair_b_r == HIN_IDX_W'(1);
 
   always_comb begin
     entry = '0;
     if (i_problem == PROB_HIN) begin
-      if (!i_slot[ACC_IDX_W-1]) begin
-        entry.valid = 1'b1;
-        entry.row   = {1'b0, pair_a_r, i_slot[1]};
-        entry.col   = {1'b0, pair_b_r, i_slot[0]};
-      end else if (take_a || take_b) begin
-        entry = pending_entry(pend_pair, pend_step);
-      end
+      case (i_slot)
+        SLOT_PAIR: begin
+          entry.valid = 1'b1;
+          entry.row   = UNKNOWN_IDX_W'(pair_a_r);
+          entry.col   = UNKNOWN_IDX_W'(pair_b_r);
+        end
+        SLOT_DIAG_B: begin
+          entry.valid = first_row;
+          entry.row   = UNKNOWN_IDX_W'(pair_b_r);
+          entry.col   = UNKNOWN_IDX_W'(pair_b_r);
+        end
+        SLOT_CROSS_B: begin
+          entry.valid = first_row;
+          entry.rhs   = 1'b1;
+          entry.row   = UNKNOWN_IDX_W'(pair_b_r);
+        end
+        SLOT_DIAG_0: begin
+          entry.valid = first_pair;
+        end
+        SLOT_CROSS_0: begin
+          entry.valid = first_pair;
+          entry.rhs   = 1'b1;
+        end
+        default: ;
+      endcase
     end else if (row_r < i_size) begin
       entry.valid = 1'b1;
       entry.rhs   = col_r == i_size;
@@ -97,10 +102,7 @@ module tdv_regress_sched
       row_r    <= '0;
       col_r    <= '0;
       pair_a_r <= '0;
-      pair_b_r <= TAP_IDX_W'(1);
-      for (int p = 0; p < FIR_TAPS; p++) begin
-        pend_r[p] <= '0;
-      end
+      pair_b_r <= HIN_IDX_W'(1);
     end else begin
       if (i_fill && i_problem != PROB_HIN && row_r < i_size) begin
         if (col_r == i_size) begin
@@ -110,15 +112,12 @@ module tdv_regress_sched
           col_r <= col_r + UNKNOWN_CNT_W'(1);
         end
       end
-      if (i_fill && i_problem == PROB_HIN && i_slot[ACC_IDX_W-1] && (take_a || take_b)) begin
-        pend_r[pend_pair] <= pend_step + PEND_W'(1);
-      end
       if (i_advance && i_problem == PROB_HIN) begin
-        if (pair_b_r == TAP_LAST) begin
-          pair_a_r <= pair_a_r + TAP_IDX_W'(1);
-          pair_b_r <= pair_a_r + TAP_IDX_W'(2);
+        if (pair_b_r == HIN_LAST) begin
+          pair_a_r <= pair_a_r + HIN_IDX_W'(1);
+          pair_b_r <= pair_a_r + HIN_IDX_W'(2);
         end else begin
-          pair_b_r <= pair_b_r + TAP_IDX_W'(1);
+          pair_b_r <= pair_b_r + HIN_IDX_W'(1);
         end
       end
     end
@@ -129,7 +128,7 @@ module tdv_regress_sched
   // ---------------------------------------------------------------------------
   function automatic operand_t column_operand(
       input problem_e problem, input logic [UNKNOWN_IDX_W-1:0] column,
-      input logic [TAP_IDX_W-1:0] pair_a, input logic [SEG_W-1:0] knot,
+      input logic [HIN_IDX_W-1:0] pair_a, input logic [SEG_W-1:0] knot,
       input logic [SHIFT_W-1:0] knot_shift, input logic [SHIFT_W-1:0] tap_shift,
       input logic [SHIFT_W-1:0] lane_shift);
     operand_t result;
@@ -146,7 +145,7 @@ module tdv_regress_sched
       end
       default: begin
         result.source = SRC_LANE;
-        result.index  = SEG_W'({column[TAP_IDX_W:1] != pair_a, column[0]});
+        result.index  = SEG_W'(HIN_IDX_W'(column) != pair_a);
         result.shift  = lane_shift;
       end
     endcase
@@ -193,12 +192,12 @@ module tdv_regress_sched
   end
 
   assign o_slots = slots_r;
-  assign o_lane_tap[0] = pair_a_r;
-  assign o_lane_tap[1] = pair_b_r;
+  assign o_lane_unknown[0] = pair_a_r;
+  assign o_lane_unknown[1] = pair_b_r;
 
   // Read while the last slot of a pass is filled, so the entry going into that
   // slot counts as placed
-  assign o_finished = (i_problem == PROB_HIN) ? (pair_a_r == TAP_LAST - TAP_IDX_W'(1))
+  assign o_finished = (i_problem == PROB_HIN) ? (pair_a_r == HIN_LAST - HIN_IDX_W'(1))
       : (row_r >= i_size) || (row_r + UNKNOWN_CNT_W'(1) == i_size && col_r == i_size);
 
   // ---------------------------------------------------------------------------
@@ -206,20 +205,16 @@ module tdv_regress_sched
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_pair_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_a_r < pair_b_r || pair_a_r == TAP_LAST);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_a_r < pair_b_r);
 
   a_upper_triangle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill && entry.valid && !entry.rhs |-> entry.row <= entry.col);
 
-  // Every diagonal and cross entry of the input-filter problem has been placed
-  // by the time its last pass is filled
-  for (genvar p = 0; p < FIR_TAPS; p++) begin : g_pending
-    a_pending_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_advance && i_problem == PROB_HIN && pair_a_r == TAP_LAST - TAP_IDX_W'(1)
-        |-> pend_r[p] == PEND_DONE);
-  end
+  // The input-filter passes stop at the last pair
+  a_last_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_advance && i_problem == PROB_HIN |-> pair_a_r < HIN_LAST - HIN_IDX_W'(1));
 `endif
 
 endmodule

@@ -460,6 +460,7 @@ module tdv_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_start            (regress_start),
+      .i_abort            (1'b0),
       .i_problem          (problem),
       .i_work             (work),
       .i_cap_len          (capture_cfg.cap_len),

@@ -33,7 +33,9 @@ TAPS = 8
 TOLERANCE = 2.0 ** -12
 
 # name: problem, capture length, replay shape, knot minimum count and
-# occupied minimum, bank seed, gap percentage, reset cycle (0 for none)
+# occupied minimum, bank seed, gap percentage, reset cycle (0 for none), and
+# whether the run is aborted in the scan pass, an accumulation pass and the load
+# before its final start
 CASES = {
     "knots_64":       dict(problem=PROB_KNOTS, cap_len=64, shape="ofdm", min_count=3, min_occ=2),
     "hout_64":        dict(problem=PROB_HOUT, cap_len=64, shape="ofdm", min_count=1, min_occ=2),
@@ -59,6 +61,8 @@ CASES = {
                            min_occ=8),
     "hin_16k":        dict(problem=PROB_HIN, cap_len=16384, shape="ofdm", min_count=16,
                            min_occ=8),
+    "abort_restart":  dict(problem=PROB_KNOTS, cap_len=1024, shape="ofdm", min_count=16,
+                           min_occ=8, abort=1),
 }
 
 
@@ -128,7 +132,7 @@ def make_case(name, spec, seed):
     return dict(z_i=z_i, z_q=z_q, x_i=x_i, x_q=x_q, u_i=u_i, u_q=u_q, bank=bank)
 
 
-def write_case(directory, name, spec, data, seed):
+def write_case(directory, name, spec, data, seed, gap=None):
     base = os.path.join(directory, name)
     with open(base + ".replay", "w") as handle:
         for n in range(spec["cap_len"]):
@@ -139,7 +143,8 @@ def write_case(directory, name, spec, data, seed):
             handle.write(f"{word}\n")
     with open(base + ".cfg", "w") as handle:
         handle.write(f"{spec['problem']} {spec['cap_len']} {spec['min_count']} {spec['min_occ']} "
-                     f"{spec.get('gap', 20)} {spec.get('reset_at', 0)} {seed}\n")
+                     f"{spec.get('gap', 20) if gap is None else gap} {spec.get('reset_at', 0)} {seed} "
+                     f"{spec.get('abort', 0)}\n")
 
 
 # =============================================================================
@@ -266,7 +271,7 @@ def check(name, spec, data, directory):
     if ref["reject"]:
         passes = 1
     elif spec["problem"] == PROB_HIN:
-        passes = 1 + TAPS * (TAPS - 1) // 2
+        passes = 1 + size * (size - 1) // 2
     else:
         passes = 1 + (entries + 7) // 8
     if got["passes"] != passes:
@@ -330,6 +335,8 @@ def main():
     parser.add_argument("cases", nargs="*")
     parser.add_argument("--dir", default="build/regress")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--gap", type=int, default=None,
+                        help="replay gap percentage for every case, for cycle counts")
     args = parser.parse_args()
     if args.mode == "list":
         print(" ".join(CASES))
@@ -342,7 +349,7 @@ def main():
         seed = args.seed * 1000 + list(CASES).index(name)
         data = make_case(name, spec, seed)
         if args.mode == "gen":
-            write_case(args.dir, name, spec, data, seed)
+            write_case(args.dir, name, spec, data, seed, args.gap)
         elif not check(name, spec, data, args.dir):
             status = 1
     return status

@@ -15,11 +15,12 @@ status=0
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-if ! verilator --binary --timing --assert -Wno-fatal -j 4 \
+if ! verilator --binary --timing --assert -Wno-fatal -j 2 \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   --top-module tb_tdv_regress -Mdir "$build/obj" -o tb_tdv_regress \
   rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv rtl/common/tdv_isqrt.sv \
-  rtl/common/tdv_power.sv rtl/common/tdv_div.sv -f rtl/regress/regress.f \
+  rtl/common/tdv_power.sv rtl/common/tdv_div.sv rtl/common/tdv_pwl_gain.sv \
+  -f rtl/regress/regress.f \
   dv/unit/regress/tb_tdv_regress.sv >"$build/build.log" 2>&1; then
   tail -n 20 "$build/build.log"
   echo "FAIL regress_build: verilator failed (log $build/build.log)"
@@ -31,7 +32,9 @@ echo "PASS regress_build"
 # Stimulus, simulation and checks
 # -----------------------------------------------------------------------------
 # shellcheck disable=SC2086
-if ! python3 dv/unit/regress/regress_ref.py gen $cases --dir "$build" --seed "$seed"; then
+# REGRESS_GAP sets the replay gap of every case, 0 for the cycle counts
+if ! python3 dv/unit/regress/regress_ref.py gen $cases --dir "$build" --seed "$seed" \
+  ${REGRESS_GAP:+--gap "$REGRESS_GAP"}; then
   echo "FAIL regress_vectors: stimulus generation failed"
   exit 1
 fi

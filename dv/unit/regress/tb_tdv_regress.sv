@@ -29,6 +29,7 @@ module tb_tdv_regress;
   // Design under test
   // ---------------------------------------------------------------------------
   logic                            start;
+  logic                            abort;
   problem_e                        problem;
   dpd_bank_t                       work;
   logic        [    CAP_LEN_W-1:0] cap_len;
@@ -55,6 +56,7 @@ module tb_tdv_regress;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_start            (start),
+      .i_abort            (abort),
       .i_problem          (problem),
       .i_work             (work),
       .i_cap_len          (cap_len),
@@ -89,6 +91,7 @@ module tb_tdv_regress;
   int    cfg_gap;
   int    cfg_reset_at;
   int    cfg_seed;
+  int    cfg_abort;
   int    z_i              [MAX_SAMPLES];
   int    z_q              [MAX_SAMPLES];
   int    x_i              [MAX_SAMPLES];
@@ -110,16 +113,17 @@ module tb_tdv_regress;
     if (handle == 0) $fatal(1, "FAIL tb_tdv_regress: cannot open %s.cfg", base);
     count = $fscanf(
         handle,
-        "%d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d",
         cfg_problem,
         cfg_cap_len,
         cfg_min_count,
         cfg_min_occupied,
         cfg_gap,
         cfg_reset_at,
-        cfg_seed
+        cfg_seed,
+        cfg_abort
     );
-    if (count != 7) $fatal(1, "FAIL tb_tdv_regress: bad settings line");
+    if (count != 8) $fatal(1, "FAIL tb_tdv_regress: bad settings line");
     $fclose(handle);
 
     handle = $fopen({base, ".replay"}, "r");
@@ -226,6 +230,101 @@ module tb_tdv_regress;
   end
 
   // ---------------------------------------------------------------------------
+  // Abort checks
+  // ---------------------------------------------------------------------------
+  // From the cycle after an abort until the next start, no output event
+  logic aborted;
+
+  always @(posedge clk) begin
+    if (rst_n && aborted) begin
+      if (done) fail("done after an abort");
+      if (load_en) fail("load after an abort");
+      if (replay_start) fail("replay request after an abort");
+    end
+  end
+
+  task automatic pulse_abort();
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    #1;
+    aborted = 1'b1;
+  endtask
+
+  // Start in the first cycle after busy falls, at most 16 cycles after the abort
+  task automatic restart_after_abort();
+    int wait_cycles;
+    wait_cycles = 0;
+    while (busy) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+      if (wait_cycles > 16) begin
+        fail("busy 16 cycles after an abort");
+        break;
+      end
+    end
+    loads.delete();
+    passes  = 0;
+    aborted = 1'b0;
+    start   = 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    #1;
+    if (!busy) fail("start in the first cycle after an abort was not taken");
+  endtask
+
+  task automatic wait_pass(input int pass, input int index);
+    while (!(passes == pass && pass_active && pass_index >= index)) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog");
+        $finish;
+      end
+    end
+  endtask
+
+  // Abort in the scan pass, in an accumulation pass and in the load, each
+  // followed by a start in the first cycle after busy falls. Before the last
+  // start an abort while idle and an abort that meets a start are checked.
+  task automatic abort_sequence();
+    wait_pass(1, cfg_cap_len / 2);
+    pulse_abort();
+    restart_after_abort();
+
+    wait_pass(3, cfg_cap_len / 3);
+    pulse_abort();
+    restart_after_abort();
+
+    while (!load_en) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog");
+        $finish;
+      end
+    end
+    pulse_abort();
+    while (busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    pulse_abort();
+    repeat (4) @(posedge clk);
+    #1;
+    if (busy) fail("abort while idle started the unit");
+
+    @(posedge clk);
+    start <= 1'b1;
+    abort <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    abort <= 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    if (busy) fail("start in the cycle of an abort was taken");
+    restart_after_abort();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic write_result();
@@ -254,6 +353,8 @@ module tb_tdv_regress;
     min_count    = KNOT_COUNT_W'(cfg_min_count);
     min_occupied = UNKNOWN_CNT_W'(cfg_min_occupied);
     start        = 1'b0;
+    abort        = 1'b0;
+    aborted      = 1'b0;
     rst_n        = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -276,6 +377,10 @@ module tb_tdv_regress;
       start <= 1'b0;
       #1;
       if (!busy) fail("start in the first cycle after reset was not taken");
+    end
+
+    if (cfg_abort != 0) begin
+      abort_sequence();
     end
 
     while (!done) begin

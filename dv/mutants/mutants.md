@@ -47,7 +47,10 @@ Rows M43 to M51 cover alignment, regression and the solver, three each, drawn
 with `--add 3 --units` for each unit once its own tests passed. Rows M45 and
 M50 left the table because they do not build (a swap that broke the
 parentheses, and a bit select past the top of a sum), and one row each was
-drawn again for alignment and the solver.
+drawn again for alignment and the solver. Row M47 left the table because its
+line is gone: it inverted the cross-entry test of the pending-entry function
+of the input-filter schedule, which the schedule by pairs of unknowns
+replaced.
 
 Rows M21 and M29 are the two waivers, both proved equivalent to the unchanged
 RTL. `dv/mutants/equiv/run.sh` applies each row to a copy of the current
@@ -100,9 +103,8 @@ The mutants are listed in the following table.
 | M42 | adapt | rtl/adapt/tdv_adapt.sv:337 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
 | M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
 | M44 | align | rtl/align/tdv_align_stream.sv:421 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
-| M46 | regress | rtl/regress/tdv_regress.sv:367 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
-| M47 | regress | rtl/regress/tdv_regress_sched.sv:66 | control | invert condition | `if (result.rhs) begin` | `if (!(result.rhs)) begin` | dv/unit/regress/run.sh | killed by assertion `a_upper_triangle` |
-| M48 | regress | rtl/regress/tdv_regress_gain.sv:301 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh | killed by `hin_64` (error 424 times the bound) |
+| M46 | regress | rtl/regress/tdv_regress.sv:426 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
+| M48 | regress | rtl/regress/tdv_regress_gain.sv:219 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh | killed by `hin_64` (error 424 times the bound) |
 | M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
 | M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (G sign) |
