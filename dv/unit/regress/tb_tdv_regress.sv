@@ -383,8 +383,14 @@ module tb_tdv_regress;
       abort_sequence();
     end
 
+    // Busy holds from the start until done
     while (!done) begin
       @(posedge clk);
+      #1;
+      if (!busy && !done) begin
+        fail("busy fell without done");
+        $finish;
+      end
       if (cycle > WATCHDOG_CYCLES) begin
         fail("watchdog");
         $finish;
@@ -392,8 +398,10 @@ module tb_tdv_regress;
     end
     write_result();
     @(posedge clk);
+    #1;
     if (done) fail("done longer than one cycle");
     @(posedge clk);
+    #1;
     if (busy) fail("busy after done");
     $display("tb_tdv_regress: %s passes %0d loads %0d cycles %0d", base, passes, loads.size(),
              cycle);
