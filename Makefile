@@ -10,7 +10,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth place dpd-figures adapt-figures solver-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth place area mapping dpd-figures adapt-figures solver-figures mutants clean
 
 all: ci
 
@@ -51,12 +51,21 @@ formal:
 mutants:
 	@dv/mutants/run_mutants.sh $(UNITS)
 
+# One module, or the whole block unit by unit, then slow-corner timing
 synth:
 	@syn/run_synth.sh
 
 # Global placement and repair_design of one module, then its setup slack
 place:
 	@syn/run_place.sh
+
+# Cells and area of every unit and the whole block from their synthesis
+area:
+	@syn/area_table.py $(BUILD)/syn
+
+# Cells and slack of small arithmetic under each operator mapping
+mapping:
+	@syn/mapping/run_mapping.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -16,17 +16,16 @@ export VERILOG_DEFINES    = -DTDV_SRAM_MACRO
 export SDC_FILE           = $(PROJECT_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
-# Hierarchy and mapping
+# Operator mapping
 # -----------------------------------------------------------------------------
-# The whole block is mapped module by module with the area script, because
-# ABC on the flat netlist of several hundred thousand cells runs for hours.
-ifeq ($(DESIGN_NAME),tdv_top)
-export SYNTH_HIERARCHICAL      ?= 1
+# Booth multipliers, carry-save adder trees and the area script of ABC gave
+# the fewest cells on the multiplier and accumulator test designs with the
+# clock met (make mapping).
+# A non-empty SYNTH_OPERATIONS_ARGS also drops the Kogge-Stone carry map.
+export SYNTH_OPERATIONS_ARGS   ?= -booth -arith_tree
 export ABC_AREA                ?= 1
-endif
 export SYNTH_HIERARCHICAL      ?= 0
 export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
-export ABC_AREA                ?= 0
 
 # -----------------------------------------------------------------------------
 # SRAM macros
@@ -52,4 +51,6 @@ export CORNERS           = slow fast
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.6
 export HOLD_SLACK_MARGIN ?= 0.2
+export CORE_MARGIN       ?= 20
+export MACRO_PLACE_HALO  ?= 20 20
 export TNS_END_PERCENT   = 100
