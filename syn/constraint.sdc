@@ -6,7 +6,12 @@ set io_max     [expr {$clk_period * 0.3}]
 set io_min     0.5
 
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 0.3 [get_clocks core_clock]
+
+# Jitter and margin apply to setup only. Hold compares one edge with itself,
+# so after the clock tree its skew is computed and the flow adds its own
+# hold margin.
+set_clock_uncertainty -setup 0.3 [get_clocks core_clock]
+set_clock_uncertainty -hold 0.0 [get_clocks core_clock]
 
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay  -max $io_max -clock core_clock $inputs
