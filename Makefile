@@ -10,7 +10,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth place pnr pnr-report area mapping dpd-figures adapt-figures solver-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth place pnr pnr-report gate area mapping dpd-figures adapt-figures solver-figures mutants clean
 
 all: ci
 
@@ -66,6 +66,10 @@ pnr:
 # Figures of every layout in the build folder
 pnr-report:
 	@syn/pnr_summary.py $(wildcard $(BUILD)/pnr/tdv_*)
+
+# Unit test and reset check on the routed netlist
+gate:
+	@syn/run_gate.sh
 
 # Cells and area of every unit and the whole block from their synthesis
 area:

@@ -679,7 +679,10 @@ module tb_guard;
     expect_stat("size changes", stats.size_changes, 0, 0);
     expect_stat("underflows", stats.underflows, 1, 1);
 
-    // Time base wrap: a deposit just below 2^32, then symbols across the wrap
+    // Time base wrap: a deposit just below 2^32, then symbols across the wrap.
+    // A gate-level run leaves it out, because the netlist has no time base
+    // register to deposit into.
+`ifndef TDV_GATE_LEVEL
     apply_reset(2);
     begin_phase("time_wrap", 20);
     @(negedge clk);
@@ -695,6 +698,7 @@ module tb_guard;
     expect_stat("symbols", stats.symbols, 5, 5);
     expect_stat("chained starts", stats.chain_starts, 3, 3);
     expect_stat("underflows", stats.underflows, 2, 2);
+`endif
 
     // Largest size, 32K with guard 19/128, and a 16K symbol behind it
     begin_phase("large", 20);
