@@ -275,3 +275,211 @@ The constants below complete Table 10.2 of the interface specification.
    * - L_TX
      - 154
      - L_INTERP plus L_DPD, enabled cycles
+
+10 Implementation
+=================
+
+10.1 Operator Mapping
+---------------------
+
+The block is synthesized by the OpenROAD flow with the slang front end, and
+multipliers are mapped as Booth-encoded arrays (``-booth``). Chains of adders
+and the sums of the multiply-accumulate cells are mapped as carry-save trees
+(``-arith_tree``), and ABC maps the logic with its area script
+(``ABC_AREA = 1``). A non-empty ``SYNTH_OPERATIONS_ARGS`` also removes the
+Kogge-Stone carry map that the flow adds by default, so adders keep the
+carry-lookahead of Yosys.
+
+The settings were chosen on three test designs, each between registers: a
+16 x 16 signed multiplier, the 42 x 42 solver multiplier built from four
+registered 22 x 22 partial products, and a 48-bit accumulator. The table below
+gives their cells and slow-corner setup slack at 13.672 ns on the synthesized
+netlist, measured by ``make mapping``. The chosen setting is the last row.
+
+.. list-table:: Cells and worst slack of the test designs by mapping setting
+   :header-rows: 1
+   :widths: 34 10 14 14 14 14
+
+   * - ``SYNTH_OPERATIONS_ARGS``
+     - ``ABC_AREA``
+     - 16 x 16
+     - 42 x 42
+     - 48-bit accumulator
+     - Worst slack (ns)
+   * - empty (Kogge-Stone map)
+     - 0
+     - 2,609
+     - 15,507
+     - 875
+     - 5.776
+   * - ``-noabc``
+     - 0
+     - 2,455
+     - 16,420
+     - 703
+     - 5.893
+   * - ``-arith_tree``
+     - 0
+     - 2,455
+     - 15,958
+     - 703
+     - 5.434
+   * - ``-arith_tree`` and Kogge-Stone map
+     - 0
+     - 2,609
+     - 16,139
+     - 875
+     - 6.036
+   * - ``-booth``
+     - 0
+     - 2,381
+     - 16,294
+     - 703
+     - 5.896
+   * - ``-booth`` and Kogge-Stone map
+     - 0
+     - 2,384
+     - 16,532
+     - 875
+     - 6.047
+   * - ``-booth -arith_tree``
+     - 0
+     - 2,381
+     - 16,181
+     - 703
+     - 5.057
+   * - ``-booth -arith_tree`` and Kogge-Stone map
+     - 0
+     - 2,384
+     - 16,743
+     - 875
+     - 5.980
+   * - empty (Kogge-Stone map)
+     - 1
+     - 3,025
+     - 19,459
+     - 1,080
+     - 8.110
+   * - ``-noabc``
+     - 1
+     - 2,656
+     - 17,355
+     - 560
+     - 7.877
+   * - ``-booth``
+     - 1
+     - 1,780
+     - 13,673
+     - 560
+     - 7.913
+   * - ``-booth -arith_tree``
+     - 1
+     - 1,780
+     - 13,432
+     - 560
+     - 7.980
+
+An empty argument list makes the flow add its Kogge-Stone carry map. The
+``-noabc`` rows repeat a flag that the flow already passes, only to leave that
+map out. Every setting meets the clock on all three designs, so the choice is
+made on cells alone. The cells include the buffers that ABC inserts, which
+placement removes and rebuilds. In the chosen setting a 16 x 16 multiplier
+with its input and output registers takes 1,780 cells and the 42 x 42 solver
+multiplier 13,432 cells.
+
+The choice was made on arithmetic. On control logic the area script can give
+slightly more cells: the register file maps to 8,052 cells against 7,871 with
+the flow defaults, in 4 % less area.
+
+10.2 Whole-Block Synthesis
+--------------------------
+
+``make synth DESIGN=tdv_top`` maps every unit in a flow run of its own and
+then the top level with the units as black boxes, because ABC on the flat
+block runs out of memory. Unit runs are incremental, so a unit whose sources
+and configuration have not changed is not mapped again. The unit netlists and
+the glue are then read together into OpenSTA, which times the whole block at
+the slow corner and lists the worst slack between every pair of units.
+
+Cells and area of every unit and of the whole block are printed by
+``make area`` from the synthesis reports. The area of the SRAM macros is given
+apart from the logic.
+
+.. list-table:: Cells and area after synthesis (``make area``)
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Module
+     - Cells
+     - Logic (mm2)
+     - Macros (mm2)
+   * - ``tdv_tr_step``
+     - 13,757
+     - 0.187
+     - 0
+   * - ``tdv_guard``
+     - 8,501
+     - 0.112
+     - 0
+   * - ``tdv_regs``
+     - 8,052
+     - 0.114
+     - 0
+
+The other units and the whole block have not yet been synthesized with this
+mapping, so ``make area`` reports them as missing.
+
+11 Layout
+=========
+
+``make pnr DESIGN=<module>`` takes one module through the stock OpenROAD flow
+from synthesis to the final report: floorplan with the SRAM macros, power
+grid, placement, clock tree, global and detailed route, and extraction. Every
+unit uses the same configuration and constraints, given below. Setup is
+signed off at the slow corner and hold at the fast corner, both after
+extraction of the routed design. ``make pnr-report`` prints the stage reached
+and the figures of every layout in the build folder, and fails on a missing
+report, a negative slack or a router DRC violation.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Setting
+     - Value
+   * - Platform
+     - IHP SG13G2, ``sg13g2_stdcell`` and ``RM_IHPSG13_1P`` SRAM macros
+   * - Clock
+     - ``i_clk``, 13.672 ns, uncertainty 0.3 ns
+   * - Port delays
+     - maximum 4.102 ns (30 % of the period), minimum 0.5 ns, on every
+       input but the clock and on every output
+   * - Corners
+     - slow (1.08 V, 125 C) for setup, fast (1.32 V, -40 C) for hold
+   * - Hold margin
+     - 0.2 ns (``HOLD_SLACK_MARGIN``)
+   * - Core utilization
+     - 40 %, placement density 0.6
+   * - Core margin
+     - 20 um between die and core, for the power ring
+   * - Macro halo
+     - 20 um at placement, 2 um in the power grid
+   * - Routing layers
+     - Metal2 to Metal5
+   * - Power grid
+     - TopMetal1 and TopMetal2 ring and stripes at 75.6 um pitch, Metal1
+       rails, Metal5 stripes at 20 um pitch over the macros joined to their
+       Metal4 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` bars
+
+A unit of more than about 40,000 cells is routed at reduced size or not at
+all, because the route takes about an hour per 30,000 cells on one machine.
+No unit has yet been taken to the final report with these settings, so no
+routed figures are given here.
+
+The routed netlist of ``tdv_guard`` is checked by ``make gate`` in two runs.
+The unit testbench runs on the netlist in Verilator from random register
+values, with the cells taken as their Liberty functions, and leaves out only
+the time base wrap, because the netlist has no register to deposit into. The
+same netlist then runs in Icarus with the Verilog cell models of the PDK and
+their timing checks off. Every register starts at X, and every control output
+must be known in every cycle after reset.
