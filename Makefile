@@ -65,7 +65,7 @@ pnr:
 
 # Figures of every layout in the build folder
 pnr-report:
-	@syn/pnr_summary.py $(wildcard $(BUILD)/pnr/tdv_*)
+	@syn/pnr_summary.py $(wildcard $(BUILD)/pnr/tdv_*/)
 
 # Unit test and reset check on the routed netlist
 gate:
