@@ -473,8 +473,31 @@ report, a negative slack or a router DRC violation.
 
 A unit of more than about 40,000 cells is routed at reduced size or not at
 all, because the route takes about an hour per 30,000 cells on one machine.
-No unit has yet been taken to the final report with these settings, so no
-routed figures are given here.
+The table below gives the routed units, as printed by ``make pnr-report``
+after ``make pnr``. Power is vectorless at the slow corner, with the default
+input activity of the timer.
+
+.. list-table:: Routed units
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Module
+     - Setup WNS, slow (ns)
+     - Hold WNS, fast (ns)
+     - Router DRC
+     - Die (mm2)
+     - Cells
+     - Power (mW)
+   * - ``tdv_guard``
+     - 0.744
+     - 0.192
+     - 0
+     - 0.324
+     - 10,561
+     - 6.24
+
+Setup and hold TNS are zero at both corners, and the core of
+``tdv_guard`` (0.278 mm2) is 48.4 % utilized.
 
 The routed netlist of ``tdv_guard`` is checked by ``make gate`` in two runs.
 The unit testbench runs on the netlist in Verilator from random register
