@@ -402,7 +402,7 @@ module tdv_solver_ctrl
   logic [TERM_GAP_W-1:0] gap_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       gap_count_r <= '0;
     end else if (fire) begin
       gap_count_r <= TERM_GAP_W'(TERM_CYCLES - 1);
@@ -413,9 +413,9 @@ module tdv_solver_ctrl
 
   assign gap = (gap_count_r != '0);
 
-  // Factor write held while the store is read
+  // Factor write held while the store is read, dropped by an abort
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       pend_r <= 1'b0;
     end else begin
       pend_r <= write_req || (pend_r && !stall);

@@ -74,7 +74,6 @@ module tb_align;
   tdv_obs_align u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_abort        (1'b0),
       .i_tap_x        (tap_x),
       .i_tap_u        (tap_u),
       .i_tap_valid    (tap_valid),
