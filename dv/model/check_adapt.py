@@ -489,6 +489,9 @@ class Checker:
             if dump.causes:
                 self.error(f"capture {tag} rejected (causes {dump.causes:#x})")
                 continue
+            if dump.pwr == 0:
+                self.error(f"capture {tag} holds no result")
+                continue
             capture = dump.capture()
             estimate = dump.delay + dump.frac
             best = als.best_delay(capture, estimate)
