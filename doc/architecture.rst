@@ -54,17 +54,26 @@ below give the rules that the units meet on.
 
 The common blocks are the one-port RAM wrapper ``tdv_ram_1p`` (read data two
 cycles after the request, registered straight out of the macro), the pipelined
-integer square root ``tdv_isqrt`` and the pipelined divider ``tdv_div``.
+integer square root ``tdv_isqrt``, the pipelined divider ``tdv_div`` and the
+output buffer ``tdv_skid_fifo``, whose write grant is registered one cycle
+ahead.
 
 2 Enable
 ========
 
 The transmit path from guard insertion to the DAC advances only in enabled
-cycles, ``tx_enable = i_dac_tready & o_dac_tvalid``, so an enabled cycle is
-exactly a DAC transfer. Every register of guard
-insertion, the interpolator and the DPD that carries samples, markers, slot
-phases or the time base is written only when ``i_enable`` is high. Intake and
-the registers run on every cycle.
+cycles. ``tx_enable`` is the registered write grant of the two-entry DAC
+output buffer (``u_dac_buffer``), set after every edge that leaves the buffer
+with fewer than two samples. ``i_dac_tready`` therefore reaches only the buffer,
+and the enable net starts at a flip-flop. Every enabled cycle pushes the DPD
+output sample, its marker, its DPD input and its bank into the buffer, and the
+buffer head drives ``o_dac_tdata``, ``o_dac_tuser`` and the capture taps. The
+capture sees a DAC transfer as ``i_tap_valid``, so its pairs are those of the
+DAC stream.
+
+Every register of guard insertion, the interpolator and the DPD that carries
+samples, markers, slot phases or the time base is written only when
+``i_enable`` is high. Intake and the registers run on every cycle.
 
 3 Symbol Store
 ==============
@@ -274,4 +283,5 @@ The constants below complete Table 10.2 of the interface specification.
      - DPD input to ``o_dac_tdata``
    * - L_TX
      - 154
-     - L_INTERP plus L_DPD, enabled cycles
+     - L_INTERP plus L_DPD, enabled cycles, to the write into the DAC output
+       buffer

@@ -14,7 +14,8 @@ adaptation loop can train the predistorter.
 The block runs on one clock, ``i_clk``, at 512/7 MHz (13.672 ns), with one
 synchronous active-low reset, ``i_rst_n``. Every port is synchronous to
 ``i_clk``. The input sample rate is one sample per eight clock cycles on
-average, and the DAC stream carries one sample per enabled cycle.
+average, and the DAC stream carries one sample per cycle while the DAC is
+ready.
 
 A complex sample is 32 bits wide. Bits 15:0 hold I and bits 31:16 hold Q,
 each a signed two's complement number with 15 fraction bits (Q1.15).
@@ -258,13 +259,25 @@ zero-fill cycles. A discarded symbol never reaches the DAC.
 4.1 Handshake and enable
 ------------------------
 
-``o_dac_tvalid`` is low in reset and high in every other cycle, so the DAC sees
-a continuous stream. A sample transfers on every rising edge at which
-``i_dac_tready`` is high. The transmit path from guard insertion to the DAC
-advances only on such enabled cycles (one per DAC transfer, none in the first
-cycle after reset), so ``i_dac_tready`` low stalls it with
-every sample held. ``o_dac_tdata`` and ``o_dac_tuser`` are stable while
-``i_dac_tready`` is low.
+A sample transfers on every rising edge at which ``o_dac_tvalid`` and
+``i_dac_tready`` are both high. ``o_dac_tvalid`` is low in reset and in the
+first cycle after it, and high in every later cycle, so the DAC sees a
+continuous stream. It never depends combinationally on ``i_dac_tready``.
+``o_dac_tdata`` and ``o_dac_tuser`` are stable while ``i_dac_tready`` is low.
+
+The transmit path from guard insertion to the DAC ends in an output buffer of
+two samples. The path advances only in enabled cycles, and every enabled cycle
+writes one sample into the buffer. A cycle is enabled when the buffer held
+fewer than two samples after the preceding rising edge, except the first cycle
+after reset, which is never enabled. With b(c) the samples in the buffer in
+cycle c, e(c) one in an enabled cycle and x(c) one in a cycle with a transfer,
+b(c + 1) = b(c) + e(c) - x(c), starting from b = 0 in the first cycle after
+reset. While ``i_dac_tready`` is high the stream carries one sample per cycle,
+and each sample is on ``o_dac_tdata`` in the cycle after the one that wrote
+it. A low ``i_dac_tready`` stops the path one cycle later with every sample
+held, and no sample is lost or repeated. Sample k of the stream after reset,
+counted from 0, is the sample written in the enabled cycle whose time base
+(section 10.1) is k.
 
 Before the first symbol after reset, and between symbols, the DAC stream
 carries the filtered response of zero input samples. After reset every filter
@@ -284,9 +297,10 @@ drain schedule (section 10) and the transmit latency.
 -----------
 
 The transmit latency is counted in enabled cycles from the cycle in which guard
-insertion emits an input-rate sample to the cycle in which its direct image
-leaves on ``o_dac_tdata``. It is fixed and does not depend on mode or bank. Its value,
-L_TX, is given in Table 10.2.
+insertion emits an input-rate sample to the enabled cycle that writes its
+direct image into the output buffer. It is fixed and does not depend on mode or
+bank. Its value, L_TX, is given in Table 10.2. The sample then waits in the
+buffer for its DAC transfer, one clock cycle while ``i_dac_tready`` is high.
 
 5 Observation Stream
 ====================
@@ -1127,7 +1141,8 @@ transfers from the first rising edge at which ``i_rst_n`` is sampled low until
 the first rising edge at which it is sampled high: ``o_in_tready``,
 ``o_obs_tready``, ``o_apb_pready`` and ``o_dac_tvalid`` are low in that time.
 They may be high from the cycle that follows the first rising edge with
-``i_rst_n`` high.
+``i_rst_n`` high, except ``o_dac_tvalid``, which rises one cycle later
+(section 4.1). Reset empties the DAC output buffer.
 
 Reset returns every buffer to FREE and discards every symbol in flight,
 clears the kernel slot valid bits, loads identity coefficients into both banks,
@@ -1166,9 +1181,10 @@ that enters the DPD datapath selects the other bank for itself and every later
 sample, clears ``PENDING`` and sets ``TRANSITION``. Every DPD output sample is
 computed entirely with the bank and mode that its input sample carried, so
 samples already inside the datapath finish with the previous bank. When the
-marker sample is first presented on ``o_dac_tdata``, so every sample of the
-previous bank has left, ``TRANSITION`` clears, ``SWITCH_DONE`` is set and
-``CNT_SWITCH`` increments. A request that sees no marker within
+marker sample leaves the DPD datapath for the DAC output buffer, so every
+sample of the previous bank has been computed, ``TRANSITION`` clears,
+``SWITCH_DONE`` is set and ``CNT_SWITCH`` increments. This is at most two
+cycles before the marker sample is first presented on ``o_dac_tdata``. A request that sees no marker within
 ``SWITCH_TIMEOUT`` clock cycles is withdrawn and sets ``SWITCH_TIMEOUT``.
 
 Two cases are left open by one or two cycles, and a test must accept either
@@ -1264,6 +1280,6 @@ The fixed latencies that place events in time are listed below, in cycles.
        FILL, for a symbol not zero-filled (clock cycles)
      - 4
    * - L_TX
-     - From the slot that emits a sample to the cycle its direct image is on
-       ``o_dac_tdata`` (enabled cycles)
+     - From the slot that emits a sample to the enabled cycle that writes its
+       direct image into the DAC output buffer (enabled cycles)
      - 154

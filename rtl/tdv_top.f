@@ -4,6 +4,7 @@ rtl/common/tdv_ram_1p.sv
 rtl/common/tdv_isqrt.sv
 rtl/common/tdv_power.sv
 rtl/common/tdv_div.sv
+rtl/common/tdv_skid_fifo.sv
 -f rtl/intake/intake.f
 -f rtl/tr/tr.f
 -f rtl/guard/guard.f

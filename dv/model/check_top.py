@@ -95,6 +95,36 @@ KDATA = model.REGISTERS["KDATA"][0]
 ADAPT_CTRL = model.REGISTERS["ADAPT_CTRL"][0]
 
 
+def time_base(run_cycle, dac_cycles, cycles):
+    """Time base t in each of the given cycles of one reset epoch.
+
+    The transmit path advances in every cycle after the first one out of
+    reset in which the DAC output buffer holds fewer than two samples, and a
+    sample leaves the buffer with each DAC transfer. With x(c) the transfers
+    before cycle c this gives t(c + 1) = min(t(c) + 1, x(c) + 2) from
+    t = 0 in the cycle after run_cycle, the first cycle after reset.
+    Only the cycles just before a transfer can set the minimum, so it is
+    taken over the transfers instead of over every cycle.
+    """
+    first = run_cycle + 1
+    transfers = np.asarray(dac_cycles, dtype=np.int64)
+    cycles = np.asarray(cycles, dtype=np.int64)
+    bound = np.minimum.accumulate(np.arange(len(transfers), dtype=np.int64) + 1 - transfers) \
+        if len(transfers) else np.zeros(0, dtype=np.int64)
+    result = np.zeros(len(cycles), dtype=np.int64)
+    for position, cycle in enumerate(cycles.tolist()):
+        if cycle <= first:
+            continue
+        low = -first
+        seen = int(np.searchsorted(transfers, cycle - 1, side="right"))
+        if seen:
+            low = min(low, int(bound[seen - 1]))
+        before = int(np.searchsorted(transfers, cycle - 1, side="left"))
+        low = min(low, before + 2 - cycle)
+        result[position] = cycle + low
+    return result
+
+
 def timing_constants():
     """D_F and L_TX from the architecture specification, None if not given."""
     values = {"D_F": None, "L_TX": None}
@@ -210,12 +240,14 @@ def read_events(run_dir):
             segment["status"].append(entry)
         elif kind in ("obs_gap", "dac_stall"):
             segment[kind].append((int(fields[1]), int(fields[2])))
+        elif kind == "dac_run":
+            segment["run"] = int(fields[1])
     return segments
 
 
 def _event_segment(cycle):
-    return {"reset": cycle, "inlast": [], "marker": [], "apb": [], "reactive": [], "status": [],
-            "op_begin": {}, "op_end": {}, "obs_gap": [], "dac_stall": []}
+    return {"reset": cycle, "run": None, "inlast": [], "marker": [], "apb": [], "reactive": [],
+            "status": [], "op_begin": {}, "op_end": {}, "obs_gap": [], "dac_stall": []}
 
 
 def is_transfer(operation):
@@ -877,7 +909,21 @@ class Epoch(AdaptChecks):
         inlast = self.events["inlast"]
         if len(inlast) != len(closers):
             self.report.error(f"{self.tag}: {len(inlast)} inlast events, {len(closers)} closing beats")
-        closed = {symbol["index"]: event for symbol, event in zip(closers, inlast)}
+
+        # Fill-done time F, the time base D_F clock cycles after the closing
+        # beat. The time base runs ahead of the DAC transfers by the samples
+        # in the output buffer and stands still while it is full.
+        d_f, l_tx = self.constants["D_F"], self.constants["L_TX"]
+        run_cycle = self.events["run"]
+        if inlast and (run_cycle is None or (len(self.dac_cycles) and self.dac_cycles[0] < 0)):
+            self.report.error(f"{self.tag}: no reset end or DAC transfer cycles recorded, "
+                              f"so the closing beats cannot be placed on the time base")
+            stamps = {}
+        else:
+            lead = d_f if d_f is not None else 0
+            values = time_base(run_cycle, self.dac_cycles, [event[0] + lead for event in inlast]) \
+                if inlast else []
+            stamps = {symbol["index"]: int(value) for symbol, value in zip(closers, values)}
 
         self.restart = []
         offsets = []
@@ -903,10 +949,9 @@ class Epoch(AdaptChecks):
                 restart = True
             self.restart.append(restart)
 
-            event = closed.get(symbol["index"])
-            if event is None:
+            stamp = stamps.get(symbol["index"])
+            if stamp is None:
                 continue
-            stamp = event[1]
             if stamp >= positions[k]:
                 self.report.error(f"{self.tag}: symbol {symbol['index']} left the DAC before its closing beat")
             if restart:
@@ -915,36 +960,35 @@ class Epoch(AdaptChecks):
                 offsets.append((symbol, offset, reserve))
 
         # Restart placement against the fill-done time and the TR reserve
-        d_f, l_tx = self.constants["D_F"], self.constants["L_TX"]
         for symbol, offset, reserve in offsets:
             if offset < 0:
                 self.report.error(f"{self.tag}: symbol {symbol['index']} started {-offset} cycles "
                                   f"before its fill-done time plus TR reserve")
             elif d_f is not None and l_tx is not None:
-                low = d_f + l_tx
+                low = l_tx
                 high = low + 8 + (8 if reserve < 256 else 0)
                 if not low <= offset < high:
-                    self.report.error(f"{self.tag}: symbol {symbol['index']} restarted {offset} cycles after "
-                                      f"closing beat plus reserve, expected {low} to {high - 1}")
+                    self.report.error(f"{self.tag}: symbol {symbol['index']} restarted {offset} enabled cycles "
+                                      f"after fill-done plus reserve, expected {low} to {high - 1}")
         if offsets:
             values = [offset for _, offset, _ in offsets]
-            self.report.note(f"{self.tag}: restart offset (D_F + L_TX + slot rounding) "
+            self.report.note(f"{self.tag}: restart offset from fill-done (L_TX + slot rounding) "
                              f"observed {min(values)} to {max(values)}")
             if d_f is None or l_tx is None:
                 if max(values) - min(values) >= 16:
                     self.report.error(f"{self.tag}: restart offsets spread from {min(values)} to {max(values)}")
-            estimate = min(values) - 7 if d_f is None or l_tx is None else d_f + l_tx
+            estimate = min(values) - 7 if d_f is None or l_tx is None else l_tx
 
             # An underflow needs a symbol that was not ready
             for k, symbol in enumerate(self.sent):
-                event = closed.get(symbol["index"])
-                if k == 0 or not self.restart[k] or event is None:
+                stamp = stamps.get(symbol["index"])
+                if k == 0 or not self.restart[k] or stamp is None:
                     continue
                 previous = self.sent[k - 1]
                 scheduled = positions[k - 1] + 8 * (previous["n_points"] + previous["g_points"])
-                if event[1] + estimate + 16 <= scheduled:
+                if stamp + estimate + 16 <= scheduled:
                     self.report.error(f"{self.tag}: underflow before symbol {symbol['index']} although it "
-                                      f"closed at timestamp {event[1]}, slot due at {scheduled}")
+                                      f"left FILL at timestamp {stamp}, slot due at {scheduled}")
 
         positions_text = ", ".join(str(position) for position in positions[:8])
         self.report.note(f"{self.tag}: markers at {positions_text}{' ...' if len(positions) > 8 else ''}, "

@@ -22,8 +22,9 @@ The case's ``tr_review`` object selects the checks:
     enter WAIT_OUT, both given at the symbol's closing beat. Their end cycles
     give the measured TR time, which must fit in half the symbol period.
 
-The budget comes from the events the testbench logs: the closing beat plus
-D_F gives the fill-done time, and the DAC marker less L_TX the start. The
+The budget comes from the events the testbench logs: the closing beat plus D_F
+clock cycles, placed on the time base from the DAC transfers, gives the
+fill-done time, and the DAC marker less L_TX the start. The
 table also lists the pass time that the architecture specification predicts
 (N/16 + 41 cycles a pass). The measured TR time is exact to the polling
 interval, one read every two cycles with ``poll`` 0.
@@ -33,7 +34,7 @@ import json
 import os
 import sys
 
-from check_top import is_transfer, read_events, timing_constants
+from check_top import is_transfer, read_dac, read_events, time_base, timing_constants
 
 TR_STAT0 = 0x060
 BUF_STATE = 0x02C
@@ -118,10 +119,15 @@ def main(argv):
         return 1
 
     symbols = [symbol for symbol in expected["symbols"] if symbol["valid"]]
-    inlast = [stamp for _, stamp in events["inlast"]]
+    dac = read_dac(run_dir)[0][-1]
+    if events["run"] is None or not len(dac) or dac[0, 2] < 0:
+        print(f"FAIL {tag}: no reset end or DAC transfer cycles recorded")
+        return 1
+    fill_done = time_base(events["run"], dac[:, 2],
+                          [cycle + fill_delay for cycle, _ in events["inlast"]]).tolist()
     markers = [stamp for _, stamp in events["marker"]]
-    if len(inlast) != len(symbols) or len(markers) != len(symbols):
-        print(f"FAIL {tag}: {len(inlast)} closing beats and {len(markers)} markers logged, "
+    if len(fill_done) != len(symbols) or len(markers) != len(symbols):
+        print(f"FAIL {tag}: {len(fill_done)} closing beats and {len(markers)} markers logged, "
               f"{len(symbols)} symbols sent")
         return 1
 
@@ -132,7 +138,7 @@ def main(argv):
           f"{'exit':>4} {'TR time':>8} {'predicted':>9}")
     for position, symbol in enumerate(symbols):
         n, g = symbol["n_points"], symbol["g_points"]
-        budget = (markers[position] - latency) - (inlast[position] + fill_delay)
+        budget = (markers[position] - latency) - fill_done[position]
         half_period = 4 * (n + g)
         stat = reads.get(symbol["index"])
         passes = None if stat is None else stat & 0x3F

@@ -115,6 +115,9 @@ Test case (dv/tests/cases/NAME.json)
     start in the first cycle after the reset), the reset length, and whether
     the standard end-of-run reads of counters and status are appended
     (default true). A reset waits for the APB transfer in flight.
+``dac_reset_low``
+    Cycles after the end of every reset in which the DAC holds
+    ``i_dac_tready`` low. It is also held low in the reset itself. Default 0.
 
 Run folder, written here
 ------------------------
@@ -135,7 +138,8 @@ Run folder, written here
     equal to the number of beats run after ``run_after_last`` cycles.
 ``config.txt``
     ``key value`` lines: seed, dac_ready_pct, run_after_last,
-    watchdog_cycles, reset_at_beat (-1 for none), reset_cycles, and the
+    watchdog_cycles, reset_at_beat (-1 for none), reset_cycles,
+    dac_reset_low, and the
     amplifier (``amp_*``, ``obs_noise_db``, ``obs_reference_rms``) and
     observation (``obs_gap_pct``, ``obs_full_scale``, ``record_obs``)
     settings that the case gives.
@@ -146,13 +150,15 @@ Run folder, written by the testbench
 ------------------------------------
 ``dac.txt``
     ``tdata_hex8 marker cycle`` per DAC transfer, and a line ``reset`` at
-    each reset. The line number within a reset segment is the timestamp.
+    each reset. The line number within a reset segment is the time base
+    value of the enabled cycle that wrote the sample into the output buffer.
 ``obs.txt``
     ``cycle valid tdata_hex8`` for every cycle in which ``o_obs_tready`` is
     high, when the case records the observation stream.
 ``events.txt``
-    ``inlast <cycle> <timestamp>`` per accepted closing beat,
-    ``marker <cycle> <timestamp>`` per DAC marker transfer,
+    ``inlast <cycle> <transfers>`` per accepted closing beat,
+    ``marker <cycle> <transfers>`` per DAC marker transfer,
+    ``dac_run <cycle>`` in the first cycle after every reset,
     ``apb <cycle> R|W addr_hex data_hex8 pslverr`` per completed transfer
     (data is the read data for reads), ``reset <cycle>`` at each reset,
     ``op <cycle> <index> begin|end`` around every reactive operation (the
@@ -163,7 +169,7 @@ Run folder, written by the testbench
     change, and ``obs_gap <first_cycle> <length>`` and
     ``dac_stall <first_cycle> <length>`` per scheduled gap or stall.
     The cycle counts clocks from the start and is the same count in every
-    file. The timestamp counts DAC transfers since the last reset.
+    file. The transfer count is that of the DAC since the last reset.
 ``capture_<tag>.txt``
     ``begin <cycle>``, then ``reg NAME value`` for ``CAP_STATUS``,
     ``ALIGN``, ``GAIN``, ``ERR_LO``, ``ERR_HI``, ``PWR_LO``, ``PWR_HI``,
@@ -946,6 +952,8 @@ class Generator:
         }
         if "reset_cycles" in self.case:
             config["reset_cycles"] = int(self.case["reset_cycles"])
+        if "dac_reset_low" in self.case:
+            config["dac_reset_low"] = int(self.case["dac_reset_low"])
         config.update(analog_settings(self.case))
         with open(os.path.join(run_dir, "config.txt"), "w") as handle:
             for key, value in config.items():

@@ -30,19 +30,22 @@ module tdv_tb_dac_sink
   int          dac_fd = 0;
   longint      markers = 0;
   longint      nonzero_before_symbol = 0;
+  int          reset_low = 0;
 
+  // reset_low_cycles holds ready low in reset and for that many cycles after it
   task automatic configure(input int fd, input int pct, input int seed, input longint stall_start,
-                           input int stall_length);
+                           input int stall_length, input int reset_low_cycles);
     dac_fd = fd;
     ready_pct = pct;
     ready_state = seed_state(seed, 1);
     stall_at = stall_start;
     stall_cycles = stall_length;
+    reset_low = reset_low_cycles;
   endtask
 
   // Forced stalls, as [first, last] cycles in which ready is low
   longint stall_first[$];
-  longint stall_last[$];
+  longint stall_last [$];
 
   task automatic schedule_stall(input longint first, input int length);
     if (length <= 0) return;
@@ -63,8 +66,11 @@ module tdv_tb_dac_sink
   // ---------------------------------------------------------------------------
   // The forced stall starts once stall_at transfers have been taken since
   // reset, so a case can place it inside a symbol.
-  int stall_left = 0;
-  bit stall_done = 1'b0;
+  int   stall_left = 0;
+  bit   stall_done = 1'b0;
+  int   reset_low_left = 0;
+  logic rst_sampled_r;
+  logic rst_sampled_2r;
 
   always @(posedge i_clk) begin
     automatic bit random_ready;
@@ -75,9 +81,18 @@ module tdv_tb_dac_sink
       stall_left = stall_cycles;
       stall_done = 1'b1;
     end
+    if (!i_rst_n) reset_low_left = reset_low;
+    else if (reset_low_left > 0) reset_low_left--;
 
     random_ready = ready_pct >= 100 || int'(next_random(ready_state) % 100) < ready_pct;
-    o_tready <= random_ready && stall_left == 0 && !forced_stall(tdv_tb_top.cycle + 1);
+    o_tready <= random_ready && stall_left == 0 && reset_low_left == 0 && !forced_stall(
+        tdv_tb_top.cycle + 1
+    );
+  end
+
+  // First cycle after each reset, from which the checker counts enabled cycles
+  always @(posedge i_clk) begin
+    if (i_rst_n && rst_sampled_r === 1'b0) log_event($sformatf("dac_run %0d", tdv_tb_top.cycle));
   end
 
   // ---------------------------------------------------------------------------
@@ -111,20 +126,26 @@ module tdv_tb_dac_sink
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic rst_sampled_r;
-
-  always_ff @(posedge i_clk) rst_sampled_r <= i_rst_n;
+  // The stream starts in the second cycle after reset, because the first
+  // sample enters the output buffer in the first.
+  always_ff @(posedge i_clk) begin
+    rst_sampled_r  <= i_rst_n;
+    rst_sampled_2r <= rst_sampled_r;
+  end
 
   dac_valid_low_in_reset :
-  assert property (@(posedge i_clk) tdv_tb_top.cycle > 0 && !rst_sampled_r |-> !i_tvalid)
-  else tb_error("o_dac_tvalid high in reset");
+  assert property (@(posedge i_clk) tdv_tb_top.cycle > 1 && !(rst_sampled_r && rst_sampled_2r)
+                   |-> !i_tvalid)
+  else tb_error("o_dac_tvalid high in reset or in the first cycle after it");
 
   dac_valid_high_outside_reset :
-  assert property (@(posedge i_clk) tdv_tb_top.cycle > 0 && rst_sampled_r |-> i_tvalid)
+  assert property (@(posedge i_clk) tdv_tb_top.cycle > 1 && rst_sampled_r && rst_sampled_2r
+                   |-> i_tvalid)
   else tb_error("o_dac_tvalid low outside reset");
 
   dac_known :
-  assert property (@(posedge i_clk) tdv_tb_top.cycle > 0 && rst_sampled_r |-> !$isunknown(
+  assert property (@(posedge i_clk) tdv_tb_top.cycle > 1 && rst_sampled_r && rst_sampled_2r
+                   |-> !$isunknown(
       {i_tvalid, i_tdata, i_tuser}
   ))
   else tb_error("DAC stream unknown outside reset");

@@ -757,7 +757,8 @@ module tdv_tb_top;
     u_source.set_seed(seed);
     u_apb.set_seed(seed);
     u_sink.configure(dac_fd, int'(setting_int("dac_ready_pct", 100)), seed, setting_int(
-                     "dac_stall_at", -1), int'(setting_int("dac_stall_cycles", 0)));
+                     "dac_stall_at", -1), int'(setting_int("dac_stall_cycles", 0)), int'(setting_int(
+                     "dac_reset_low", 0)));
     amp_in_i = u_amplifier.in_tap_i;
     amp_in_q = u_amplifier.in_tap_q;
     amp_out_i_taps = u_amplifier.out_tap_i;

@@ -44,9 +44,11 @@ module tdv_top
   // ---------------------------------------------------------------------------
   // Transmit enable
   // ---------------------------------------------------------------------------
-  logic tx_enable;
+  // The enable is the output buffer's registered grant, so i_dac_tready
+  // reaches only the buffer and never the datapath enables.
+  localparam int DAC_BUFFER_DEPTH = 2;
 
-  assign tx_enable = i_dac_tready & o_dac_tvalid;
+  logic                            tx_enable;
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -347,21 +349,50 @@ module tdv_top
   );
 
   // ---------------------------------------------------------------------------
-  // DAC stream
+  // DAC output buffer
   // ---------------------------------------------------------------------------
-  logic dac_valid_r;
+  // The DPD input travels with its output, so the capture taps show the pair
+  // of the sample on o_dac_tdata and see a stall as a missing transfer.
+  typedef struct packed {
+    logic     bank;
+    logic     marker;
+    csample_t x;
+    csample_t u;
+  } dac_entry_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dac_valid_r <= 1'b0;
-    end else begin
-      dac_valid_r <= 1'b1;
-    end
-  end
+  dac_entry_t dac_push_entry;
+  dac_entry_t dac_head;
+  logic       dac_transfer;
 
-  assign o_dac_tvalid = dac_valid_r;
-  assign o_dac_tdata  = dac_sample;
-  assign o_dac_tuser  = dac_marker;
+  assign dac_push_entry = '{bank: tap_bank, marker: dac_marker, x: tap_x, u: dac_sample};
+
+  tdv_skid_fifo #(
+      .WIDTH($bits(dac_entry_t)),
+      .DEPTH(DAC_BUFFER_DEPTH)
+  ) u_dac_buffer (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_accept(tx_enable),
+      .i_push  (tx_enable),
+      .i_data  (dac_push_entry),
+      .o_valid (o_dac_tvalid),
+      .i_ready (i_dac_tready),
+      .o_data  (dac_head)
+  );
+
+  assign dac_transfer = o_dac_tvalid && i_dac_tready;
+  assign o_dac_tdata  = dac_head.u;
+  assign o_dac_tuser  = dac_head.marker;
+
+  csample_t capture_x;
+  csample_t capture_u;
+  logic     capture_valid;
+  logic     capture_bank;
+
+  assign capture_x     = dac_head.x;
+  assign capture_u     = dac_head.u;
+  assign capture_valid = dac_transfer;
+  assign capture_bank  = dac_head.bank;
 
   // ---------------------------------------------------------------------------
   // Adaptation path
@@ -434,10 +465,10 @@ module tdv_top
   tdv_obs_align u_obs_align (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_tap_x        (tap_x),
-      .i_tap_u        (tap_u),
-      .i_tap_valid    (tap_valid),
-      .i_tap_bank     (tap_bank),
+      .i_tap_x        (capture_x),
+      .i_tap_u        (capture_u),
+      .i_tap_valid    (capture_valid),
+      .i_tap_bank     (capture_bank),
       .i_obs_tvalid   (i_obs_tvalid),
       .o_obs_tready   (o_obs_tready),
       .i_obs_tdata    (i_obs_tdata),
@@ -668,6 +699,30 @@ module tdv_top
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // DPD output pairs in the order they left the datapath, each to be seen
+  // exactly once on the taps and the DAC stream
+  dac_entry_t tap_order          [$];
+  dac_entry_t tap_expected;
+  logic       tap_expected_valid;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_order.delete();
+    end else begin
+      if (dac_transfer && tap_order.size() > 0) begin
+        void'(tap_order.pop_front());
+      end
+      if (tap_valid) begin
+        tap_order.push_back('{bank: tap_bank, marker: tap_marker, x: tap_x, u: tap_u});
+      end
+    end
+  end
+
+  always_comb begin
+    tap_expected_valid = tap_order.size() > 0;
+    tap_expected       = tap_expected_valid ? tap_order[0] : '0;
+  end
+
   a_reset_quiet :
   assert property (@(posedge i_clk)
       !i_rst_n |=> !o_in_tready && !o_obs_tready && !o_dac_tvalid && !o_apb_pready);
@@ -678,10 +733,21 @@ module tdv_top
   ) && $stable(
       o_dac_tuser
   ));
+  a_dac_valid_late_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> !o_dac_tvalid);
   a_dac_valid_out_of_reset :
-  assert property (@(posedge i_clk) $past(i_rst_n) && i_rst_n |-> o_dac_tvalid);
-  a_tap_on_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_marker == dac_marker);
+  assert property (@(posedge i_clk) $past(
+      i_rst_n, 2
+  ) && $past(
+      i_rst_n
+  ) && i_rst_n |-> o_dac_tvalid);
+  a_dac_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dac_tvalid |=> o_dac_tvalid);
+  a_dac_enable_from_dpd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_valid == tx_enable);
+  a_tap_pair_on_transfer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dac_transfer |-> tap_expected_valid && (dac_head == tap_expected));
   a_tr_idle_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !tr_busy);
   a_regress_start_idle :
