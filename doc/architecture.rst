@@ -131,12 +131,19 @@ symbol whose ``tr_en`` is set and whose slot is not valid raises
 ----------------------
 
 The drain port reads one word per request with ``i_drain_rd_en`` and
-``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word two cycles later
+``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word three cycles later
 until the next read returns. The TR port reads a word pair with ``i_tr_rd_en``
-and ``i_tr_rd_pair`` (data two cycles later on ``o_tr_rd_data``, word 2p in the
-low half) and writes a pair with ``i_tr_wr_en``. The engine never reads and
+and ``i_tr_rd_pair`` (data three cycles later on ``o_tr_rd_data``, word 2p in
+the low half) and writes a pair with ``i_tr_wr_en``. The engine never reads and
 writes the same row bank in one cycle. Each port reaches only the buffer in its
 own role.
+
+Every request is registered at the input of the store and reaches the macros
+one cycle later, with the macro output registered behind it. A request is
+checked against the roles of the cycle in which it was issued, so a client can
+release its buffer on the edge of its last request. The stream, sideband,
+configuration and slot inputs are registered in the same way (section 3.1 of
+the interface specification).
 
 3.4 Descriptor
 --------------
@@ -164,8 +171,11 @@ a marker, ``o_evt_underflow`` in the first zero slot of an underflow and
 
 The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
-it writes the pair five behind (L_RMW = 5, odd), so a read and a write never
-meet in one row bank. Samples are rotated onto the kernel banks before the
+it writes the pair seven behind (L_RMW = 7, odd), so a read and a write never
+meet in one row bank. The store delays reads and writes alike, so this holds
+at the macros. The results wait one cycle before the write to keep L_RMW odd,
+and the kernel reads trail the buffer reads by one cycle, because the buffer
+read takes one cycle more than the kernel read. Samples are rotated onto the kernel banks before the
 multipliers and rotated back before the write, so the multipliers see no
 rotation mux. The peak of the written samples, with its index and value, is
 found in the same sweep by a pipelined sixteen-lane reduction.
@@ -203,15 +213,15 @@ Step control takes a buffer in WAIT_TR at the reduce pointer when its symbol
 wants TR, fetches the first peak's sample, and then decides before every pass,
 in this order: the pass count is reached (exit 0), the peak is at or below the
 clip (exit 1), or the pass would end after the deadline (exit 2). The deadline
-test is ``timestamp + N/16 + 51 <= deadline``, which covers the sweep, the next
+test is ``timestamp + N/16 + 53 <= deadline``, which covers the sweep, the next
 peak's square root, the hand-over and the eight-cycle lead of guard insertion.
 ``tr_done`` follows the final decision by one cycle, so the peak after the last
 pass is known for the statistics. A symbol that skips TR is reported with exit
 3 as intake releases it.
 
 The latency from the last read of one pass to the first write of the next is
-L = 47 cycles, and a pass takes N/16 + 41 cycles from one first read to the
-next. 32 passes at 1K take 3,378 cycles against the 4,128 of half the symbol
+L = 51 cycles, and a pass takes N/16 + 43 cycles from one first read to the
+next. 32 passes at 1K take 3,442 cycles against the 4,128 of half the symbol
 period with guard 1/128.
 
 6 Guard Insertion
@@ -273,8 +283,14 @@ The constants below complete Table 10.2 of the interface specification.
      - Value
      - Note
    * - D_F
-     - 4
-     - intake, clock cycles
+     - 5
+     - intake, clock cycles, with the input register
+   * - STORE_RD_LATENCY
+     - 3
+     - symbol store read, request to data, clock cycles
+   * - L
+     - 51
+     - TR, last read of one pass to the first write of the next
    * - L_INTERP
      - 119
      - from the slot to the direct image at the limiter output

@@ -153,6 +153,12 @@ of every symbol, valid or not, waits for a free buffer. ``o_in_tready`` is low
 when no buffer is free, while the remaining words of a short symbol are
 zero-filled (at most 1,024 cycles), and in reset.
 
+Every accepted beat, with its sideband and the configuration of the cycle that
+accepted it, is registered at the input and handled one cycle later. For this
+reason ``o_in_tready`` is also low in the cycle after a beat that can end a
+symbol or a run of dropped beats, which is a beat with ``i_in_tlast`` high or
+beat N of a symbol. Inside a symbol the stream takes one beat per cycle.
+
 3.2 Sideband
 ------------
 
@@ -1278,7 +1284,7 @@ The fixed latencies that place events in time are listed below, in cycles.
    * - D_F
      - From the edge that accepts a closing beat to the cycle the buffer leaves
        FILL, for a symbol not zero-filled (clock cycles)
-     - 4
+     - 5
    * - L_TX
      - From the slot that emits a sample to the enabled cycle that writes its
        direct image into the DAC output buffer (enabled cycles)

@@ -66,6 +66,42 @@ module tdv_intake
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // Every beat is taken into these registers and handled one cycle later,
+  // with the configuration of the cycle in which it was accepted.
+  logic                            tready_r;
+  logic                            port_fire;
+  logic                            beat_valid_r;
+  logic        [    CSAMPLE_W-1:0] beat_data_r;
+  logic                            beat_last_r;
+  logic        [   IN_TUSER_W-1:0] beat_user_r;
+  intake_cfg_t                     cfg_r;
+  logic        [    NUM_SLOTS-1:0] slot_valid_r;
+  logic        [KERNEL_BASE_W-1:0] slot_base_r  [NUM_SLOTS];
+
+  assign port_fire = i_in_tvalid && tready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      cfg_r        <= '0;
+      slot_valid_r <= '0;
+    end else begin
+      beat_valid_r <= port_fire;
+      cfg_r        <= i_cfg;
+      slot_valid_r <= i_slot_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_data_r <= i_in_tdata;
+    beat_last_r <= i_in_tlast;
+    beat_user_r <= i_in_tuser;
+    slot_base_r <= i_slot_base;
+  end
+
+  // ---------------------------------------------------------------------------
   // First beat decode
   // ---------------------------------------------------------------------------
   in_tuser_t                    sideband;
@@ -76,9 +112,9 @@ module tdv_intake
   logic      [SAMPLE_IDX_W-1:0] first_last_index;
   sym_desc_t                    first_desc;
 
-  assign sideband         = in_tuser_t'(i_in_tuser);
-  assign first_size       = i_cfg.sb_override ? i_cfg.size : sideband.size;
-  assign first_guard      = i_cfg.sb_override ? i_cfg.guard : sideband.guard;
+  assign sideband         = in_tuser_t'(beat_user_r);
+  assign first_size       = cfg_r.sb_override ? cfg_r.size : sideband.size;
+  assign first_guard      = cfg_r.sb_override ? cfg_r.guard : sideband.guard;
   assign first_ok         = code_valid(first_size, first_guard);
   assign first_slot       = first_ok ? slot_index(sideband.sym_type, first_size) : '0;
   assign first_last_index = SAMPLE_IDX_W'(fft_points(first_size) - 1'b1);
@@ -88,14 +124,14 @@ module tdv_intake
     first_desc.size         = first_size;
     first_desc.guard        = first_guard;
     first_desc.sym_type     = sideband.sym_type;
-    first_desc.tr_en        = sideband.tr_en && i_cfg.tr_en;
-    first_desc.kernel_valid = i_slot_valid[first_slot];
+    first_desc.tr_en        = sideband.tr_en && cfg_r.tr_en;
+    first_desc.kernel_valid = slot_valid_r[first_slot];
     first_desc.slot         = first_slot;
-    first_desc.kernel_base  = i_slot_base[first_slot];
-    first_desc.passes       = i_cfg.passes;
-    first_desc.clip         = i_cfg.clip;
-    first_desc.step_gain    = i_cfg.step_gain;
-    first_desc.reserve      = i_cfg.reserve;
+    first_desc.kernel_base  = slot_base_r[first_slot];
+    first_desc.passes       = cfg_r.passes;
+    first_desc.clip         = cfg_r.clip;
+    first_desc.step_gain    = cfg_r.step_gain;
+    first_desc.reserve      = cfg_r.reserve;
   end
 
   // ---------------------------------------------------------------------------
@@ -103,7 +139,6 @@ module tdv_intake
   // ---------------------------------------------------------------------------
   in_state_e                        in_state_r;
   in_state_e                        in_state_nxt;
-  logic                             tready_r;
   logic                             tready_nxt;
   logic      [       BUF_IDX_W-1:0] in_ptr_r;
   logic      [       BUF_IDX_W-1:0] in_ptr_nxt;
@@ -147,16 +182,16 @@ module tdv_intake
 
   logic      [     NUM_BUFFERS-1:0] free_nxt;
 
-  assign fire = i_in_tvalid && tready_r;
+  assign fire = beat_valid_r;
   assign sample_fire = fire && (((in_state_r == IN_IDLE) && first_ok) || (in_state_r == IN_DATA));
   assign sample_first = sample_fire && (in_state_r == IN_IDLE);
   assign sample_index = (in_state_r == IN_DATA) ? count_r : '0;
   assign sample_last_index = (in_state_r == IN_DATA) ? last_index_r : first_last_index;
   assign sample_lane = sample_index[LANE_W-1:0];
   assign at_end = sample_index == sample_last_index;
-  assign ends_symbol = i_in_tlast || at_end;
-  assign early = i_in_tlast && !at_end;
-  assign late = at_end && !i_in_tlast;
+  assign ends_symbol = beat_last_r || at_end;
+  assign early = beat_last_r && !at_end;
+  assign late = at_end && !beat_last_r;
   assign needs_zero        = early &&
       (sample_index[SAMPLE_IDX_W-1:LANE_W] != sample_last_index[SAMPLE_IDX_W-1:LANE_W]);
 
@@ -183,7 +218,7 @@ module tdv_intake
       if (sample_lane == '0) begin
         pack_nxt = '0;
       end
-      pack_nxt[sample_lane] = csample_t'(i_in_tdata);
+      pack_nxt[sample_lane] = csample_t'(beat_data_r);
 
       if ((sample_lane == LAST_LANE) || ends_symbol) begin
         wr_en_nxt    = 1'b1;
@@ -220,7 +255,7 @@ module tdv_intake
       IN_IDLE: begin
         if (fire && !first_ok) begin
           bad_code     = 1'b1;
-          in_state_nxt = i_in_tlast ? IN_IDLE : IN_BAD;
+          in_state_nxt = beat_last_r ? IN_IDLE : IN_BAD;
         end
       end
       IN_ZERO: begin
@@ -242,13 +277,13 @@ module tdv_intake
       IN_LATE: begin
         if (fire) begin
           late_beat = 1'b1;
-          if (i_in_tlast) begin
+          if (beat_last_r) begin
             in_state_nxt = IN_IDLE;
           end
         end
       end
       IN_BAD: begin
-        if (fire && i_in_tlast) begin
+        if (fire && beat_last_r) begin
           in_state_nxt = IN_IDLE;
         end
       end
@@ -257,14 +292,24 @@ module tdv_intake
     endcase
   end
 
-  // Ready for the next cycle
+  // Ready for the next cycle. A beat accepted on this edge is handled only on
+  // the next, so ready drops for one cycle behind any beat that can end a
+  // symbol or a dropped run, and otherwise stays high.
+  logic next_may_end;
+
+  assign next_may_end = i_in_tlast || ((in_state_nxt == IN_DATA) && (count_nxt == last_index_nxt));
+
   always_comb begin
-    case (in_state_nxt)
-      IN_IDLE: tready_nxt = free_nxt[in_ptr_nxt];
-      IN_ZERO: tready_nxt = 1'b0;
-      IN_DATA, IN_LATE, IN_BAD: tready_nxt = 1'b1;
-      default: tready_nxt = 1'b0;
-    endcase
+    if (port_fire) begin
+      tready_nxt = !next_may_end;
+    end else begin
+      case (in_state_nxt)
+        IN_IDLE: tready_nxt = free_nxt[in_ptr_nxt];
+        IN_ZERO: tready_nxt = 1'b0;
+        IN_DATA, IN_LATE, IN_BAD: tready_nxt = 1'b1;
+        default: tready_nxt = 1'b0;
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -337,7 +382,7 @@ module tdv_intake
       .i_valid (sample_fire),
       .i_first (sample_first),
       .i_close (peak_close),
-      .i_sample(csample_t'(i_in_tdata)),
+      .i_sample(csample_t'(beat_data_r)),
       .i_index (sample_index),
       .o_done  (peak_done),
       .o_power (peak_power),
@@ -347,7 +392,8 @@ module tdv_intake
   // ---------------------------------------------------------------------------
   // Buffer states and descriptors
   // ---------------------------------------------------------------------------
-  buf_state_e                 buf_state  [NUM_BUFFERS];
+  buf_state_e                 buf_state        [NUM_BUFFERS];
+  logic       [NUM_SLOTS-1:0] stored_slot_busy;
   logic       [BUF_IDX_W-1:0] fill_ptr;
   logic       [BUF_IDX_W-1:0] reduce_ptr;
   logic       [BUF_IDX_W-1:0] drain_ptr;
@@ -377,17 +423,59 @@ module tdv_intake
       .o_fill_ptr          (fill_ptr),
       .o_reduce_ptr        (reduce_ptr),
       .o_drain_ptr         (drain_ptr),
-      .o_slot_busy         (o_slot_busy),
+      .o_slot_busy         (stored_slot_busy),
       .o_evt_early_last    (o_evt_early_last),
       .o_evt_late_last     (o_evt_late_last),
       .o_evt_symbol_in     (o_evt_symbol_in),
       .o_evt_kernel_invalid(o_evt_kernel_invalid)
   );
 
+  // A first beat in the input registers holds its slot from the cycle after
+  // the edge that accepted it, as the count does from the edge that starts it.
+  always_comb begin
+    o_slot_busy = stored_slot_busy;
+    if (start) begin
+      o_slot_busy[first_slot] = 1'b1;
+    end
+  end
+
   assign o_buf_state  = buf_state;
   assign o_fill_ptr   = fill_ptr;
   assign o_reduce_ptr = reduce_ptr;
   assign o_drain_ptr  = drain_ptr;
+
+  // ---------------------------------------------------------------------------
+  // Store port registers
+  // ---------------------------------------------------------------------------
+  // Requests reach the macros one cycle after they arrive. Reads and writes
+  // are delayed alike, so the engine's read and write stay in different row
+  // banks, and the read latency is STORE_RD_LATENCY.
+  logic                   drain_rd_en_r;
+  logic [WORD_ADDR_W-1:0] drain_rd_addr_r;
+  logic                   tr_rd_en_r;
+  logic [PAIR_ADDR_W-1:0] tr_rd_pair_r;
+  logic                   tr_wr_en_r;
+  logic [PAIR_ADDR_W-1:0] tr_wr_pair_r;
+  logic [   2*WORD_W-1:0] tr_wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_rd_en_r <= 1'b0;
+      tr_rd_en_r    <= 1'b0;
+      tr_wr_en_r    <= 1'b0;
+    end else begin
+      drain_rd_en_r <= i_drain_rd_en;
+      tr_rd_en_r    <= i_tr_rd_en;
+      tr_wr_en_r    <= i_tr_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drain_rd_addr_r <= i_drain_rd_addr;
+    tr_rd_pair_r    <= i_tr_rd_pair;
+    tr_wr_pair_r    <= i_tr_wr_pair;
+    tr_wr_data_r    <= i_tr_wr_data;
+  end
 
   // ---------------------------------------------------------------------------
   // Symbol store
@@ -403,15 +491,15 @@ module tdv_intake
       .i_wr_row       (wr_row_r),
       .i_wr_banks     (wr_banks_r),
       .i_wr_data      (wr_data),
-      .i_drain_rd_en  (i_drain_rd_en),
-      .i_drain_rd_addr(i_drain_rd_addr),
+      .i_drain_rd_en  (drain_rd_en_r),
+      .i_drain_rd_addr(drain_rd_addr_r),
       .o_drain_rd_data(o_drain_rd_data),
-      .i_tr_rd_en     (i_tr_rd_en),
-      .i_tr_rd_pair   (i_tr_rd_pair),
+      .i_tr_rd_en     (tr_rd_en_r),
+      .i_tr_rd_pair   (tr_rd_pair_r),
       .o_tr_rd_data   (o_tr_rd_data),
-      .i_tr_wr_en     (i_tr_wr_en),
-      .i_tr_wr_pair   (i_tr_wr_pair),
-      .i_tr_wr_data   (i_tr_wr_data)
+      .i_tr_wr_en     (tr_wr_en_r),
+      .i_tr_wr_pair   (tr_wr_pair_r),
+      .i_tr_wr_data   (tr_wr_data_r)
   );
 
   // ---------------------------------------------------------------------------
@@ -454,6 +542,10 @@ module tdv_intake
   a_zero_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (in_state_r == IN_ZERO) |-> (zero_word_r <= last_index_r[SAMPLE_IDX_W-1:LANE_W]));
+  a_no_beat_into_zero_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_fire |-> in_state_nxt != IN_ZERO);
+  a_beat_after_close_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && ends_symbol) |-> !tready_r);
   a_peak_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       peak_done |-> buf_state[fill_ptr] == BUF_FILL);

@@ -42,9 +42,14 @@ module tdv_intake_store
   // ---------------------------------------------------------------------------
   // Role decode
   // ---------------------------------------------------------------------------
+  // The TR and drain requests arrive one cycle after their clients issued
+  // them, so they are checked against the roles of that cycle. A client can
+  // then release its buffer on the edge of its last request.
   logic [NUM_BUFFERS-1:0] fill_role;
   logic [NUM_BUFFERS-1:0] tr_role;
   logic [NUM_BUFFERS-1:0] drain_role;
+  logic [NUM_BUFFERS-1:0] tr_role_r;
+  logic [NUM_BUFFERS-1:0] drain_role_r;
 
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role
     localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
@@ -55,6 +60,16 @@ module tdv_intake_store
     // before it takes the buffer with drain_start.
     assign drain_role[b] = (i_drain_ptr == BUF_ID) &&
         ((i_buf_state[b] == BUF_WAIT_OUT) || (i_buf_state[b] == BUF_DRAIN));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tr_role_r    <= '0;
+      drain_role_r <= '0;
+    end else begin
+      tr_role_r    <= tr_role;
+      drain_role_r <= drain_role;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -91,9 +106,9 @@ module tdv_intake_store
       localparam bit UPPER_HALF = (r % 2) == 1;
 
       assign fill_hit[K]  = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
-      assign tr_wr_hit[K] = i_tr_wr_en && tr_role[b] && (i_tr_wr_pair[0] == PAIR_ODD);
-      assign tr_rd_hit[K] = i_tr_rd_en && tr_role[b] && (i_tr_rd_pair[0] == PAIR_ODD);
-      assign drain_hit[K] = i_drain_rd_en && drain_role[b] && (drain_bank == BANK_ID);
+      assign tr_wr_hit[K] = i_tr_wr_en && tr_role_r[b] && (i_tr_wr_pair[0] == PAIR_ODD);
+      assign tr_rd_hit[K] = i_tr_rd_en && tr_role_r[b] && (i_tr_rd_pair[0] == PAIR_ODD);
+      assign drain_hit[K] = i_drain_rd_en && drain_role_r[b] && (drain_bank == BANK_ID);
       assign bank_en[K]   = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
       assign bank_wr[K]   = fill_hit[K] || tr_wr_hit[K];
 
@@ -188,8 +203,8 @@ module tdv_intake_store
 
   always_comb begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
-      tr_sel[2*b]   = i_tr_rd_en && tr_role[b] && !i_tr_rd_pair[0];
-      tr_sel[2*b+1] = i_tr_rd_en && tr_role[b] && i_tr_rd_pair[0];
+      tr_sel[2*b]   = i_tr_rd_en && tr_role_r[b] && !i_tr_rd_pair[0];
+      tr_sel[2*b+1] = i_tr_rd_en && tr_role_r[b] && i_tr_rd_pair[0];
     end
   end
 
@@ -220,6 +235,10 @@ module tdv_intake_store
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {fill_role[b], tr_role[b], drain_role[b]}
     ));
+    a_one_role_late :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {fill_role[b], tr_role_r[b], drain_role_r[b]}
+    ));
   end
 
   for (genvar k = 0; k < NUM_ROW_BANKS; k++) begin : g_bank_check
@@ -235,17 +254,14 @@ module tdv_intake_store
   a_fill_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_banks != '0);
   a_tr_rd_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_rd_en |-> i_buf_state[i_reduce_ptr] == BUF_TR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_rd_en |-> $onehot(tr_role_r));
   a_tr_wr_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_wr_en |-> i_buf_state[i_reduce_ptr] == BUF_TR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_wr_en |-> $onehot(tr_role_r));
   a_tr_rd_wr_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_tr_rd_en && i_tr_wr_en) |-> (i_tr_rd_pair[0] != i_tr_wr_pair[0]));
   a_drain_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain_rd_en |-> drain_role[i_drain_ptr]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_rd_en |-> $onehot(drain_role_r));
   a_drain_sel_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_valid_s2_r |-> $onehot(
       drain_sel_s2_r

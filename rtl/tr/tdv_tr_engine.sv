@@ -55,7 +55,8 @@ module tdv_tr_engine
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int CORRECTION_W = SUM_W - KERNEL_FRAC;
   localparam int DIFF_W = CORRECTION_W + 1;
-  localparam int RMW_DELAY = 5;  // read to write of one pair, odd
+  localparam int RMW_DELAY = 7;  // read to write of one pair, odd
+  localparam int KERNEL_RD_LATENCY = 2;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (KERNEL_FRAC - 1);
   localparam logic signed [DIFF_W-1:0] SAMPLE_MAX = DIFF_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] SAMPLE_MIN = -DIFF_W'(1 << (SAMPLE_W - 1));
@@ -84,12 +85,10 @@ module tdv_tr_engine
   logic [KERNEL_BASE_W-1:0] base_r;
   logic                     sweep_first_r;
   logic                     sweep_last;
-  logic                     sweep_nxt;
 
   assign pass_mask  = GROUP_W'(fft_points(i_size) >> LANE_SEL_W) - 1'b1;
   assign peak_group = GROUP_W'(i_peak_index >> LANE_SEL_W);
   assign sweep_last = pair_r == last_pair_r;
-  assign sweep_nxt  = i_rst_n && (i_pass_start || (sweep_r && !sweep_last));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,7 +147,30 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Kernel store
   // ---------------------------------------------------------------------------
-  csample_t kernel[LANES];
+  // Kernel reads trail the buffer reads by one cycle, because the buffer read
+  // takes one cycle more, so the kernel and the samples of a pair arrive
+  // together.
+  csample_t               kernel              [LANES];
+  logic                   kernel_sweep_r;
+  logic     [GROUP_W-1:0] kernel_group_low_r;
+  logic     [GROUP_W-1:0] kernel_group_high_r;
+
+  if (STORE_RD_LATENCY != KERNEL_RD_LATENCY + 1) begin : g_latency_check
+    $error("tdv_tr_engine expects the buffer read to take one cycle more than the kernel read");
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kernel_sweep_r <= 1'b0;
+    end else begin
+      kernel_sweep_r <= sweep_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kernel_group_low_r  <= group_low_r;
+    kernel_group_high_r <= group_high_r;
+  end
 
   tdv_tr_kernel_store u_kernel_store (
       .i_clk             (i_clk),
@@ -162,11 +184,11 @@ module tdv_tr_engine
       .i_kern_rd_addr    (i_kern_rd_addr),
       .o_kern_rd_valid   (o_kern_rd_valid),
       .o_kern_rd_data    (o_kern_rd_data),
-      .i_rd_next         (sweep_nxt),
-      .i_rd_en           (sweep_r),
+      .i_rd_next         (sweep_r),
+      .i_rd_en           (kernel_sweep_r),
       .i_rd_base         (base_r),
-      .i_rd_group_low    (group_low_r),
-      .i_rd_group_high   (group_high_r),
+      .i_rd_group_low    (kernel_group_low_r),
+      .i_rd_group_high   (kernel_group_high_r),
       .i_rd_shift        (shift_r),
       .o_rd_kernel       (kernel)
   );
@@ -174,11 +196,11 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
-  logic [    RMW_DELAY:1] stage_valid_r;
-  logic [    RMW_DELAY:1] stage_first_r;
-  logic [    RMW_DELAY:1] stage_last_r;
-  logic [PAIR_ADDR_W-1:0] stage_pair_r  [1:RMW_DELAY];
-  logic [            2:1] fetch_stage_r;
+  logic [       RMW_DELAY:1] stage_valid_r;
+  logic [       RMW_DELAY:1] stage_first_r;
+  logic [       RMW_DELAY:1] stage_last_r;
+  logic [   PAIR_ADDR_W-1:0] stage_pair_r  [1:RMW_DELAY];
+  logic [STORE_RD_LATENCY:1] fetch_stage_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,7 +212,7 @@ module tdv_tr_engine
       stage_valid_r <= {stage_valid_r[RMW_DELAY-1:1], sweep_r};
       stage_first_r <= {stage_first_r[RMW_DELAY-1:1], sweep_r && sweep_first_r};
       stage_last_r  <= {stage_last_r[RMW_DELAY-1:1], sweep_r && sweep_last};
-      fetch_stage_r <= {fetch_stage_r[1], fetch_r};
+      fetch_stage_r <= {fetch_stage_r[STORE_RD_LATENCY-1:1], fetch_r};
     end
   end
 
@@ -211,12 +233,12 @@ module tdv_tr_engine
     if (!i_rst_n) begin
       fetch_valid_r <= 1'b0;
     end else begin
-      fetch_valid_r <= fetch_stage_r[2];
+      fetch_valid_r <= fetch_stage_r[STORE_RD_LATENCY];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_stage_r[2]) begin
+    if (fetch_stage_r[STORE_RD_LATENCY]) begin
       fetch_sample_r <= i_tr_rd_data[CSAMPLE_W*fetch_lane_r+:CSAMPLE_W];
     end
   end
@@ -303,16 +325,20 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Write back in lane order
   // ---------------------------------------------------------------------------
-  csample_t written_r[LANES];
+  // The results wait one more cycle so that RMW_DELAY stays odd and a pair is
+  // never written in the row banks that the sweep reads.
+  csample_t written_r   [LANES];
+  csample_t write_data_r[LANES];
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < LANES; b++) begin
-      written_r[b] <= slot_result[scatter_sel_r[b]];
+      written_r[b]    <= slot_result[scatter_sel_r[b]];
+      write_data_r[b] <= written_r[b];
     end
   end
 
   for (genvar b = 0; b < LANES; b++) begin : g_write
-    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = written_r[b];
+    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = write_data_r[b];
   end
 
   assign o_tr_wr_en   = stage_valid_r[RMW_DELAY];
@@ -328,14 +354,14 @@ module tdv_tr_engine
       .i_first (stage_first_r[RMW_DELAY]),
       .i_last  (stage_last_r[RMW_DELAY]),
       .i_pair  (stage_pair_r[RMW_DELAY]),
-      .i_sample(written_r),
+      .i_sample(write_data_r),
       .o_valid (o_peak_valid),
       .o_power (o_peak_power),
       .o_index (o_peak_index),
       .o_sample(o_peak_sample)
   );
 
-  assign o_busy = sweep_r || (|stage_valid_r) || fetch_r || (|fetch_stage_r);
+  assign o_busy = sweep_r || kernel_sweep_r || (|stage_valid_r) || fetch_r || (|fetch_stage_r);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -357,7 +383,7 @@ module tdv_tr_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fetch_r && sweep_r));
   a_step_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid_r[2] && !stage_first_r[2] |-> $stable(
+      stage_valid_r[STORE_RD_LATENCY] && !stage_first_r[STORE_RD_LATENCY] |-> $stable(
       i_step_i
   ) && $stable(
       i_step_q

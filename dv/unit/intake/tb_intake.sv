@@ -341,8 +341,8 @@ module tb_intake;
   int                        drain_words;
   int                        drain_wait;
   bit                        drain_started;
-  bit                        pipe_valid           [2];
-  int                        pipe_word            [2];
+  bit                        pipe_valid           [STORE_RD_LATENCY];
+  int                        pipe_word            [STORE_RD_LATENCY];
   logic         [WORD_W-1:0] last_word;
 
   function automatic logic [WORD_W-1:0] expected_word(input exp_symbol sym, input int word);
@@ -400,27 +400,28 @@ module tb_intake;
       drain_start   = 1'b0;
       drain_done    = 1'b0;
       drain_rd_en   = 1'b0;
-      pipe_valid[0] = 1'b0;
-      pipe_valid[1] = 1'b0;
+      foreach (pipe_valid[k]) pipe_valid[k] = 1'b0;
     end else begin
-      // Word requested two cycles ago
-      if (pipe_valid[1]) begin
+      // Word requested STORE_RD_LATENCY cycles ago
+      if (pipe_valid[STORE_RD_LATENCY-1]) begin
         logic [WORD_W-1:0] want;
-        want = expected_word(drain_sym, pipe_word[1]);
+        want = expected_word(drain_sym, pipe_word[STORE_RD_LATENCY-1]);
         words_checked++;
         if (drain_rd_data !== want) begin
           fail($sformatf(
                "symbol %0d word %0d: got %h expected %h",
                symbols_checked,
-               pipe_word[1],
+               pipe_word[STORE_RD_LATENCY-1],
                drain_rd_data,
                want
                ));
         end
         last_word = drain_rd_data;
       end
-      pipe_valid[1] = pipe_valid[0];
-      pipe_word[1]  = pipe_word[0];
+      for (int k = STORE_RD_LATENCY - 1; k > 0; k--) begin
+        pipe_valid[k] = pipe_valid[k-1];
+        pipe_word[k]  = pipe_word[k-1];
+      end
       pipe_valid[0] = 1'b0;
       drain_start   = 1'b0;
       drain_done    = 1'b0;
@@ -466,7 +467,7 @@ module tb_intake;
           end
         end
         D_RETURN: begin
-          if (!pipe_valid[1]) begin
+          if (!pipe_valid.or()) begin
             drain_wait  = 3;
             drain_phase = D_HOLD;
             symbols_checked++;
@@ -527,8 +528,8 @@ module tb_intake;
         if (!slot_busy[tr_slot]) begin
           fail($sformatf("slot %0d not busy during TR", tr_slot));
         end
-        if (tr_step >= 2 && tr_step - 2 < tr_pairs) begin
-          tr_data[tr_step-2] = tr_rd_data;
+        if (tr_step >= STORE_RD_LATENCY && tr_step - STORE_RD_LATENCY < tr_pairs) begin
+          tr_data[tr_step-STORE_RD_LATENCY] = tr_rd_data;
         end
         if (tr_step < tr_pairs) begin
           tr_rd_en   = 1'b1;

@@ -10,7 +10,7 @@ module tb_tr;
   localparam int PAIRS = MAX_FFT / LANES;
   localparam int MAX_CASES = 256;
   localparam int STEP_W = 18;
-  localparam int L_LIMIT = 48;
+  localparam int L_LIMIT = 52;
   localparam int READY_LEAD = 8;
   localparam int FIRST_OVERHEAD = 100;
   localparam longint TIMEOUT_CYCLES = 2_000_000;
@@ -225,24 +225,24 @@ module tb_tr;
   // Symbol store model with its TR port
   // ---------------------------------------------------------------------------
   logic [2*WORD_W-1:0] store       [NUM_BUFFERS][PAIRS];
-  logic                rd_valid_s1;
-  logic                rd_valid_s2;
-  logic [2*WORD_W-1:0] rd_data_s1;
-  logic [2*WORD_W-1:0] rd_data_s2;
+  logic                rd_valid_s   [1:STORE_RD_LATENCY];
+  logic [2*WORD_W-1:0] rd_data_s    [1:STORE_RD_LATENCY];
   logic [2*WORD_W-1:0] rd_noise;
 
   always_ff @(posedge clk) begin
-    rd_valid_s1 <= rst_n && tr_rd_en;
-    rd_valid_s2 <= rst_n && rd_valid_s1;
-    rd_data_s1  <= store[reduce_ptr][tr_rd_pair];
-    rd_data_s2  <= rd_data_s1;
+    rd_valid_s[1] <= rst_n && tr_rd_en;
+    rd_data_s[1]  <= store[reduce_ptr][tr_rd_pair];
+    for (int k = 2; k <= STORE_RD_LATENCY; k++) begin
+      rd_valid_s[k] <= rst_n && rd_valid_s[k-1];
+      rd_data_s[k]  <= rd_data_s[k-1];
+    end
     for (int w = 0; w < 2 * WORD_W / 32; w++) begin
       rd_noise[32*w+:32] <= $urandom;
     end
   end
 
-  // Read data is valid only in the second cycle after the request.
-  assign tr_rd_data = rd_valid_s2 ? rd_data_s2 : rd_noise;
+  // Read data is valid only STORE_RD_LATENCY cycles after the request.
+  assign tr_rd_data = rd_valid_s[STORE_RD_LATENCY] ? rd_data_s[STORE_RD_LATENCY] : rd_noise;
 
   // ---------------------------------------------------------------------------
   // Case sequencing, buffer states and checks

@@ -38,6 +38,10 @@ range bound or cast width is altered. Lines inside assertion-only code are not
 drawn. Three of the new rows are control and one is datapath, which brings the
 table to 15 of each. `MUTANT_IDS="M31 M32"` limits a run to the rows named.
 
+Row M34 left the table because its line is gone. The intake now registers
+every accepted beat, so the handshake is `port_fire` and `fire` marks the beat
+held in the input register.
+
 Rows M35 to M40 cover the TR pass engine and step control. They were added
 with `dv/mutants/draw_mutants.py --add 6 --units tr`, where `--units` limits
 a draw to the units named. Three of them are control and three are datapath,
@@ -89,7 +93,6 @@ The mutants are listed in the following table.
 | M31 | intake | rtl/intake/tdv_intake.sv:274 | control | stuck bit | `tready_r     <= 1'b0;` | `tready_r     <= 1'b1;` | dv/unit/intake/run.sh | killed by the ready check after reset |
 | M32 | guard | rtl/guard/tdv_guard.sv:329 | control | swap & and \| | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) & SLOT_MASK;` | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) \| SLOT_MASK;` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M33 | interp | rtl/interp/tdv_limiter.sv:171 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh | killed by assertion `a_window_covers_centre` |
-| M34 | intake | rtl/intake/tdv_intake.sv:151 | datapath | swap && and \|\| | `assign fire = i_in_tvalid && tready_r;` | `assign fire = i_in_tvalid \|\| tready_r;` | dv/unit/intake/run.sh | killed by the descriptor check |
 | M35 | tr | rtl/tr/tdv_tr_step.sv:360 | control | swap && and \|\| | `if ((state_r == ST_SWEEP) && i_peak_valid) begin` | `if ((state_r == ST_SWEEP) \|\| i_peak_valid) begin` | dv/unit/tr/run.sh | killed by the pass count check |
 | M36 | tr | rtl/tr/tdv_tr_engine.sv:84 | control | swap == and != | `assign sweep_last = pair_r == last_pair_r;` | `assign sweep_last = pair_r != last_pair_r;` | dv/unit/tr/run.sh | killed by assertion `a_pass_spacing` |
 | M37 | tr | rtl/tr/tdv_tr_engine.sv:211 | control | stuck bit | `assign o_fetch_valid  = fetch_valid_r;` | `assign o_fetch_valid  = (fetch_valid_r) \| 1'b1;` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
