@@ -267,23 +267,24 @@ zero-fill cycles. A discarded symbol never reaches the DAC.
 
 A sample transfers on every rising edge at which ``o_dac_tvalid`` and
 ``i_dac_tready`` are both high. ``o_dac_tvalid`` is low in reset and in the
-first cycle after it, and high in every later cycle, so the DAC sees a
-continuous stream. It never depends combinationally on ``i_dac_tready``.
-``o_dac_tdata`` and ``o_dac_tuser`` are stable while ``i_dac_tready`` is low.
+cycle that follows the first rising edge with ``i_rst_n`` high, and high in
+every later cycle, so the DAC sees a continuous stream. It never depends
+combinationally on ``i_dac_tready``. ``o_dac_tdata`` and ``o_dac_tuser`` are
+stable while ``i_dac_tready`` is low.
 
 The transmit path from guard insertion to the DAC ends in an output buffer of
 two samples. The path advances only in enabled cycles, and every enabled cycle
-writes one sample into the buffer. A cycle is enabled when the buffer held
-fewer than two samples after the preceding rising edge, except the first cycle
-after reset, which is never enabled. With b(c) the samples in the buffer in
-cycle c, e(c) one in an enabled cycle and x(c) one in a cycle with a transfer,
-b(c + 1) = b(c) + e(c) - x(c), starting from b = 0 in the first cycle after
-reset. While ``i_dac_tready`` is high the stream carries one sample per cycle,
-and each sample is on ``o_dac_tdata`` in the cycle after the one that wrote
-it. A low ``i_dac_tready`` stops the path one cycle later with every sample
-held, and no sample is lost or repeated. Sample k of the stream after reset,
-counted from 0, is the sample written in the enabled cycle whose time base
-(section 10.1) is k.
+writes one sample into the buffer. A cycle is enabled when the rising edge
+before it sampled ``i_rst_n`` high and left fewer than two samples in the
+buffer. With b(c) the samples in the buffer in cycle c, e(c) one in an enabled
+cycle and x(c) one in a cycle with a transfer, b(c + 1) = b(c) + e(c) - x(c),
+and b is zero in reset. The first enabled cycle is the one that follows the
+first rising edge with ``i_rst_n`` high. While ``i_dac_tready`` is high the
+stream carries one sample per cycle, and each sample is on ``o_dac_tdata`` in
+the cycle after the one that wrote it. A low ``i_dac_tready`` stops the path
+one cycle later with every sample held, and no sample is lost or repeated.
+Sample k of the stream after reset, counted from 0, is the sample written in
+the enabled cycle whose time base (section 10.1) is k.
 
 Before the first symbol after reset, and between symbols, the DAC stream
 carries the filtered response of zero input samples. After reset every filter
@@ -1189,9 +1190,10 @@ computed entirely with the bank and mode that its input sample carried, so
 samples already inside the datapath finish with the previous bank. When the
 marker sample leaves the DPD datapath for the DAC output buffer, so every
 sample of the previous bank has been computed, ``TRANSITION`` clears,
-``SWITCH_DONE`` is set and ``CNT_SWITCH`` increments. This is at most two
-cycles before the marker sample is first presented on ``o_dac_tdata``. A request that sees no marker within
-``SWITCH_TIMEOUT`` clock cycles is withdrawn and sets ``SWITCH_TIMEOUT``.
+``SWITCH_DONE`` is set and ``CNT_SWITCH`` increments. This happens no later
+than the cycle in which the marker sample is first presented on
+``o_dac_tdata``. A request that sees no marker within ``SWITCH_TIMEOUT`` clock
+cycles is withdrawn and sets ``SWITCH_TIMEOUT``.
 
 Two cases are left open by one or two cycles, and a test must accept either
 outcome. A request whose write completes within two cycles of a marker entering

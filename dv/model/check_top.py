@@ -102,7 +102,8 @@ def time_base(run_cycle, dac_cycles, cycles):
     reset in which the DAC output buffer holds fewer than two samples, and a
     sample leaves the buffer with each DAC transfer. With x(c) the transfers
     before cycle c this gives t(c + 1) = min(t(c) + 1, x(c) + 2) from
-    t = 0 in the cycle after run_cycle, the first cycle after reset.
+    t = 0 in the cycle after run_cycle, which ends with the first rising
+    edge after a reset that samples it high.
     Only the cycles just before a transfer can set the minimum, so it is
     taken over the transfers instead of over every cycle.
     """

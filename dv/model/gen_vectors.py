@@ -158,7 +158,8 @@ Run folder, written by the testbench
 ``events.txt``
     ``inlast <cycle> <transfers>`` per accepted closing beat,
     ``marker <cycle> <transfers>`` per DAC marker transfer,
-    ``dac_run <cycle>`` in the first cycle after every reset,
+    ``dac_run <cycle>`` for the cycle that ends with the first rising edge
+    with ``i_rst_n`` high after every reset,
     ``apb <cycle> R|W addr_hex data_hex8 pslverr`` per completed transfer
     (data is the read data for reads), ``reset <cycle>`` at each reset,
     ``op <cycle> <index> begin|end`` around every reactive operation (the

@@ -90,7 +90,8 @@ module tdv_tb_dac_sink
     );
   end
 
-  // First cycle after each reset, from which the checker counts enabled cycles
+  // Cycle whose edge first samples reset released, from which the checker
+  // counts enabled cycles
   always @(posedge i_clk) begin
     if (i_rst_n && rst_sampled_r === 1'b0) log_event($sformatf("dac_run %0d", tdv_tb_top.cycle));
   end
