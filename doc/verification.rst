@@ -115,6 +115,12 @@ the model.
      - every guard code
    * - ``dac_backpressure``
      - random DAC back-pressure in mid-symbol
+   * - ``dac_ready_drops``, ``dac_long_stalls``
+     - DAC ready low on single random cycles across a size change, and for
+       runs of 1 to 3,000 cycles, through the two-entry output buffer
+   * - ``dac_ready_reset``, ``dac_ready_reset_first``
+     - DAC ready low through a mid-traffic reset and in the first cycles
+       after it, with random or constant ready otherwise
    * - ``input_gaps``
      - random gaps on the input stream
    * - ``realtime_underflow``
