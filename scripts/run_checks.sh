@@ -68,7 +68,7 @@ for step in "$@"; do
       run_suite top dv/tests/run_top.sh
       run_suite loop dv/tests/run_loop.sh
       run_suite tr_review env TR_REVIEW_RUNS=build/tb_top/runs dv/tests/run_tr_review.sh
-      run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common tr adapt align regress solver
+      run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common tr adapt align regress solver top
       ;;
     coverage)
       run_suite coverage dv/coverage/run_coverage.sh

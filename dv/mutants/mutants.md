@@ -148,6 +148,10 @@ The mutants are listed in the following table.
 | M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
 | M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
+| M59 | regress | rtl/regress/tdv_regress_columns.sv:147 | datapath | swap + and - | `assign weight_lo = WEIGHT_ONE - i_sample.frac;` | `assign weight_lo = WEIGHT_ONE + i_sample.frac;` | dv/unit/regress/run.sh |  |
+| M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh |  |
+| M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
+| M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
 
 ## Rows per unit
 
