@@ -148,10 +148,10 @@ The mutants are listed in the following table.
 | M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
 | M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
-| M59 | regress | rtl/regress/tdv_regress_columns.sv:147 | datapath | swap + and - | `assign weight_lo = WEIGHT_ONE - i_sample.frac;` | `assign weight_lo = WEIGHT_ONE + i_sample.frac;` | dv/unit/regress/run.sh |  |
-| M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh |  |
-| M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
-| M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
+| M59 | regress | rtl/regress/tdv_regress_columns.sv:147 | datapath | swap + and - | `assign weight_lo = WEIGHT_ONE - i_sample.frac;` | `assign weight_lo = WEIGHT_ONE + i_sample.frac;` | dv/unit/regress/run.sh | killed by `knots_64` (error 49,091 times the bound) |
+| M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
+| M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
+| M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
 
 ## Rows per unit
 
@@ -161,7 +161,7 @@ needs three killed rows.
 
 | Unit | Rows | Killed | Waived |
 | --- | --- | --- | --- |
-| intake | 5 | 5 | 0 |
+| intake | 4 | 4 | 0 |
 | TR pass engine and kernel store | 5 | 5 | 0 |
 | TR step control | 4 | 4 | 0 |
 | guard | 7 | 6 | 1 |
@@ -172,22 +172,17 @@ needs three killed rows.
 | align | 3 | 3 | 0 |
 | regress | 3 | 3 | 0 |
 | solver | 3 | 3 | 0 |
-| adapt | 2 | 2 | 0 |
-| top | 0 | 0 | 0 |
+| adapt | 3 | 3 | 0 |
+| top | 2 | 2 | 0 |
 
-The sequencer lacks one row and the top level three. Each is drawn with one
-command once its RTL is settled, committed, and then run:
+Rows M59 to M62 were drawn with `--add 1 --units regress`, `--add 1 --units
+adapt` and `--add 3 --units top`, the last of which found two lines. The
+top-level rows run against `dv/tests/run_top_mutant.sh`, six short top-level
+cases, because the whole top-level suite on each mutant would not fit the CI
+time budget. The top level needs one more row.
 
-```
-dv/mutants/draw_mutants.py --add 1 --units adapt
-dv/mutants/draw_mutants.py --add 3 --units top
-```
-
-The top-level rows run against `dv/tests/run_top.sh`, and `top` then joins
-the units of the mutants step in `scripts/run_checks.sh`. After any change to
-a unit's RTL, its rows are run again (for example `make mutants UNITS="intake
-align regress solver adapt"`). A row whose line is gone leaves the table, and
-the unit gets one new row for each with `--add N --units UNIT`. New rows in
-`tdv_dpd_gain.sv` or in the adaptation register block are left out with
-`--exclude` while those files change (for example `--units dpd --exclude
-rtl/dpd/tdv_dpd_gain.sv`).
+After any change to a unit's RTL, its rows are run again (for example `make
+mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
+leaves the table, and the unit gets one new row for each with `--add N
+--units UNIT`. New rows in a file that is still changing are left out with
+`--exclude` (for example `--units dpd --exclude rtl/dpd/tdv_dpd_gain.sv`).
