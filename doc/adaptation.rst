@@ -558,12 +558,11 @@ cycle the unit is idle with ``o_busy`` low, and it issues no ``o_done``,
 next done. An abort while idle does nothing. An abort in the same cycle as a
 start wins, and the start is ignored.
 
-A replay pass that is in flight at the abort keeps ``o_replay_ready`` high
-until its last triple, so the replay source is never left holding a stream,
-and those triples are discarded. A start in the first cycle after
-``o_busy`` falls is taken. The first replay request of the new problem then
-waits until the aborted stream has ended and the samples already taken have
-left the pipeline, which is 68 cycles after the abort.
+The replay source is aborted by the same pulse and sends no further triple,
+so ``o_replay_ready`` falls with the abort and a replay pass in flight ends
+there. A start in the first cycle after ``o_busy`` falls is taken. The first
+replay request of the new problem then waits until the samples already taken
+have left the pipeline, which is 68 cycles after the abort.
 
 4 Solver
 ========

@@ -203,16 +203,17 @@ module tdv_regress
   // ---------------------------------------------------------------------------
   // Stream in flight and flush after an abort
   // ---------------------------------------------------------------------------
-  // An aborted pass keeps ready high until its stream has ended, so the replay
-  // source is never left holding a triple. The samples already taken are
-  // kept out of the scan and the accumulators until they have left the
-  // pipeline.
+  // The replay source takes the same abort pulse and sends nothing more, so
+  // an abort also ends the stream. The samples already taken are kept out of
+  // the scan and the accumulators until they have left the pipeline.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stream_r <= 1'b0;
       flush_r  <= '0;
     end else begin
-      if (o_replay_start) begin
+      if (abort_now) begin
+        stream_r <= 1'b0;
+      end else if (o_replay_start) begin
         stream_r <= 1'b1;
       end else if (accept && i_replay.last) begin
         stream_r <= 1'b0;

@@ -194,6 +194,10 @@ module tb_tdv_regress;
           pass_active = 1'b0;
         end
       end
+      // The replay source takes the abort too
+      if (abort) begin
+        pass_active = 1'b0;
+      end
       if (replay_start) begin
         if (pass_active) fail("new replay pass requested before the last triple");
         pass_active = 1'b1;
