@@ -522,9 +522,18 @@ input activity of the timer.
      - 0.324
      - 10,561
      - 6.24
+   * - ``tdv_regs``
+     - 0.330
+     - 0.193
+     - 0
+     - 0.328
+     - 10,696
+     - 5.31
 
-Setup and hold TNS are zero at both corners, and the core of
-``tdv_guard`` (0.278 mm2) is 48.4 % utilized.
+Setup and hold TNS are zero at both corners. The core of ``tdv_guard``
+(0.278 mm2) is 48.4 % utilized and that of ``tdv_regs`` (0.282 mm2) 49.0 %.
+The register file was routed from its RTL before the adaptation timeout
+status bit and the wider ``GAIN`` field were added.
 
 The routed netlist of ``tdv_guard`` is checked by ``make gate`` in two runs.
 The unit testbench runs on the netlist in Verilator from random register

@@ -517,25 +517,26 @@ minimizes the error of the same capture.
      - Standard deviation
      - Range
    * - E/P as reported
-     - -46.00 dB
-     - 2.01 dB
-     - 6.85 dB
+     - -51.53 dB
+     - 4.37 dB
+     - 11.57 dB
    * - E/P at the best delay
-     - -49.85 dB
-     - 3.28 dB
-     - 11.05 dB
+     - -51.54 dB
+     - 4.37 dB
+     - 11.58 dB
    * - Delay offset
-     - -0.0365
-     - 0.0151
-     - 0.0532
+     - -0.0001
+     - 0.0000
+     - 0.0000
 
-These figures were measured with the fractional-delay estimate of section
-2.3 of the adaptation specification as it stands. The estimate is biased by
-about 0.04 of a sample, which costs 3.9 dB on average, and the E/P at the
-best delay still varies by 11 dB from capture to capture. A rollback
-margin above three times the standard deviation of the reported E/P is
-6.0 dB, or ``NMSE_MARGIN`` of 0x1800C, against the default of 0x800
-(0.26 dB).
+With the fractional delay placed on the capture's own error (section 2.3 of
+the adaptation specification) the delay offset is within 0.0001 of a sample
+on every capture, where the parabolic estimate alone was 0.0365 off on
+average. The E/P at the best delay still varies by 11.6 dB from capture to
+capture, so the spread comes from the content of each capture and not from
+the alignment. A rollback margin above three times the standard deviation of
+the reported E/P would be 13.1 dB, which is beyond the range of
+``NMSE_MARGIN`` (at most 4.77 dB), so the default stays 0x800 (0.26 dB).
 
 ``loop_margin`` was run at two margins, written by ``gen_loop_cases.py``. The
 E/P rise of each step, measured on the stored E and P of the two captures, is
@@ -700,7 +701,7 @@ observation noise sets E, so the noise is raised by half the margin after the
 first round and by twice the margin after the second. A bank equal to the
 bank in use word for word would hide its switch from ``check_top.py``, which
 finds sequencer switches in the DAC stream. The bank of the second round must be kept and
-the final check must roll back. ``gen_margin_case.py`` in the case folder
+the final check must roll back. ``gen_loop_cases.py margin`` in the case folder
 writes the case for the reset value of ``NMSE_MARGIN`` in the register header
 or for a value given.
 

@@ -45,6 +45,8 @@ The features below are built and tested at the top level.
 | Regression accumulator for the knot, output-filter and input-filter problems in block floating point | built |
 | Complex Cholesky solver with Tikhonov term and pivot check, up to 32 unknowns | built |
 | Adaptation sequencer with damping, per-bank E/P check, rollback and final check | built |
+| STOP and mode change within 32 cycles, abort of capture, regression and solve, sequencer watchdog | built |
+| DAC output buffer with a registered transmit enable, one sample per clock under random ready | built |
 
 ## Documents
 
@@ -62,7 +64,8 @@ The test command is `make ci`, which runs lint, elaboration, every test,
 coverage and the formal proofs and closes with a line `N passed, N failed`.
 CI calls it through `.ci/run`, which installs NumPy and SciPy first. The
 machine must provide Verilator, slang, Yosys with `read_slang`, SymbiYosys,
-Verible and the IHP SG13G2 kit under `PDK_ROOT`.
+Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
+`FLOW_HOME` for the synthesis and layout targets.
 
 | Target | What it runs |
 | --- | --- |
@@ -70,19 +73,25 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`.
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
 | `make test` | model self-tests, filter checks, unit tests, DPD testbench, top-level tests, the short closed-loop cases and mutants |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points |
-| `make formal` | SymbiYosys proofs of buffer rotation, bank locks and the sequencer's ownership, settling and progress rules, and the same properties as SVA |
+| `make formal` | SymbiYosys proofs of buffer rotation, bank locks and the sequencer's ownership, settling, progress and exit rules, and the same properties as SVA |
 | `make mutants` | the mutant table, each row against its unit test |
 | `make dpd-figures` | DPD bit-exactness and NMSE against the floating-point model |
 | `make solver-figures` | solver relative error against SciPy and cycle count |
-| `make adapt-figures` | the eight-round closed-loop case and its three figures |
-| `make synth DESIGN=tdv_dpd` | OpenROAD flow synthesis of one module and its slow-corner timing before placement |
+| `make adapt-figures` | the eight-round closed-loop case and its three figures by the windowed procedure of the verification plan |
+| `make mapping` | cells and slack of three arithmetic test designs under each operator mapping |
+| `make synth DESIGN=tdv_dpd` | OpenROAD flow synthesis of one module and its slow-corner timing before placement; `DESIGN=tdv_top` maps unit by unit and times the netlists together |
+| `make area` | cells and area of every unit and the whole block from their synthesis reports |
 | `make place DESIGN=tdv_guard` | OpenROAD flow to global placement and `repair_design` of one module, then its setup slack with estimated parasitics |
+| `make pnr DESIGN=tdv_guard` | OpenROAD flow from synthesis to the routed, extracted layout of one module at the slow and fast corners |
+| `make pnr-report` | stage, setup and hold slack, DRC count, area, cells and power of every layout in the build folder |
+| `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus |
 
 The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
-`loop_limiter_r2` and `loop_rollback_32k`, together about 62 million cycles)
-are left out of `make test` to keep CI inside its time budget. They run with
-`LOOP_LONG=1 dv/tests/run_loop.sh` and, for the requirement's case, with
-`make adapt-figures`.
+`loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`, `loop_scatter` and
+`loop_margin`) are left out of `make test` to keep CI inside its time budget.
+They run with `LOOP_LONG=1 dv/tests/run_loop.sh` and, for the requirement's
+case, with `make adapt-figures`. Layout (`make pnr`), the gate-level run and
+synthesis are not part of CI either.
 
 ## Measured results
 
@@ -92,50 +101,67 @@ The figures below were measured by the make target named with each.
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
-| Whole DAC stream bit-exact to the model, top-level cases including adaptive mode | `make test` | 47 of 47 | bit-exact |
+| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 52 of 52 | bit-exact |
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.6 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 0.0002 dB | within 0.1 dB |
-| TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,378 cycles | 4,128 (half the symbol period) |
-| Closed-loop NMSE after eight rounds, noise -55 dB (`loop_8rounds`, RTL at commit 7dcb477) | `make adapt-figures` | -55.0 dB | -40 dB or lower |
-| Same figure against the floating-point ALS on the same captures | `make adapt-figures` | 2.6 dB apart (float -52.4 dB) | within 1.5 dB |
-| Adjacent-channel power against bypass, same case | `make adapt-figures` | 24.4 dB lower | at least 20 dB lower |
+| TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,442 cycles | 4,128 (half the symbol period) |
+| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -49.49 dB | -40 dB or lower |
+| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.01 dB apart | within 1.5 dB |
+| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 0.82 dB lower | at least 20 dB lower |
+| Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
+| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples | 0.003 samples |
+| Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
-| Solver cycles for 32 unknowns | `make solver-figures` | 16,695 | 50,000 or fewer |
-| Alignment z error against the double-precision reference (unit test) | `make test` | -76 dB | -60 dB or lower |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.0% (4,713 of 4,761) | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 96.5% (1,595 of 1,653) | 90% |
-| Test-plan cover points hit | `make coverage` | 53 of 54 | all |
-| Mutants killed or proved equivalent (47 rows, two waived) | `make mutants` | 47 of 47 | all, at most two waived |
+| Solver cycles for 32 unknowns | `make solver-figures` | 30,552 | 50,000 or fewer |
+| Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.264 of the bound | 1 |
+| Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` with `REGRESS_GAP=0` | 3,277,620 | 4,000,000 or fewer |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.0% (4,713 of 4,761), on the RTL before this release's unit changes | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 96.5% (1,595 of 1,653), same RTL | 90% |
+| Test-plan cover points hit | `make coverage` | 53 of 54, same RTL | all |
+| Mutants killed or proved equivalent | `make mutants` | 54 rows, 52 killed, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
-The closed-loop figures come from the sequencer's final check capture of
-`loop_8rounds`. The floating-point comparison repeats every round on the
-captures the RTL took. Evaluated through the Python copy of the testbench
-amplifier on the same samples, the RTL's final bank and the floating-point
-bank agree within 0.05 dB (-52.39 and -52.37 dB), so the 2.6 dB lies in the
-error measured on one capture rather than in the coefficients.
+The closed-loop figures are measured by one procedure, given in the
+verification plan, on the amplifier output before the observation noise over
+four disjoint 16K windows after the last round. The floating-point bank is
+measured on the same windows through the fixed-point DPD model and the
+amplifier copy. The closed-loop figures of `loop_8rounds` and
+`loop_a3_cubic` were measured on the RTL before the fine-delay refinement and
+the smaller regression accumulator, and have not been measured again.
 
-Setup slack at 13.672 ns is listed below for each unit, on the synthesized
-netlist (the timing of `make synth`) and after global placement and
-`repair_design` (`make place`). A unit is judged on the placed figure,
-because the synthesized netlist has no buffers. Where no placement finished,
-the figure after OpenROAD `repair_design` on the synthesized netlist, without
-wire parasitics, is given instead and marked as such.
+Synthesis uses Booth-encoded multipliers, carry-save adder trees and the ABC
+area script (`make mapping`, architecture specification section 10). Cells
+and setup slack at 13.672 ns are listed below for each unit after global
+placement and `repair_design` (`make place`) or after routing (`make pnr`).
+Figures marked "default mapping" were taken before the mapping was chosen.
+Where a unit was placed in parts from the same configuration and constraints,
+the parts are named.
 
-| Unit | Cells | Unplaced | Placed | Worst placed path |
-| --- | --- | --- | --- | --- |
-| `tdv_guard` | 8,112 | +1.157 ns | +0.145 ns | `i_drain_ptr` to the TR deadline register |
-| `tdv_tr_step` | 15,586 | +3.062 ns | +1.044 ns | `i_timestamp` to the statistics register |
-| `tdv_interp` | 63,677 | +2.756 ns | +2.286 ns | `i_enable` to the limiter tag register |
-| `tdv_regs` | 6,057 | +2.735 ns | +1.353 ns | `i_apb_paddr` to `o_kern_wr_en` |
-| `tdv_dpd_gain` (knot fetch) | 44,510 | -0.280 ns | +0.792 ns | `i_scale` to the knot position register |
-| `tdv_adapt` | 52,678 | -38.967 ns | +0.591 ns | coefficient update stage |
-| `tdv_intake` | 75,407 | +5.477 ns | -7.254 ns | `i_cfg` to the descriptor registers |
-| `tdv_obs_align` | 409,075 | -16.0 ns | not placed (+4.035 ns after `repair_design`) | macro read data into its register |
-| `tdv_regress` | about 1.98 million | -33.9 ns | not placed (-6.95 ns after `repair_design`) | knot tag compare, select and add in the column builder |
-| `tdv_solver` | 294,465 | -6.4 ns | not placed (-0.224 ns after `repair_design`) | solution rounding into the output register |
+| Unit | Cells | Placed or routed setup slack | Source |
+| --- | --- | --- | --- |
+| `tdv_guard` | 10,561 routed | +0.744 ns routed, hold +0.192 ns at the fast corner | `make pnr` |
+| `tdv_tr_step` | 13,757 | +3.809 ns before placement; +1.044 ns placed, default mapping | `make synth`, `make place` |
+| `tdv_regs` | 10,696 routed | +0.330 ns routed, hold +0.193 ns at the fast corner | `make pnr` |
+| `tdv_interp` | 63,677, default mapping | +2.286 ns placed, default mapping | `make place` |
+| `tdv_dpd_gain` | 44,510, default mapping | +0.792 ns placed, default mapping, before the gain stage became the shared `tdv_pwl_gain` | `make place` |
+| `tdv_adapt` | 52,678, default mapping | +0.591 ns placed, default mapping, before the watchdog and the abort | `make place` |
+| `tdv_intake` | 77,980, default mapping | -4.799 ns placed | `make place` |
+| `tdv_obs_align` parts: fit, gain solution, shared multiplier | 7,038, 4,845, 6,722, default mapping | +3.746, +3.864, +4.841 ns placed | `make place DESIGN=<part>` |
+| `tdv_solver` parts: multiply-accumulate, shared multiplier, scaling, reciprocal square root, preparation | 16,695, 8,420, 10,700, 3,924, 16,696 | +3.901, +2.718, +2.235, +5.496, +1.058 ns placed, default mapping | `make place DESIGN=<part>` |
+| `tdv_solver_ctrl` | 103,319 | +2.680 ns before placement, not placed | `make synth` |
+| `tdv_regress` | not synthesized | not measured | |
+| `tdv_tr_engine`, `tdv_dpd` | about 600,000 and 490,000, default mapping, before the shared gain stage | not placed | `make synth` |
+
+The routed layout of `tdv_guard` (`make pnr-report`) has no router DRC
+violation, zero setup and hold TNS at both corners, a 0.324 mm2 die with its
+core 48.4% utilized, and 6.24 mW of vectorless power at the slow corner. Its
+routed netlist passes `make gate`: the unit test runs on the netlist in
+Verilator from random register values, and the same netlist leaves reset in
+Icarus from X with every control output known.
+
+The register file `tdv_regs` was routed from the RTL before the adaptation timeout status bit and the wider `GAIN` field: setup +0.330 ns at the slow corner, hold +0.193 ns at the fast corner, no router DRC violation, a 0.328 mm2 die, 10,696 cells and 5.31 mW.
 
 ## Known issues
 
@@ -144,18 +170,16 @@ yet built.
 
 | Item | Reason |
 | --- | --- |
-| Closed loop misses the floating-point comparison (`loop_8rounds`, known failing) | the check-capture NMSE of -55.0 dB is 2.6 dB from the floating-point ALS result of -52.4 dB against the required 1.5 dB; both banks give the same NMSE in the model, and the error of one capture scatters by several dB because the specified fractional-delay estimate (parabolic fit of the correlation magnitude) was 0.04 samples from the best delay in `loop_limiter_r2` |
-| Case A3 misses the floating-point comparison and the adjacent-channel target (`loop_a3_cubic`, known failing) | NMSE -44.4 dB meets -40 dB, but it is 6.0 dB from the floating-point ALS and the adjacent-channel power falls only 12.9 dB, because the DPD output saturates at full scale while the floating-point loop does not, and the limiter output itself holds adjacent power 47 to 53 dB below the channel |
-| Rollback decisions follow measurement scatter | with a single-capture error that scatters by up to about 6 dB, the default `NMSE_MARGIN` of 0x800 (0.26 dB) makes rollbacks near the noise floor mostly random; `loop_8rounds` rolled back three rounds |
-| Long closed-loop cases not in CI | `loop_8rounds`, `loop_a3_cubic`, `loop_limiter_r2` and `loop_rollback_32k` take 7 to 35 minutes each and run only with `LOOP_LONG=1` or `make adapt-figures`; they passed or failed as listed here when last run |
-| Knot hold below the highest trained knot not shown at the top level | `loop_limiter_r2` trained knots 0 to 20 with none sparse below them, so only the extension above knot 20 was exercised there; the hold is covered by `unit_regress` and `unit_adapt` |
-| Adaptation round longer than its budget | at a 16K capture one pass over the three problems takes about 1.77 million cycles against the planned 1.5 million, because the input-filter problem builds only four Jacobian lanes and needs 28 passes |
-| Cover point `c_adapt_capture_other_bank` not reached | no test accepts a capture whose bank differs from the bank in use at its done; several sequencer branches (rollback switch timeout, STOP while a capture waits) are not reached either |
-| Sequencer has no timeout of its own | a neighbouring unit that never answers hangs the sequence, and STOP takes effect only after the step in progress, including the remaining inner iterations of a problem |
-| Intake fails timing after placement | `make place DESIGN=tdv_intake` gives -7.254 ns from `i_cfg` to the descriptor registers and -5.369 ns from `i_tr_rd_pair` to the macro address pins; the logic meets timing before placement (+5.477 ns), and the loss is wire delay across the 48-macro floorplan; the fix is a register stage on the stream, configuration and store-port inputs, which moves D_F and the store read latency by one cycle |
-| Regression accumulator fails timing and is large | about 1.98 million cells after mapping (six filters of 32 multipliers); -6.95 ns after `repair_design` on the knot tag compare and select, an 8:1 tap select ahead of a multiplier, the knot fetch and a 20x20 multiplier; the fixes (register the tag matches and the tap select, precompute s+1, split the multiplier) are not applied |
-| Alignment and solver timing not shown after placement | `tdv_obs_align` meets timing only after `repair_design` without placement (+4.035 ns, 409,075 cells, about half buffers); `tdv_solver` has -0.224 ns after `repair_design` on the solution rounding, which the last commit splits into two stages without a new timing run; neither placement finished |
-| Predistorter and TR engine placed timing not measured | `tdv_dpd_gain` meets 13.672 ns after placement (+0.792 ns), so the latency stays at 35; the whole `tdv_dpd` (about 490,000 cells) and `tdv_tr_engine` (about 600,000 cells, -2.574 ns before placement at the kernel mask pins) did not finish placement |
-| Whole block not synthesized with the adaptation units | `make synth` on `tdv_top` without them finished in 46 minutes with 1,238,693 cells (-25.3 ns on the old kernel mask, -16.1 ns from `i_dac_tready` through the transmit enable to every DPD register, unbuffered); the run with them was stopped by the machine's memory limit after 58 minutes in ABC; layout runs unit by unit |
-| Transmit enable fan-out | `i_dac_tready` enables about 10^5 registers in the same cycle; registering the DAC handshake with a skid buffer would take it off the critical path |
-| Layout not run | `make pnr` is not yet written |
+| Adjacent-channel target missed (`loop_8rounds`, known failing) | by the windowed procedure the adjacent-channel power falls only 0.82 dB against bypass, because the DPD input itself holds adjacent power from symbol boundaries and limiter events (-32.6 dB over the windows); the NMSE of -49.49 dB and the floating-point comparison (+0.01 dB) pass |
+| Adjacent-channel target missed (`loop_a3_cubic`, known failing) | 5.39 dB against 20 dB, for the same reason, with the limiter at full scale; NMSE -44.05 dB and the floating-point comparison (0.00 dB) pass |
+| Long closed-loop cases not measured on this RTL | `loop_8rounds` and `loop_a3_cubic` were last run before the fine-delay refinement and the smaller regression accumulator; `loop_limiter_r2` and `loop_rollback_32k` were not run again. The regression round is now about 3.3 million cycles at a 16K capture and the alignment about 185,000, so their input streams, sized for the old round, may end before the last round. Three short loop cases and `adapt_mode_changes` needed longer streams for the same reason |
+| Rollback margin below the capture scatter (`loop_margin`, known failing) | with the fractional delay within 0.0001 samples of the best delay, the E/P of one capture of a frozen bank still spreads by 4.37 dB (standard deviation) with the capture's content; three times that is beyond the range of `NMSE_MARGIN` (16 bits with 15 fraction bits, at most 4.77 dB), so the default stays 0x800 (0.26 dB) and rollbacks near the noise floor follow the capture content |
+| Regression accumulator above its area target | the lane filters are shared and the input filter is solved by pairs, which brings the round to 3,277,620 cycles at a 16K capture, but its cells were not measured; an estimate from the multiplier sizes gives about three times `tdv_dpd`. Reaching the target needs the whole datapath time-shared, which the input-filter pass count does not allow inside 4,000,000 cycles. Its timing fixes are in the RTL but were not timed |
+| Intake fails timing after placement | -4.799 ns (`make place DESIGN=tdv_intake`) from the buffer state register through the fill-role decode and write-data select to a macro data pin, mostly wire buffers across the 48-macro floorplan; the input paths of the last figure (-7.254 ns) now start at registers. Request registers per row bank ahead of the macros, with one more write cycle in D_F, are the next fix |
+| Units not placed or synthesized with the chosen mapping | `tdv_tr_engine`, `tdv_dpd`, `tdv_obs_align` and `tdv_solver` as wholes, `tdv_regress`, and the whole block; `make synth DESIGN=tdv_top` and `make area` are written but were not run to the end, so no whole-block figure exists |
+| Layout of the other units | `make pnr` routed `tdv_guard` and `tdv_regs` (the latter from the RTL before its last two register changes); `tdv_tr_step`, `tdv_dpd_gain` and `tdv_interp` were not started, and the large units need a reduced size or parts |
+| Gate-level unit test runs in Verilator | Icarus 13 cannot compile the guard testbench (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist; the unit test leaves out the time-base wrap phase, which forces an internal register |
+| TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port (47 before), so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
+| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy` and the guard's valid and marker outputs pass logic between units without a register, because a register there would move a buffer hand-over or add a read cycle |
+| Top-level mutant rows run a short case set | the two top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget; the top level has two rows, not three |
+| Solver mid-solve STOP shown at unit level only | the registers cannot tell a regression from a solve, so `adapt_halt_bound` stops in mid-solve only by chance; `dv/unit/adapt` and `dv/unit/solver` abort in every state |
