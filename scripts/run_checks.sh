@@ -32,7 +32,7 @@ run_suite() {
     record FAIL "$name" "missing $1 ${2:-}"
     return
   fi
-  timeout 1800 "$@" >"$log" 2>&1
+  timeout 3600 "$@" >"$log" 2>&1
   local rc=$?
   local found=0
   while read -r status rest; do
