@@ -522,6 +522,13 @@ input activity of the timer.
      - 0.324
      - 10,561
      - 6.24
+   * - ``tdv_tr_step``
+     - 1.985
+     - 0.175
+     - 0
+     - 0.523
+     - 17,021
+     - 11.93
    * - ``tdv_regs``
      - 0.330
      - 0.193

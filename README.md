@@ -115,7 +115,7 @@ The figures below were measured by the make target named with each.
 | Solver cycles for 32 unknowns | `make solver-figures` | 30,552 | 50,000 or fewer |
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.264 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` with `REGRESS_GAP=0` | 3,277,620 | 4,000,000 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.0% (4,713 of 4,761), on the RTL before this release's unit changes | 90% |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.0% (4,713 of 4,761), on the RTL before the current alignment, regression, solver, sequencer and intake changes | 90% |
 | Branch coverage of `rtl/`, same runs | `make coverage` | 96.5% (1,595 of 1,653), same RTL | 90% |
 | Test-plan cover points hit | `make coverage` | 53 of 54, same RTL | all |
 | Mutants killed or proved equivalent | `make mutants` | 54 rows, 52 killed, 2 waived | all, at most two waived |
@@ -142,7 +142,7 @@ the parts are named.
 | Unit | Cells | Placed or routed setup slack | Source |
 | --- | --- | --- | --- |
 | `tdv_guard` | 10,561 routed | +0.744 ns routed, hold +0.192 ns at the fast corner | `make pnr` |
-| `tdv_tr_step` | 13,757 | +3.809 ns before placement; +1.044 ns placed, default mapping | `make synth`, `make place` |
+| `tdv_tr_step` | 17,021 routed | +1.985 ns routed, hold +0.175 ns at the fast corner | `make pnr` |
 | `tdv_regs` | 10,696 routed | +0.330 ns routed, hold +0.193 ns at the fast corner | `make pnr` |
 | `tdv_interp` | 63,677, default mapping | +2.286 ns placed, default mapping | `make place` |
 | `tdv_dpd_gain` | 44,510, default mapping | +0.792 ns placed, default mapping, before the gain stage became the shared `tdv_pwl_gain` | `make place` |
@@ -161,7 +161,7 @@ routed netlist passes `make gate`: the unit test runs on the netlist in
 Verilator from random register values, and the same netlist leaves reset in
 Icarus from X with every control output known.
 
-The register file `tdv_regs` was routed from the RTL before the adaptation timeout status bit and the wider `GAIN` field: setup +0.330 ns at the slow corner, hold +0.193 ns at the fast corner, no router DRC violation, a 0.328 mm2 die, 10,696 cells and 5.31 mW.
+`tdv_tr_step` was routed with setup +1.985 ns at the slow corner, hold +0.175 ns at the fast corner, no router DRC violation, a 0.523 mm2 die, 17,021 cells and 11.93 mW. The register file `tdv_regs` was routed from the RTL before the adaptation timeout status bit and the wider `GAIN` field: setup +0.330 ns at the slow corner, hold +0.193 ns at the fast corner, no router DRC violation, a 0.328 mm2 die, 10,696 cells and 5.31 mW.
 
 ## Known issues
 
@@ -177,9 +177,10 @@ yet built.
 | Regression accumulator above its area target | the lane filters are shared and the input filter is solved by pairs, which brings the round to 3,277,620 cycles at a 16K capture, but its cells were not measured; an estimate from the multiplier sizes gives about three times `tdv_dpd`. Reaching the target needs the whole datapath time-shared, which the input-filter pass count does not allow inside 4,000,000 cycles. Its timing fixes are in the RTL but were not timed |
 | Intake fails timing after placement | -4.799 ns (`make place DESIGN=tdv_intake`) from the buffer state register through the fill-role decode and write-data select to a macro data pin, mostly wire buffers across the 48-macro floorplan; the input paths of the last figure (-7.254 ns) now start at registers. Request registers per row bank ahead of the macros, with one more write cycle in D_F, are the next fix |
 | Units not placed or synthesized with the chosen mapping | `tdv_tr_engine`, `tdv_dpd`, `tdv_obs_align` and `tdv_solver` as wholes, `tdv_regress`, and the whole block; `make synth DESIGN=tdv_top` and `make area` are written but were not run to the end, so no whole-block figure exists |
-| Layout of the other units | `make pnr` routed `tdv_guard` and `tdv_regs` (the latter from the RTL before its last two register changes); `tdv_tr_step`, `tdv_dpd_gain` and `tdv_interp` were not started, and the large units need a reduced size or parts |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs` (the last from the RTL before its last two register changes); `tdv_dpd_gain` and `tdv_interp` were not started, and the large units need a reduced size or parts |
 | Gate-level unit test runs in Verilator | Icarus 13 cannot compile the guard testbench (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist; the unit test leaves out the time-base wrap phase, which forces an internal register |
 | TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port (47 before), so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy` and the guard's valid and marker outputs pass logic between units without a register, because a register there would move a buffer hand-over or add a read cycle |
 | Top-level mutant rows run a short case set | the two top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget; the top level has two rows, not three |
+| Coverage not measured on the current RTL | the last local `make ci` stopped the coverage step at its time limit, because it also ran the two long scatter and margin cases, which are now left out; the coverage figures above are from the RTL before the current unit changes |
 | Solver mid-solve STOP shown at unit level only | the registers cannot tell a regression from a solve, so `adapt_halt_bound` stops in mid-solve only by chance; `dv/unit/adapt` and `dv/unit/solver` abort in every state |
