@@ -7,7 +7,8 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 design=${1:-${DESIGN:-tdv_top}}
-work=$PWD/${BUILD:-build}/place/$design
+# Placement shares the synthesis folder, so that one run gives both reports.
+work=$PWD/${BUILD:-build}/syn/$design
 mkdir -p "$work"
 
 files=$(syn/unit_files.sh "$design")
@@ -24,6 +25,8 @@ flow=(make -C "$work" -f "$FLOW_HOME/Makefile"
 # -----------------------------------------------------------------------------
 # Synthesis to global placement and repair_design
 # -----------------------------------------------------------------------------
+"${flow[@]}" synth
+cat $files syn/config.mk syn/constraint.sdc | sha1sum | cut -c1-40 >"$work/sources.sha1"
 "${flow[@]}" place
 
 # -----------------------------------------------------------------------------
@@ -35,4 +38,4 @@ flow=(make -C "$work" -f "$FLOW_HOME/Makefile"
 reports=$work/reports/ihp-sg13g2/$design/base
 cells=$(grep -m1 '^design cells' "$work/timing_place.txt" | awk '{print $3}')
 slack=$(grep -m1 '^worst slack max' "$work/timing_place.txt" | awk '{print $NF}')
-echo "$design placed cells $cells worst slack $slack ns" | tee "$work/summary.txt"
+echo "$design placed cells $cells worst slack $slack ns" | tee "$work/place_summary.txt"

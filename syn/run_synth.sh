@@ -33,6 +33,27 @@ flow_synth() {
     "$target"
 }
 
+# A module's stamp covers its sources, the configuration and the constraints.
+# A unit whose stamp matches its last finished synthesis keeps its netlist,
+# and any other unit is synthesized from a clean folder.
+stamp() {
+  cat $(syn/unit_files.sh "$1") syn/config.mk syn/constraint.sdc | sha1sum | cut -c1-40
+}
+
+synth_unit() {
+  local unit=$1 dir=$build/syn/$1
+  shift
+  if [ -s "$dir/results/ihp-sg13g2/$unit/base/1_2_yosys.v" ] &&
+    [ "$(cat "$dir/sources.sha1" 2>/dev/null)" = "$(stamp "$unit")" ]; then
+    echo "$unit: netlist up to date"
+    return 0
+  fi
+  rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects" "$dir/sources.sha1"
+  mkdir -p "$dir"
+  flow_synth "$unit" "$dir" "$(syn/unit_files.sh "$unit")" synth "$@" >"$dir/flow.log" 2>&1 &&
+    stamp "$unit" >"$dir/sources.sha1"
+}
+
 results=$work/results/ihp-sg13g2/$design/base
 reports=$work/reports/ihp-sg13g2/$design/base
 netlists=""
@@ -45,9 +66,7 @@ if [ "$design" = tdv_top ]; then
   # black boxes, because ABC on the whole block runs out of memory.
   failed=""
   for unit in $units; do
-    mkdir -p "$build/syn/$unit"
-    flow_synth "$unit" "$build/syn/$unit" "$(syn/unit_files.sh "$unit")" synth "$@" \
-      >"$build/syn/$unit/flow.log" 2>&1 || failed="$failed $unit"
+    synth_unit "$unit" "$@" || failed="$failed $unit"
     netlists="$netlists $build/syn/$unit/results/ihp-sg13g2/$unit/base/1_2_yosys.v"
   done
   if [ -n "$failed" ]; then
@@ -66,6 +85,7 @@ if [ "$design" = tdv_top ]; then
   netlists="$work/top_glue.v$netlists"
 else
   flow_synth "$design" "$work" "${SYNTH_FILES:-$(syn/unit_files.sh "$design")}" synth "$@"
+  [ -n "${SYNTH_FILES:-}" ] || stamp "$design" >"$work/sources.sha1"
   netlists=$results/1_2_yosys.v
 fi
 
