@@ -48,6 +48,32 @@ The features below are built and tested at the top level.
 | STOP and mode change within 32 cycles, abort of capture, regression and solve, sequencer watchdog | built |
 | DAC output buffer with a registered transmit enable, one sample per clock under random ready | built |
 
+## Ports and modes
+
+The block has one clock and one synchronous active-low reset. Its ports are
+listed below; the interface specification gives every field and rule.
+
+| Port group | Direction | Protocol | Use |
+| --- | --- | --- | --- |
+| `i_clk`, `i_rst_n` | in | | 512/7 MHz clock, synchronous active-low reset |
+| `i_in_*`, `o_in_tready` | in | AXI4-Stream | modulator samples, one symbol per packet, size, guard, type and TR enable in `tuser` |
+| `o_dac_*`, `i_dac_tready` | out | AXI4-Stream | predistorted samples at the DAC rate, symbol-start marker in `tuser` |
+| `i_obs_*`, `o_obs_tready` | in | AXI4-Stream | observation receiver samples for capture and alignment |
+| `i_apb_*`, `o_apb_*` | in/out | APB4 | register file, kernel load, status and counters |
+| `o_irq` | out | level | interrupt, the OR of the status bits enabled in `IRQ_MASK` |
+
+The predistorter mode is set by `CTRL.DPD_MODE` and applied at a symbol-start
+marker, as the table below shows.
+
+| Mode | Value | Behaviour |
+| --- | --- | --- |
+| Bypass | 0 | the DAC stream is the limiter output, and software can write the shadow bank |
+| Frozen | 1 | the bank in use predistorts, software writes the shadow bank and requests switches; `ADAPT_CTRL.CAPTURE` takes one aligned capture |
+| Adaptive | 2 | the sequencer runs rounds of capture, regression, solve, damping, switch and check, with rollback of a worse bank; STOP or a mode change ends it within 32 cycles |
+
+Tone reservation runs on a symbol when `CTRL.TR_EN` and the symbol's own
+enable are both set, and the limiter is bypassed by `CTRL.LIM_BYPASS`.
+
 ## Documents
 
 The specification is in `doc/`: the interface and register map
