@@ -9,6 +9,11 @@ export TMPDIR=/tmp
 build=${BUILD:-build}/unit_regs
 mkdir -p "$build"
 
+# The header, the specification and the testbench's map must agree
+if ! python3 dv/unit/regs/check_map.py; then
+  exit 1
+fi
+
 # Warnings do not stop the build here, because make lint owns them
 if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 0 \
   --x-assign unique --x-initial unique \
