@@ -11,6 +11,7 @@ estimate_parasitics -placement
 # -----------------------------------------------------------------------------
 # Setup is checked at both corners, and the slow one sets the worst slack.
 puts "design cells [llength [get_cells -hierarchical *]]"
+report_design_area
 report_worst_slack -max -digits 3
 report_tns -digits 3
 report_checks -path_delay max -group_path_count 20 -format end -digits 3
