@@ -445,39 +445,6 @@ module tdv_intake
   assign o_drain_ptr  = drain_ptr;
 
   // ---------------------------------------------------------------------------
-  // Store port registers
-  // ---------------------------------------------------------------------------
-  // Requests reach the macros one cycle after they arrive. Reads and writes
-  // are delayed alike, so the engine's read and write stay in different row
-  // banks, and the read latency is STORE_RD_LATENCY.
-  logic                   drain_rd_en_r;
-  logic [WORD_ADDR_W-1:0] drain_rd_addr_r;
-  logic                   tr_rd_en_r;
-  logic [PAIR_ADDR_W-1:0] tr_rd_pair_r;
-  logic                   tr_wr_en_r;
-  logic [PAIR_ADDR_W-1:0] tr_wr_pair_r;
-  logic [   2*WORD_W-1:0] tr_wr_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_rd_en_r <= 1'b0;
-      tr_rd_en_r    <= 1'b0;
-      tr_wr_en_r    <= 1'b0;
-    end else begin
-      drain_rd_en_r <= i_drain_rd_en;
-      tr_rd_en_r    <= i_tr_rd_en;
-      tr_wr_en_r    <= i_tr_wr_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    drain_rd_addr_r <= i_drain_rd_addr;
-    tr_rd_pair_r    <= i_tr_rd_pair;
-    tr_wr_pair_r    <= i_tr_wr_pair;
-    tr_wr_data_r    <= i_tr_wr_data;
-  end
-
-  // ---------------------------------------------------------------------------
   // Symbol store
   // ---------------------------------------------------------------------------
   tdv_intake_store u_store (
@@ -491,15 +458,15 @@ module tdv_intake
       .i_wr_row       (wr_row_r),
       .i_wr_banks     (wr_banks_r),
       .i_wr_data      (wr_data),
-      .i_drain_rd_en  (drain_rd_en_r),
-      .i_drain_rd_addr(drain_rd_addr_r),
+      .i_drain_rd_en  (i_drain_rd_en),
+      .i_drain_rd_addr(i_drain_rd_addr),
       .o_drain_rd_data(o_drain_rd_data),
-      .i_tr_rd_en     (tr_rd_en_r),
-      .i_tr_rd_pair   (tr_rd_pair_r),
+      .i_tr_rd_en     (i_tr_rd_en),
+      .i_tr_rd_pair   (i_tr_rd_pair),
       .o_tr_rd_data   (o_tr_rd_data),
-      .i_tr_wr_en     (tr_wr_en_r),
-      .i_tr_wr_pair   (tr_wr_pair_r),
-      .i_tr_wr_data   (tr_wr_data_r)
+      .i_tr_wr_en     (i_tr_wr_en),
+      .i_tr_wr_pair   (i_tr_wr_pair),
+      .i_tr_wr_data   (i_tr_wr_data)
   );
 
   // ---------------------------------------------------------------------------

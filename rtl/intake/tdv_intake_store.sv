@@ -42,14 +42,11 @@ module tdv_intake_store
   // ---------------------------------------------------------------------------
   // Role decode
   // ---------------------------------------------------------------------------
-  // The TR and drain requests arrive one cycle after their clients issued
-  // them, so they are checked against the roles of that cycle. A client can
-  // then release its buffer on the edge of its last request.
+  // Every request is checked against the roles of the cycle in which it is
+  // issued, so a client can release its buffer on the edge of its last request.
   logic [NUM_BUFFERS-1:0] fill_role;
   logic [NUM_BUFFERS-1:0] tr_role;
   logic [NUM_BUFFERS-1:0] drain_role;
-  logic [NUM_BUFFERS-1:0] tr_role_r;
-  logic [NUM_BUFFERS-1:0] drain_role_r;
 
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role
     localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
@@ -62,16 +59,6 @@ module tdv_intake_store
         ((i_buf_state[b] == BUF_WAIT_OUT) || (i_buf_state[b] == BUF_DRAIN));
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tr_role_r    <= '0;
-      drain_role_r <= '0;
-    end else begin
-      tr_role_r    <= tr_role;
-      drain_role_r <= drain_role;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Row bank requests
   // ---------------------------------------------------------------------------
@@ -79,21 +66,23 @@ module tdv_intake_store
   logic [ROW_ADDR_W-1:0] tr_wr_row;
   logic [ROW_ADDR_W-1:0] drain_row;
   logic [BANK_SEL_W-1:0] drain_bank;
+  logic [           1:0] tr_wr_parity;
 
-  assign tr_rd_row  = i_tr_rd_pair[PAIR_ADDR_W-1:1];
-  assign tr_wr_row  = i_tr_wr_pair[PAIR_ADDR_W-1:1];
-  assign drain_row  = i_drain_rd_addr[WORD_ADDR_W-1:BANK_SEL_W];
-  assign drain_bank = i_drain_rd_addr[BANK_SEL_W-1:0];
+  assign tr_rd_row       = i_tr_rd_pair[PAIR_ADDR_W-1:1];
+  assign tr_wr_row       = i_tr_wr_pair[PAIR_ADDR_W-1:1];
+  assign drain_row       = i_drain_rd_addr[WORD_ADDR_W-1:BANK_SEL_W];
+  assign drain_bank      = i_drain_rd_addr[BANK_SEL_W-1:0];
+  assign tr_wr_parity[0] = i_tr_wr_en && !i_tr_wr_pair[0];
+  assign tr_wr_parity[1] = i_tr_wr_en && i_tr_wr_pair[0];
 
   logic [NUM_ROW_BANKS-1:0] fill_hit;
   logic [NUM_ROW_BANKS-1:0] tr_wr_hit;
   logic [NUM_ROW_BANKS-1:0] tr_rd_hit;
   logic [NUM_ROW_BANKS-1:0] drain_hit;
-  logic [NUM_ROW_BANKS-1:0] bank_en;
-  logic [NUM_ROW_BANKS-1:0] bank_wr;
-  logic [   ROW_ADDR_W-1:0] bank_addr [NUM_ROW_BANKS];
-  logic [       WORD_W-1:0] bank_wdata[NUM_ROW_BANKS];
-  logic [       WORD_W-1:0] bank_rdata[NUM_ROW_BANKS];
+  logic [NUM_ROW_BANKS-1:0] bank_en_nxt;
+  logic [NUM_ROW_BANKS-1:0] bank_wr_nxt;
+  logic [   ROW_ADDR_W-1:0] bank_addr_nxt [NUM_ROW_BANKS];
+  logic [       WORD_W-1:0] bank_wdata_nxt[NUM_ROW_BANKS];
 
   // Row banks 0 and 1 hold even pairs and banks 2 and 3 odd pairs, and the
   // even bank of each pair carries the low half of the pair.
@@ -105,31 +94,58 @@ module tdv_intake_store
       localparam bit PAIR_ODD = r >= 2;
       localparam bit UPPER_HALF = (r % 2) == 1;
 
-      assign fill_hit[K]  = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
-      assign tr_wr_hit[K] = i_tr_wr_en && tr_role_r[b] && (i_tr_wr_pair[0] == PAIR_ODD);
-      assign tr_rd_hit[K] = i_tr_rd_en && tr_role_r[b] && (i_tr_rd_pair[0] == PAIR_ODD);
-      assign drain_hit[K] = i_drain_rd_en && drain_role_r[b] && (drain_bank == BANK_ID);
-      assign bank_en[K]   = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
-      assign bank_wr[K]   = fill_hit[K] || tr_wr_hit[K];
+      assign fill_hit[K]    = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
+      assign tr_wr_hit[K]   = tr_wr_parity[PAIR_ODD] && tr_role[b];
+      assign tr_rd_hit[K]   = i_tr_rd_en && tr_role[b] && (i_tr_rd_pair[0] == PAIR_ODD);
+      assign drain_hit[K]   = i_drain_rd_en && drain_role[b] && (drain_bank == BANK_ID);
+      assign bank_en_nxt[K] = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
+      assign bank_wr_nxt[K] = fill_hit[K] || tr_wr_hit[K];
 
+      // Row and data follow the buffer role, which comes from registers, and
+      // only the TR write or read choice waits for the port. A bank that is
+      // not enabled ignores them.
       always_comb begin
-        if (fill_hit[K]) begin
-          bank_addr[K] = i_wr_row;
-        end else if (tr_wr_hit[K]) begin
-          bank_addr[K] = tr_wr_row;
-        end else if (tr_rd_hit[K]) begin
-          bank_addr[K] = tr_rd_row;
+        if (fill_role[b]) begin
+          bank_addr_nxt[K] = i_wr_row;
+        end else if (drain_role[b]) begin
+          bank_addr_nxt[K] = drain_row;
+        end else if (tr_wr_parity[PAIR_ODD]) begin
+          bank_addr_nxt[K] = tr_wr_row;
         end else begin
-          bank_addr[K] = drain_row;
+          bank_addr_nxt[K] = tr_rd_row;
         end
       end
 
       if (UPPER_HALF) begin : g_upper
-        assign bank_wdata[K] = fill_hit[K] ? i_wr_data : i_tr_wr_data[HALF_W+:HALF_W];
+        assign bank_wdata_nxt[K] = fill_role[b] ? i_wr_data : i_tr_wr_data[HALF_W+:HALF_W];
       end else begin : g_lower
-        assign bank_wdata[K] = fill_hit[K] ? i_wr_data : i_tr_wr_data[0+:HALF_W];
+        assign bank_wdata_nxt[K] = fill_role[b] ? i_wr_data : i_tr_wr_data[0+:HALF_W];
       end
     end
+  end
+
+  // Request registers, one set per row bank, so that every macro pin is driven
+  // by a flip-flop of its own bank. Fill writes land one cycle after their
+  // decode, which is still ahead of the buffer leaving FILL.
+  logic [NUM_ROW_BANKS-1:0] bank_en_r;
+  logic [NUM_ROW_BANKS-1:0] bank_wr_r;
+  logic [   ROW_ADDR_W-1:0] bank_addr_r [NUM_ROW_BANKS];
+  logic [       WORD_W-1:0] bank_wdata_r[NUM_ROW_BANKS];
+  logic [       WORD_W-1:0] bank_rdata  [NUM_ROW_BANKS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_en_r <= '0;
+      bank_wr_r <= '0;
+    end else begin
+      bank_en_r <= bank_en_nxt;
+      bank_wr_r <= bank_wr_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_addr_r  <= bank_addr_nxt;
+    bank_wdata_r <= bank_wdata_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -143,10 +159,10 @@ module tdv_intake_store
       ) u_ram (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_en   (bank_en[k]),
-          .i_wr   (bank_wr[k]),
-          .i_addr (bank_addr[k]),
-          .i_wdata(bank_wdata[k][c*MACRO_W+:MACRO_W]),
+          .i_en   (bank_en_r[k]),
+          .i_wr   (bank_wr_r[k]),
+          .i_addr (bank_addr_r[k]),
+          .i_wdata(bank_wdata_r[k][c*MACRO_W+:MACRO_W]),
           .i_wmask({MACRO_W{1'b1}}),
           .o_rdata(bank_rdata[k][c*MACRO_W+:MACRO_W])
       );
@@ -156,65 +172,67 @@ module tdv_intake_store
   // ---------------------------------------------------------------------------
   // Drain read return
   // ---------------------------------------------------------------------------
-  logic                     drain_valid_s1_r;
-  logic                     drain_valid_s2_r;
-  logic [NUM_ROW_BANKS-1:0] drain_sel_s1_r;
-  logic [NUM_ROW_BANKS-1:0] drain_sel_s2_r;
+  logic                     drain_valid_r[1:STORE_RD_LATENCY];
+  logic [NUM_ROW_BANKS-1:0] drain_sel_r  [1:STORE_RD_LATENCY];
   logic [       WORD_W-1:0] drain_word;
   logic [       WORD_W-1:0] drain_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_valid_s1_r <= 1'b0;
-      drain_valid_s2_r <= 1'b0;
-      drain_sel_s1_r   <= '0;
-      drain_sel_s2_r   <= '0;
+      for (int s = 1; s <= STORE_RD_LATENCY; s++) begin
+        drain_valid_r[s] <= 1'b0;
+        drain_sel_r[s]   <= '0;
+      end
     end else begin
-      drain_valid_s1_r <= |drain_hit;
-      drain_valid_s2_r <= drain_valid_s1_r;
-      drain_sel_s1_r   <= drain_hit;
-      drain_sel_s2_r   <= drain_sel_s1_r;
+      drain_valid_r[1] <= |drain_hit;
+      drain_sel_r[1]   <= drain_hit;
+      for (int s = 2; s <= STORE_RD_LATENCY; s++) begin
+        drain_valid_r[s] <= drain_valid_r[s-1];
+        drain_sel_r[s]   <= drain_sel_r[s-1];
+      end
     end
   end
 
   always_comb begin
     drain_word = '0;
     for (int k = 0; k < NUM_ROW_BANKS; k++) begin
-      drain_word = drain_word | (bank_rdata[k] & {WORD_W{drain_sel_s2_r[k]}});
+      drain_word = drain_word | (bank_rdata[k] & {WORD_W{drain_sel_r[STORE_RD_LATENCY][k]}});
     end
   end
 
   // A later TR read of the same macros would change the macro output
   // register, so the returned word is held here until the next drain read.
   always_ff @(posedge i_clk) begin
-    if (drain_valid_s2_r) begin
+    if (drain_valid_r[STORE_RD_LATENCY]) begin
       drain_hold_r <= drain_word;
     end
   end
 
-  assign o_drain_rd_data = drain_valid_s2_r ? drain_word : drain_hold_r;
+  assign o_drain_rd_data = drain_valid_r[STORE_RD_LATENCY] ? drain_word : drain_hold_r;
 
   // ---------------------------------------------------------------------------
   // TR read return
   // ---------------------------------------------------------------------------
   logic [NUM_PAIR_SELS-1:0] tr_sel;
-  logic [NUM_PAIR_SELS-1:0] tr_sel_s1_r;
-  logic [NUM_PAIR_SELS-1:0] tr_sel_s2_r;
+  logic [NUM_PAIR_SELS-1:0] tr_sel_r[1:STORE_RD_LATENCY];
 
   always_comb begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
-      tr_sel[2*b]   = i_tr_rd_en && tr_role_r[b] && !i_tr_rd_pair[0];
-      tr_sel[2*b+1] = i_tr_rd_en && tr_role_r[b] && i_tr_rd_pair[0];
+      tr_sel[2*b]   = i_tr_rd_en && tr_role[b] && !i_tr_rd_pair[0];
+      tr_sel[2*b+1] = i_tr_rd_en && tr_role[b] && i_tr_rd_pair[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tr_sel_s1_r <= '0;
-      tr_sel_s2_r <= '0;
+      for (int s = 1; s <= STORE_RD_LATENCY; s++) begin
+        tr_sel_r[s] <= '0;
+      end
     end else begin
-      tr_sel_s1_r <= tr_sel;
-      tr_sel_s2_r <= tr_sel_s1_r;
+      tr_sel_r[1] <= tr_sel;
+      for (int s = 2; s <= STORE_RD_LATENCY; s++) begin
+        tr_sel_r[s] <= tr_sel_r[s-1];
+      end
     end
   end
 
@@ -222,7 +240,7 @@ module tdv_intake_store
     o_tr_rd_data = '0;
     for (int s = 0; s < NUM_PAIR_SELS; s++) begin
       o_tr_rd_data = o_tr_rd_data |
-          ({bank_rdata[2*s+1], bank_rdata[2*s]} & {(2 * WORD_W) {tr_sel_s2_r[s]}});
+          ({bank_rdata[2*s+1], bank_rdata[2*s]} & {(2 * WORD_W) {tr_sel_r[STORE_RD_LATENCY][s]}});
     end
   end
 
@@ -235,10 +253,6 @@ module tdv_intake_store
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {fill_role[b], tr_role[b], drain_role[b]}
     ));
-    a_one_role_late :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {fill_role[b], tr_role_r[b], drain_role_r[b]}
-    ));
   end
 
   for (genvar k = 0; k < NUM_ROW_BANKS; k++) begin : g_bank_check
@@ -246,6 +260,9 @@ module tdv_intake_store
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {fill_hit[k], tr_wr_hit[k], tr_rd_hit[k], drain_hit[k]}
     ));
+    a_fill_lands_in_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fill_hit[k] |=> bank_en_r[k] && bank_wr_r[k] && (i_buf_state[k/ROW_BANKS] == BUF_FILL));
   end
 
   a_fill_in_role :
@@ -254,20 +271,21 @@ module tdv_intake_store
   a_fill_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_banks != '0);
   a_tr_rd_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_rd_en |-> $onehot(tr_role_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_rd_en |-> $onehot(tr_role));
   a_tr_wr_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_wr_en |-> $onehot(tr_role_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_wr_en |-> $onehot(tr_role));
   a_tr_rd_wr_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_tr_rd_en && i_tr_wr_en) |-> (i_tr_rd_pair[0] != i_tr_wr_pair[0]));
   a_drain_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_rd_en |-> $onehot(drain_role_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_rd_en |-> $onehot(drain_role));
   a_drain_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_valid_s2_r |-> $onehot(
-      drain_sel_s2_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_valid_r[STORE_RD_LATENCY] |-> $onehot(
+      drain_sel_r[STORE_RD_LATENCY]
   ));
   a_tr_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tr_sel_s2_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tr_sel_r[STORE_RD_LATENCY]));
   a_no_x_ctrl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_wr_en, i_drain_rd_en, i_tr_rd_en, i_tr_wr_en}
