@@ -138,12 +138,19 @@ the low half) and writes a pair with ``i_tr_wr_en``. The engine never reads and
 writes the same row bank in one cycle. Each port reaches only the buffer in its
 own role.
 
-Every request is registered at the input of the store and reaches the macros
-one cycle later, with the macro output registered behind it. A request is
-checked against the roles of the cycle in which it was issued, so a client can
-release its buffer on the edge of its last request. The stream, sideband,
-configuration and slot inputs are registered in the same way (section 3.1 of
-the interface specification).
+Each row bank has its own request registers (enable, write, row and data),
+which drive the pins of its macros. A TR or drain request is decoded into these
+registers in the cycle it is issued, against the roles of that cycle, so a
+client can release its buffer on the edge of its last request. The request
+reaches the macros one cycle later, with the macro output registered behind
+it. The row and write data of a bank follow the role of its buffer, and only
+the choice between the TR read and write rows depends on the request itself.
+
+Fill writes are decoded in the same way from the write registers of the front
+end, so a word reaches its macros three cycles after the edge that accepts the
+beat completing it. That is still ahead of the buffer leaving FILL. The stream,
+sideband, configuration and slot inputs are registered at the input of intake
+(section 3.1 of the interface specification).
 
 3.4 Descriptor
 --------------
