@@ -60,6 +60,7 @@ module tdv_solver_ctrl
   localparam int CHECK_WAIT = PIVOT_W + 1;
   localparam int CHECK_W = 6;
   localparam int GATHER_DELAY = 3;
+  localparam int STORE_LATENCY = 2;
   localparam int SOL_DROP = MANT_W - SOL_MANT_W;
   localparam int SAT_SHIFT = 127;
   localparam int INIT_SAT_BITS = ACC_FRAC + 1;
@@ -99,9 +100,12 @@ module tdv_solver_ctrl
   logic        [      CHECK_W-1:0]   check_count_r;
   exp_t                              row_exp_r;
   exp_t                              run_max_r;
+  logic                              commit_read_r;
   logic                              commit_valid_r;
   logic                              round_valid_r;
   logic                              shift_valid_r;
+  index_t                            commit_read_index_r;
+  logic                              commit_read_live_r;
   index_t                            commit_index_r;
   logic                              commit_live_r;
   cfloat_t                           commit_value_r;
@@ -110,10 +114,10 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
   // Working arrays
   // ---------------------------------------------------------------------------
-  acc_t                              diag_hat_r [MAX_UNKNOWNS];
+  // The regularized diagonal and the pivot reciprocals are kept in the factor
+  // store past the strict lower triangle, and only the vector stays in flops.
   scale_t                            scale_r    [MAX_UNKNOWNS];
   cfloat_t                           vec_r      [MAX_UNKNOWNS];
-  rfloat_t                           recip_r    [MAX_UNKNOWNS];
   logic        [       NORM_W-1:0]   min_norm_r;
   exp_t                              min_exp_r;
   logic        [       NORM_W-1:0]   max_norm_r;
@@ -121,6 +125,9 @@ module tdv_solver_ctrl
   acc_t                              col_diag_r;
   scale_t                            col_scale_r;
   rfloat_t                           col_recip_r;
+  rfloat_t                           row_recip_r;
+  cmant_t                            row_mant_r;
+  exp_t                              row_vec_exp_r;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -143,6 +150,10 @@ module tdv_solver_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    main_read;
   logic                    row_read;
+  logic                    prep_write;
+  logic                    recip_write;
+  logic                    diag_read;
+  logic                    recip_read;
   logic                    write_req;
   logic                    pend_r;
   logic [RAM_ADDR_W-1:0]   pend_addr_r;
@@ -153,6 +164,25 @@ module tdv_solver_ctrl
   assign row_read  = fire && (issue.op == OP_COLUMN) && !single_zero;
   assign write_req = i_scale_valid && (i_scale_op == OP_COLUMN);
   assign stall     = pend_r && !main_read && !row_read;
+
+  // Diagonal and reciprocal accesses fall where no factor entry is in flight:
+  // preparation, the pivot wait, the first diagonal term and a row start.
+  assign prep_write  = (state_r == ST_PREP) && i_prep_wr_valid;
+  assign recip_write = (state_r == ST_PIVOT) && i_pivot_valid;
+  assign diag_read   = fire && (issue.op == OP_DIAG) && issue.first;
+  assign recip_read  = (state_r == ST_FWD_START) || (state_r == ST_BACK_START);
+
+  // Diagonal and reciprocal words fill the low half of a factor entry.
+  function automatic cmant_t store_word(input logic [RAM_W-1:0] value);
+    return cmant_t'({(2 * MANT_W - RAM_W)'(0), value});
+  endfunction
+
+  // The upper half of a factor entry is padding in these words.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*MANT_W-1:0] l_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign l_word = i_l_rdata;
 
   always_comb begin
     issuing     = 1'b0;
@@ -236,7 +266,42 @@ module tdv_solver_ctrl
     end else if (row_read) begin
       o_l_en   = 1'b1;
       o_l_addr = lower_base(col_r) + RAM_ADDR_W'(term_r);
+    end else if (prep_write) begin
+      o_l_en    = 1'b1;
+      o_l_wr    = 1'b1;
+      o_l_addr  = RAM_ADDR_W'(DIAG_BASE) + RAM_ADDR_W'(i_prep_wr_index);
+      o_l_wdata = store_word(RAM_W'(unsigned'(i_prep_wr_diag)));
+    end else if (recip_write) begin
+      o_l_en    = 1'b1;
+      o_l_wr    = 1'b1;
+      o_l_addr  = RAM_ADDR_W'(RECIP_BASE) + RAM_ADDR_W'(col_r);
+      o_l_wdata = store_word(RAM_W'(i_pivot_recip));
+    end else if (diag_read) begin
+      o_l_en   = 1'b1;
+      o_l_addr = RAM_ADDR_W'(DIAG_BASE) + RAM_ADDR_W'(col_r);
+    end else if (recip_read) begin
+      o_l_en   = 1'b1;
+      o_l_addr = RAM_ADDR_W'(RECIP_BASE) + RAM_ADDR_W'(row_r);
     end
+  end
+
+  // Diagonal and reciprocal read data, taken as it leaves the store
+  logic [STORE_LATENCY-1:0] diag_wait_r;
+  logic [STORE_LATENCY-1:0] recip_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      diag_wait_r  <= '0;
+      recip_wait_r <= '0;
+    end else begin
+      diag_wait_r  <= {diag_wait_r[STORE_LATENCY-2:0], diag_read};
+      recip_wait_r <= {recip_wait_r[STORE_LATENCY-2:0], recip_read};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (diag_wait_r[STORE_LATENCY-1]) col_diag_r <= acc_t'(l_word[ACC_W-1:0]);
+    if (recip_wait_r[STORE_LATENCY-1]) row_recip_r <= rfloat_t'(l_word[$bits(rfloat_t)-1:0]);
   end
 
   // ---------------------------------------------------------------------------
@@ -387,7 +452,7 @@ module tdv_solver_ctrl
           if (row_r == index_t'(MAX_UNKNOWNS - 1)) state_r <= ST_DONE;
         end
         ST_DONE: begin
-          if (pipe_empty && !commit_valid_r && !round_valid_r && !shift_valid_r) begin
+          if (pipe_empty && !commit_read_r && !commit_valid_r && !round_valid_r && !shift_valid_r) begin
             state_r <= ST_IDLE;
             done_r  <= 1'b1;
           end
@@ -440,36 +505,6 @@ module tdv_solver_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Row exponent for the substitutions
-  // ---------------------------------------------------------------------------
-  // One above the largest exponent in the row, so the sum of up to 32
-  // products and the initial value stays inside the accumulator.
-  select_t row_sel;
-  exp_t    row_vec_exp;
-
-  assign row_sel = one_hot(row_r);
-
-  always_comb begin
-    row_vec_exp = '0;
-    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
-      row_vec_exp |= vec_r[index].exp & $signed({EXP_W{row_sel[index]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    exp_t largest;
-    largest = (row_vec_exp > run_max_r) ? row_vec_exp : run_max_r;
-    if (state_r == ST_FWD_START || state_r == ST_BACK_START) begin
-      row_exp_r <= largest + exp_t'(1);
-    end
-    if (state_r == ST_DRAIN || (state_r == ST_FWD_WAIT && pipe_empty && row_r == last_index_r)) begin
-      run_max_r <= EXP_MIN;
-    end else if (i_scale_valid && (i_scale_op == OP_FWD || i_scale_op == OP_BACK)) begin
-      if (i_scale_float.exp > run_max_r) run_max_r <= i_scale_float.exp;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Operand fetch, two cycles after issue
   // ---------------------------------------------------------------------------
   // The flop arrays are read through registered one-hot selects and their
@@ -477,6 +512,7 @@ module tdv_solver_ctrl
   // here sees every array write that a drain wait has ordered before it.
   select_t fetch_row_sel_r;
   select_t fetch_term_sel_r;
+  logic    row_fetch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -487,9 +523,13 @@ module tdv_solver_ctrl
     end
   end
 
+  // A row start and the commit read element i through the term select, while
+  // no term is in flight, so the vector has one wide read port.
+  assign row_fetch = recip_read || (state_r == ST_COMMIT);
+
   always_ff @(posedge i_clk) begin
-    fetch_row_sel_r  <= one_hot(read.row);
-    fetch_term_sel_r <= one_hot(read.term);
+    fetch_row_sel_r  <= one_hot((state_r == ST_COMMIT) ? row_r : read.row);
+    fetch_term_sel_r <= one_hot(row_fetch ? row_r : read.term);
   end
 
   // The exponent of a zero element is EXP_MIN, so the difference is taken
@@ -502,60 +542,72 @@ module tdv_solver_ctrl
     return SHIFT_W'(unsigned'(amount));
   endfunction
 
-  cfloat_t fetch_row_vec;
   cfloat_t fetch_term_vec;
-  rfloat_t fetch_recip;
   scale_t  fetch_scale;
 
   always_comb begin
-    fetch_row_vec  = '0;
     fetch_term_vec = '0;
-    fetch_recip    = '0;
     fetch_scale    = '0;
     for (int index = 0; index < MAX_UNKNOWNS; index++) begin
-      fetch_row_vec  |= vec_r[index] & {$bits(cfloat_t){fetch_row_sel_r[index]}};
       fetch_term_vec |= vec_r[index] & {$bits(cfloat_t){fetch_term_sel_r[index]}};
-      fetch_recip    |= recip_r[index] & {$bits(rfloat_t){fetch_row_sel_r[index]}};
       fetch_scale    |= scale_r[index] & $signed({SCALE_W{fetch_row_sel_r[index]}});
     end
   end
 
-  cmant_t             fetch_row_mant_r;
+  // ---------------------------------------------------------------------------
+  // Row values for the substitutions
+  // ---------------------------------------------------------------------------
+  // Element i and the reciprocal of L_ii are taken once per row, in the
+  // cycle after the row start. The row exponent is one above the largest
+  // exponent in the row, so the sum of up to 32 products and the initial
+  // value stays inside the accumulator.
+  logic row_load;
+
+  assign row_load = recip_wait_r[0];
+
+  always_ff @(posedge i_clk) begin
+    exp_t largest;
+    largest = (fetch_term_vec.exp > run_max_r) ? fetch_term_vec.exp : run_max_r;
+    if (row_load) begin
+      row_exp_r     <= largest + exp_t'(1);
+      row_vec_exp_r <= fetch_term_vec.exp;
+      row_mant_r    <= fetch_term_vec.mant;
+    end
+    if (state_r == ST_DRAIN || (state_r == ST_FWD_WAIT && pipe_empty && row_r == last_index_r)) begin
+      run_max_r <= EXP_MIN;
+    end else if (i_scale_valid && (i_scale_op == OP_FWD || i_scale_op == OP_BACK)) begin
+      if (i_scale_float.exp > run_max_r) run_max_r <= i_scale_float.exp;
+    end
+  end
+
   cmant_t             fetch_term_mant_r;
-  rfloat_t            fetch_recip_r;
   scale_t             fetch_scale_r;
   logic [SHIFT_W-1:0] fetch_row_shift_r;
   logic [SHIFT_W-1:0] fetch_term_shift_r;
   exp_t               fetch_entry_left_r;
 
   always_ff @(posedge i_clk) begin
-    fetch_row_mant_r   <= fetch_row_vec.mant;
     fetch_term_mant_r  <= fetch_term_vec.mant;
-    fetch_recip_r      <= fetch_recip;
     fetch_scale_r      <= fetch_scale;
-    fetch_row_shift_r  <= saturate_shift(row_exp_r, fetch_row_vec.exp);
+    fetch_row_shift_r  <= saturate_shift(row_exp_r, row_vec_exp_r);
     fetch_term_shift_r <= saturate_shift(row_exp_r, fetch_term_vec.exp);
     fetch_entry_left_r <= exp_t'(ACC_FRAC) - exp_t'(fetch_scale) - exp_t'(col_scale_r);
   end
 
   // Column values, steady from the column's first issue
   select_t col_sel;
-  acc_t    col_diag;
   scale_t  col_scale;
 
   assign col_sel = one_hot(col_r);
 
   always_comb begin
-    col_diag  = '0;
     col_scale = '0;
     for (int index = 0; index < MAX_UNKNOWNS; index++) begin
-      col_diag  |= diag_hat_r[index] & $signed({ACC_W{col_sel[index]}});
       col_scale |= scale_r[index] & $signed({SCALE_W{col_sel[index]}});
     end
   end
 
   always_ff @(posedge i_clk) begin
-    col_diag_r  <= col_diag;
     col_scale_r <= col_scale;
     if (state_r == ST_PIVOT && i_pivot_valid) col_recip_r <= i_pivot_recip;
   end
@@ -640,10 +692,10 @@ module tdv_solver_ctrl
         gather_b          = fetch_term_mant_r;
         gather_tag.conj_a = (gather.op == OP_BACK);
         gather_tag.shift  = fetch_term_shift_r;
-        gather_init.i     = float_init(fetch_row_mant_r.i, fetch_row_shift_r);
-        gather_init.q     = float_init(fetch_row_mant_r.q, fetch_row_shift_r);
+        gather_init.i     = float_init(row_mant_r.i, fetch_row_shift_r);
+        gather_init.q     = float_init(row_mant_r.q, fetch_row_shift_r);
         gather_tag.exp    = row_exp_r;
-        gather_tag.scale  = fetch_recip_r;
+        gather_tag.scale  = row_recip_r;
       end
     endcase
   end
@@ -680,14 +732,10 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (i_prep_wr_valid) begin
-      diag_hat_r[i_prep_wr_index] <= i_prep_wr_diag;
-      scale_r[i_prep_wr_index]    <= i_prep_wr_scale;
+      scale_r[i_prep_wr_index] <= i_prep_wr_scale;
     end
     if (i_scale_valid && i_scale_op != OP_COLUMN) begin
       vec_r[i_scale_row] <= i_scale_float;
-    end
-    if (state_r == ST_PIVOT && i_pivot_valid) begin
-      recip_r[col_r] <= i_pivot_recip;
     end
   end
 
@@ -756,32 +804,25 @@ module tdv_solver_ctrl
   // Solution commit
   // ---------------------------------------------------------------------------
   // x_j = (i + j q) 2^(exp - 38 - e_j), rounded to the 32-bit mantissas of the
-  // solution format. Unknowns past the problem size are cleared.
+  // solution format. Unknowns past the problem size are cleared. Element j
+  // comes through the fetch selects one cycle after its commit cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
+      commit_read_r  <= 1'b0;
       commit_valid_r <= 1'b0;
     end else begin
-      commit_valid_r <= (state_r == ST_COMMIT);
-    end
-  end
-
-  cfloat_t commit_value;
-  scale_t  commit_scale;
-
-  always_comb begin
-    commit_value = '0;
-    commit_scale = '0;
-    for (int index = 0; index < MAX_UNKNOWNS; index++) begin
-      commit_value |= vec_r[index] & {$bits(cfloat_t){row_sel[index]}};
-      commit_scale |= scale_r[index] & $signed({SCALE_W{row_sel[index]}});
+      commit_read_r  <= (state_r == ST_COMMIT);
+      commit_valid_r <= commit_read_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    commit_index_r <= row_r;
-    commit_live_r  <= (row_r <= last_index_r);
-    commit_value_r <= commit_value;
-    commit_scale_r <= commit_scale;
+    commit_read_index_r <= row_r;
+    commit_read_live_r  <= (row_r <= last_index_r);
+    commit_index_r      <= commit_read_index_r;
+    commit_live_r       <= commit_read_live_r;
+    commit_value_r      <= fetch_term_vec;
+    commit_scale_r      <= fetch_scale;
   end
 
   typedef logic signed [EXP_W+1:0] wide_exp_t;
@@ -916,7 +957,18 @@ module tdv_solver_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_busy && !o_done);
   a_substitution_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fire && (issue.op == OP_FWD || issue.op == OP_BACK)) |-> (row_exp_r > run_max_r));
+      (issue_r[1].valid && (issue_r[1].op == OP_FWD || issue_r[1].op == OP_BACK)) |-> (row_exp_r > run_max_r));
+  a_side_access_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (prep_write || recip_write || diag_read || recip_read) |-> !(stall || main_read || row_read));
+  a_prep_write_in_prep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prep_wr_valid |-> (state_r == ST_PREP));
+  a_side_access_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({prep_write, recip_write, diag_read, recip_read}));
+  a_row_start_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (recip_read || row_load) |-> !issue_r[0].valid && !issue_r[1].valid && !issue_r[2].valid);
 `endif
 
 endmodule

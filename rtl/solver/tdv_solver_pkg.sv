@@ -37,6 +37,9 @@ package tdv_solver_pkg;
   localparam int RAM_ADDR_W = 10;
   localparam int RAM_W = 64;
   localparam int RHS_BASE = NUM_ENTRIES;  // cross vector follows the upper triangle
+  localparam int LOWER_ENTRIES = MAX_UNKNOWNS * (MAX_UNKNOWNS - 1) / 2;
+  localparam int DIAG_BASE = LOWER_ENTRIES;  // regularized diagonal after the factor
+  localparam int RECIP_BASE = DIAG_BASE + MAX_UNKNOWNS;  // pivot reciprocals
 
   localparam logic signed [EXP_W-1:0] EXP_MIN = -(2 ** (EXP_W - 1));
 
