@@ -695,12 +695,14 @@ the sweep of section 4.7 measures the margin.
 The matrix store holds the loaded upper triangle by columns (entry (r, c) at
 c (c + 1) / 2 + r), followed by the cross vector at address 528 + r. The factor
 store holds the strict lower triangle of L by rows (entry (i, k) at
-i (i - 1) / 2 + k). Each store is a pair of ``tdv_ram_1p`` 1024 x 64 macros,
-four macros in all. The diagonal of M is also kept in flops as it is loaded.
-The reciprocal pivots, the scaling exponents, the scaled diagonal and the
-working vector are kept in flops, and they are read one cycle ahead of the
-store data through registered one-hot selects. Both stores and the
-diagonal keep their contents through reset.
+i (i - 1) / 2 + k), then the regularized diagonal at address 496 + j and the
+reciprocal pivots at address 528 + j, each in the low word of its entry. Each
+store is a pair of ``tdv_ram_1p`` 1024 x 64 macros, four macros in all. The
+diagonal of M is also kept in flops as it is loaded. The scaling exponents
+and the working vector are kept in flops, and they are read one cycle ahead
+of the store data through registered one-hot selects. The vector has one
+such read port, which a row start and the commit also use. Both stores and
+the diagonal keep their contents through reset.
 
 The factor is left-looking. For column j, the solver reads row j of L to form
 the pivot ``a'_jj - sum |L_jk|^2``. After the pivot's reciprocal square root
@@ -709,8 +711,12 @@ each by ``1/L_jj``. Each term of that stream reads ``L_jk`` from the factor
 store in its issue cycle and ``L_ik`` in the next cycle. A write of L is
 registered and then waits while the store is read, for at most two cycles, so
 it never delays an issue. Column j + 1 starts when the column's last write is
-done. The forward substitution runs row by row, and so does the back
-substitution, which reads L by columns.
+done. The regularized diagonal ``a'_jj`` is read in the issue cycle of the
+column's first pivot term, and it reaches the initial value in time because
+the store latency is two cycles. The forward substitution runs row by row,
+and so does the back substitution, which reads L by columns. Each row starts
+with one cycle in which element i of the vector is selected and ``1/L_ii`` is
+read from the factor store.
 
 The solver contains two multipliers, listed in the table below. Both are
 built from 22 x 22-bit signed partial products (the lower 21-bit pieces
@@ -749,9 +755,9 @@ nine products takes six cycles.
 
 A solve of n unknowns takes
 
-``4 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 4 n^2 + 136 n + 152``
+``4 (sum over j = 0 to n - 1 of max(j, 1) (n - j)) + 4 n^2 + 136 n + 153``
 
-cycles from the start pulse to done, within one cycle. That is 30,552 cycles
+cycles from the start pulse to done, within one cycle. That is 30,553 cycles
 at n = 32, which ``make solver-figures`` measures as the worst count.
 
 4.6 Pivot check
@@ -785,7 +791,7 @@ from ``make solver-figures``, are given in the table below.
      - 2^-26.9
      - 2^-18
    * - Worst cycle count, n = 32
-     - 30,552
+     - 30,553
      - 50,000
 
 5 Sequencer
