@@ -112,7 +112,7 @@ The figures below were measured by the make target named with each.
 | Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples | 0.003 samples |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
-| Solver cycles for 32 unknowns | `make solver-figures` | 30,552 | 50,000 or fewer |
+| Solver cycles for 32 unknowns | `make solver-figures` | 30,553 | 50,000 or fewer |
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.264 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` with `REGRESS_GAP=0` | 3,277,620 | 4,000,000 or fewer |
 | Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.0% (4,713 of 4,761), on the RTL before the current alignment, regression, solver, sequencer and intake changes | 90% |
@@ -146,11 +146,11 @@ the parts are named.
 | `tdv_regs` | 10,696 routed | +0.330 ns routed, hold +0.193 ns at the fast corner | `make pnr` |
 | `tdv_interp` | 63,677, default mapping | +2.286 ns placed, default mapping | `make place` |
 | `tdv_dpd_gain` | 44,510, default mapping | +0.792 ns placed, default mapping, before the gain stage became the shared `tdv_pwl_gain` | `make place` |
-| `tdv_adapt` | 52,678, default mapping | +0.591 ns placed, default mapping, before the watchdog and the abort | `make place` |
+| `tdv_adapt` | 115,726 synthesized, 73,344 placed | +1.503 ns placed | `make place` |
 | `tdv_intake` | 77,980, default mapping | -4.799 ns placed | `make place` |
 | `tdv_obs_align` parts: fit, gain solution, shared multiplier | 7,038, 4,845, 6,722, default mapping | +3.746, +3.864, +4.841 ns placed | `make place DESIGN=<part>` |
 | `tdv_solver` parts: multiply-accumulate, shared multiplier, scaling, reciprocal square root, preparation | 16,695, 8,420, 10,700, 3,924, 16,696 | +3.901, +2.718, +2.235, +5.496, +1.058 ns placed, default mapping | `make place DESIGN=<part>` |
-| `tdv_solver_ctrl` | 103,319 | +2.680 ns before placement, not placed | `make synth` |
+| `tdv_solver_ctrl` | 37,899 | +3.692 ns before placement, not placed | `make synth` |
 | `tdv_regress` | not synthesized | not measured | |
 | `tdv_tr_engine`, `tdv_dpd` | about 600,000 and 490,000, default mapping, before the shared gain stage | not placed | `make synth` |
 
