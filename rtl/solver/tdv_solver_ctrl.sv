@@ -270,7 +270,7 @@ module tdv_solver_ctrl
       o_l_en    = 1'b1;
       o_l_wr    = 1'b1;
       o_l_addr  = RAM_ADDR_W'(DIAG_BASE) + RAM_ADDR_W'(i_prep_wr_index);
-      o_l_wdata = store_word(RAM_W'(unsigned'(i_prep_wr_diag)));
+      o_l_wdata = store_word(unsigned'(i_prep_wr_diag));
     end else if (recip_write) begin
       o_l_en    = 1'b1;
       o_l_wr    = 1'b1;
