@@ -280,19 +280,20 @@ module tdv_regress
       .o_sample(inv_sample)
   );
 
-  slot_t  [  NUM_ACC-1:0] slots;
-  logic   [HIN_IDX_W-1:0] lane_unknown [NUM_LANES];
-  logic                   col_valid;
-  logic                   col_sum;
-  cmant_t                 left         [  NUM_ACC];
-  cmant_t                 right        [  NUM_ACC];
-  logic                   weight_valid;
-  logic   [    SEG_W-1:0] weight_seg;
-  clane_t                 weight_lo;
-  clane_t                 weight_hi;
-  logic                   e_valid;
-  logic                   e_sum;
-  craw_t                  e_value;
+  slot_t    [  NUM_ACC-1:0] slots;
+  operand_t                 carry;
+  logic     [HIN_IDX_W-1:0] lane_unknown [NUM_LANES];
+  logic                     col_valid;
+  logic                     col_sum;
+  cmant_t                   left         [  NUM_ACC];
+  cmant_t                   right        [  NUM_ACC];
+  logic                     weight_valid;
+  logic     [    SEG_W-1:0] weight_seg;
+  clane_t                   weight_lo;
+  clane_t                   weight_hi;
+  logic                     e_valid;
+  logic                     e_sum;
+  craw_t                    e_value;
 
   tdv_regress_columns u_columns (
       .i_clk         (i_clk),
@@ -303,6 +304,7 @@ module tdv_regress
       .i_problem     (problem_r),
       .i_lane_unknown(lane_unknown),
       .i_slots       (slots),
+      .i_carry       (carry),
       .o_valid       (col_valid),
       .o_sum         (col_sum),
       .o_left        (left),
@@ -373,6 +375,7 @@ module tdv_regress
       .i_lane_shift  (lane_shift),
       .i_target_shift(target_shift),
       .o_slots       (slots),
+      .o_carry       (carry),
       .o_lane_unknown(lane_unknown),
       .o_finished    (sched_finished)
   );

@@ -18,6 +18,7 @@ module tdv_regress_columns
     input  problem_e                 i_problem,
     input  logic     [HIN_IDX_W-1:0] i_lane_unknown[NUM_LANES],
     input  slot_t    [  NUM_ACC-1:0] i_slots,
+    input  operand_t                 i_carry,
     output logic                     o_valid,
     output logic                     o_sum,
     output cmant_t                   o_left        [  NUM_ACC],
@@ -324,25 +325,26 @@ module tdv_regress_columns
   // ---------------------------------------------------------------------------
   // Knot columns by tag selection
   // ---------------------------------------------------------------------------
-  localparam int NUM_OPERANDS = 2 * NUM_ACC;
-
-  operand_t                     operand     [NUM_OPERANDS];
-  logic signed [SEL_QUAD_W-1:0] sel_quad_i_r[NUM_OPERANDS] [2];
-  logic signed [SEL_QUAD_W-1:0] sel_quad_q_r[NUM_OPERANDS] [2];
-  logic signed [     RAW_W-1:0] knot_i_r    [NUM_OPERANDS];
-  logic signed [     RAW_W-1:0] knot_q_r    [NUM_OPERANDS];
+  // Unit s forms the right operand of slot s, and the last unit the column of
+  // a row carried over from the previous pass. Left operands are picked from
+  // the units by the slots.
+  operand_t                     operand     [NUM_UNITS];
+  logic signed [SEL_QUAD_W-1:0] sel_quad_i_r[NUM_UNITS] [2];
+  logic signed [SEL_QUAD_W-1:0] sel_quad_q_r[NUM_UNITS] [2];
+  logic signed [     RAW_W-1:0] knot_i_r    [NUM_UNITS];
+  logic signed [     RAW_W-1:0] knot_q_r    [NUM_UNITS];
 
   always_comb begin
     for (int s = 0; s < NUM_ACC; s++) begin
-      operand[2*s]   = i_slots[s].left;
-      operand[2*s+1] = i_slots[s].right;
+      operand[s] = i_slots[s].right;
     end
+    operand[UNIT_CARRY] = i_carry;
   end
 
   // A knot sits on segment s or s + 1 of a sample, never both, so at most one
   // of the two products of each tap is taken. The tags leave the lane filters
   // a stage ahead of their products, so the compares are registered there.
-  for (genvar o = 0; o < NUM_OPERANDS; o++) begin : g_select
+  for (genvar o = 0; o < NUM_UNITS; o++) begin : g_select
     logic                          match_r[NUM_LANES] [FIR_TAPS];
     logic signed [LANE_PROD_W-1:0] pick_i [ FIR_TAPS];
     logic signed [LANE_PROD_W-1:0] pick_q [ FIR_TAPS];
@@ -461,13 +463,16 @@ module tdv_regress_columns
   // ---------------------------------------------------------------------------
   // Wide values are kept as separate I and Q arrays, because Verilator 5.052
   // corrupts writes to a member wider than 32 bits of a packed struct.
-  logic signed [RAW_W-1:0] raw_i_r  [NUM_OPERANDS];
-  logic signed [RAW_W-1:0] raw_q_r  [NUM_OPERANDS];
-  cmant_t                  mant_r   [NUM_OPERANDS];
-  operand_t                operand_r[NUM_OPERANDS];
+  logic signed [     RAW_W-1:0] raw_i_r    [NUM_UNITS];
+  logic signed [     RAW_W-1:0] raw_q_r    [NUM_UNITS];
+  operand_t                     operand_r  [NUM_UNITS];
+  logic        [UNIT_IDX_W-1:0] left_unit_r[  NUM_ACC];
+  cmant_t                       unit_mant  [NUM_UNITS];
+  cmant_t                       right_r    [  NUM_ACC];
+  cmant_t                       left_r     [  NUM_ACC];
 
   always_ff @(posedge i_clk) begin
-    for (int o = 0; o < NUM_OPERANDS; o++) begin
+    for (int o = 0; o < NUM_UNITS; o++) begin
       operand_r[o] <= operand[o];
       case (operand[o].source)
         SRC_KNOT: begin
@@ -489,15 +494,26 @@ module tdv_regress_columns
           raw_q_r[o] <= e_q_r[STAGE_OP];
         end
       endcase
-      mant_r[o].i <= mantissa(raw_i_r[o], operand_r[o].shift);
-      mant_r[o].q <= mantissa(raw_q_r[o], operand_r[o].shift);
     end
   end
 
-  for (genvar s = 0; s < NUM_ACC; s++) begin : g_out
-    assign o_left[s]  = mant_r[2*s];
-    assign o_right[s] = mant_r[2*s+1];
+  always_comb begin
+    for (int o = 0; o < NUM_UNITS; o++) begin
+      unit_mant[o].i = mantissa(raw_i_r[o], operand_r[o].shift);
+      unit_mant[o].q = mantissa(raw_q_r[o], operand_r[o].shift);
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_ACC; s++) begin
+      left_unit_r[s] <= i_slots[s].left_unit;
+      right_r[s]     <= unit_mant[s];
+      left_r[s]      <= unit_mant[left_unit_r[s]];
+    end
+  end
+
+  assign o_left  = left_r;
+  assign o_right = right_r;
 
   assign o_valid = valid_r[STAGE_MANT];
   assign o_sum   = sum_r[STAGE_MANT];
@@ -521,7 +537,19 @@ module tdv_regress_columns
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_sum_valid == valid_r[P_SUM_LAT]);
 
   // The block exponents bound every column, so no mantissa is clamped
-  for (genvar o = 0; o < NUM_OPERANDS; o++) begin : g_fit
+  logic [NUM_UNITS-1:0] unit_used;
+
+  always_comb begin
+    unit_used = '0;
+    for (int s = 0; s < NUM_ACC; s++) begin
+      if (i_slots[s].valid) begin
+        unit_used[s] = 1'b1;
+        unit_used[i_slots[s].left_unit] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_UNITS; o++) begin : g_fit
     logic signed [RAW_W:0] limit;
     logic                  fits_i;
     logic                  fits_q;
@@ -532,7 +560,7 @@ module tdv_regress_columns
 
     a_mantissa_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[STAGE_RAW] && sum_r[STAGE_RAW] && i_slots[o/2].valid |-> fits_i && fits_q)
+        valid_r[STAGE_RAW] && sum_r[STAGE_RAW] && unit_used[o] |-> fits_i && fits_q)
     else
       $error("operand %0d: %0d %0d past shift %0d", o, raw_i_r[o], raw_q_r[o], operand_r[o].shift);
   end

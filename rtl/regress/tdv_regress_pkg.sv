@@ -36,6 +36,9 @@ package tdv_regress_pkg;
   // ---------------------------------------------------------------------------
   localparam int NUM_ACC = 8;  // accumulators, one Gram or cross entry each
   localparam int ACC_IDX_W = $clog2(NUM_ACC);
+  localparam int NUM_UNITS = NUM_ACC + 1;  // operand units, the last for the carried row
+  localparam int UNIT_IDX_W = $clog2(NUM_UNITS);
+  localparam int UNIT_CARRY = NUM_ACC;
   localparam int NUM_LANES = 2;
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
   localparam int TAP_IDX_W = $clog2(FIR_TAPS);
@@ -86,13 +89,14 @@ package tdv_regress_pkg;
     logic [SHIFT_W-1:0] shift;
   } operand_t;
 
-  // One accumulator's entry for a pass
+  // One accumulator's entry for a pass. The left operand is conjugated and is
+  // taken from the operand unit named by left_unit.
   typedef struct packed {
     logic                     valid;
     logic                     rhs;
     logic [UNKNOWN_IDX_W-1:0] row;
     logic [UNKNOWN_IDX_W-1:0] col;
-    operand_t                 left;   // conjugated
+    logic [UNIT_IDX_W-1:0]    left_unit;
     operand_t                 right;
   } slot_t;
 

@@ -20,6 +20,7 @@ module tdv_regress_sched
     input  logic     [      SHIFT_W-1:0] i_lane_shift,
     input  logic     [      SHIFT_W-1:0] i_target_shift,
     output slot_t    [      NUM_ACC-1:0] o_slots,
+    output operand_t                     o_carry,
     output logic     [    HIN_IDX_W-1:0] o_lane_unknown[   NUM_LANES],
     output logic                         o_finished
 );
@@ -152,46 +153,103 @@ module tdv_regress_sched
     return result;
   endfunction
 
-  logic [SEG_W-1:0] row_knot;
-  logic [SEG_W-1:0] col_knot;
+  logic     [SEG_W-1:0] row_knot;
+  logic     [SEG_W-1:0] col_knot;
+  operand_t             row_operand;
+  operand_t             col_operand;
 
   assign row_knot = i_knot_of[entry.row];
   assign col_knot = i_knot_of[entry.col];
 
+  assign row_operand = column_operand(
+      i_problem, entry.row, pair_a_r, row_knot, i_knot_shift[row_knot], i_tap_shift, i_lane_shift
+  );
+  assign col_operand = column_operand(
+      i_problem, entry.col, pair_a_r, col_knot, i_knot_shift[col_knot], i_tap_shift, i_lane_shift
+  );
+
+  // ---------------------------------------------------------------------------
+  // Left operand units
+  // ---------------------------------------------------------------------------
+  // A row that starts in a pass starts with its diagonal entry, whose right
+  // unit already forms the row's column, so later entries of the row take
+  // their left operand from that unit. Only a row carried over from the
+  // previous pass needs the carry unit, and a pass holds at most one.
+  logic                         diag;
+  logic                         diag_known;
+  logic                         carry_needed;
+  logic                         diag_valid_r;
+  logic     [UNKNOWN_IDX_W-1:0] diag_row_r;
+  logic     [   UNIT_IDX_W-1:0] diag_unit_r;
+  logic                         carry_set_r;
+  logic     [UNKNOWN_IDX_W-1:0] carry_row_r;
+  operand_t                     carry_r;
+  logic     [   UNIT_IDX_W-1:0] left_unit;
+
+  assign diag = entry.valid && !entry.rhs && entry.row == entry.col;
+  assign diag_known = i_slot != '0 && diag_valid_r && diag_row_r == entry.row;
+  assign carry_needed = entry.valid && !diag && !diag_known;
+
+  always_comb begin
+    if (diag) begin
+      left_unit = UNIT_IDX_W'(i_slot);
+    end else if (diag_known) begin
+      left_unit = diag_unit_r;
+    end else begin
+      left_unit = UNIT_IDX_W'(UNIT_CARRY);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      diag_valid_r <= 1'b0;
+      diag_row_r   <= '0;
+      diag_unit_r  <= '0;
+      carry_set_r  <= 1'b0;
+      carry_row_r  <= '0;
+      carry_r      <= '0;
+    end else if (i_fill) begin
+      if (diag) begin
+        diag_valid_r <= 1'b1;
+        diag_row_r   <= entry.row;
+        diag_unit_r  <= UNIT_IDX_W'(i_slot);
+      end else if (i_slot == '0) begin
+        diag_valid_r <= 1'b0;
+      end
+      if (i_slot == '0) begin
+        carry_set_r <= carry_needed;
+      end else if (carry_needed) begin
+        carry_set_r <= 1'b1;
+      end
+      if (carry_needed && (i_slot == '0 || !carry_set_r)) begin
+        carry_row_r <= entry.row;
+        carry_r     <= row_operand;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
       slots_r <= '0;
     end else if (i_fill) begin
-      slots_r[i_slot].valid <= entry.valid;
-      slots_r[i_slot].rhs <= entry.rhs;
-      slots_r[i_slot].row <= entry.row;
-      slots_r[i_slot].col <= entry.col;
-      slots_r[i_slot].left <= column_operand(
-          i_problem,
-          entry.row,
-          pair_a_r,
-          row_knot,
-          i_knot_shift[row_knot],
-          i_tap_shift,
-          i_lane_shift
-      );
+      slots_r[i_slot].valid     <= entry.valid;
+      slots_r[i_slot].rhs       <= entry.rhs;
+      slots_r[i_slot].row       <= entry.row;
+      slots_r[i_slot].col       <= entry.col;
+      slots_r[i_slot].left_unit <= left_unit;
       if (entry.rhs) begin
         slots_r[i_slot].right <= '{source: SRC_TARGET, index: '0, shift: i_target_shift};
       end else begin
-        slots_r[i_slot].right <= column_operand(
-            i_problem,
-            entry.col,
-            pair_a_r,
-            col_knot,
-            i_knot_shift[col_knot],
-            i_tap_shift,
-            i_lane_shift
-        );
+        slots_r[i_slot].right <= col_operand;
       end
     end
   end
 
   assign o_slots = slots_r;
+  assign o_carry = carry_r;
   assign o_lane_unknown[0] = pair_a_r;
   assign o_lane_unknown[1] = pair_b_r;
 
@@ -210,6 +268,11 @@ module tdv_regress_sched
   a_upper_triangle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill && entry.valid && !entry.rhs |-> entry.row <= entry.col);
+
+  // One carried row per pass, so the carry unit serves every slot that needs it
+  a_one_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill && i_slot != '0 && carry_needed && carry_set_r |-> entry.row == carry_row_r);
 
   // The input-filter passes stop at the last pair
   a_last_pair :
