@@ -31,11 +31,15 @@ module tdv_regress_fir
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int REAL_W = COEF_W + IN_W;
+  // Each complex product takes three real products, with x = a + jb and
+  // h = c + jd: k1 = c (a + b), k2 = a (d - c), k3 = b (c + d), so that
+  // Re = k1 - k3 and Im = k1 + k2 exactly.
+  localparam int PAIR_W = IN_W + 1;
+  localparam int COEF_PAIR_W = COEF_W + 1;
+  localparam int REAL_W = COEF_W + IN_W + 2;
   localparam int LOW_W = (SPLIT != 0) ? IN_W - 18 : 1;
-  localparam int HIGH_W = IN_W - LOW_W;
-  localparam int PART_HIGH_W = COEF_W + HIGH_W;
-  localparam int PART_LOW_W = COEF_W + LOW_W + 1;
+  localparam int PART_HIGH_W = REAL_W - LOW_W;
+  localparam int PART_LOW_W = COEF_PAIR_W + LOW_W + 1;
   localparam int QUAD_W = PROD_W + 2;
   localparam int HALF = FIR_TAPS / 2;
 
@@ -61,21 +65,35 @@ module tdv_regress_fir
   end
 
   // ---------------------------------------------------------------------------
-  // Sample history
+  // Sample history and tap pairs
   // ---------------------------------------------------------------------------
-  logic signed [IN_W-1:0] hist_i_r[FIR_TAPS];
-  logic signed [IN_W-1:0] hist_q_r[FIR_TAPS];
+  logic signed [       IN_W-1:0] hist_i_r   [FIR_TAPS];
+  logic signed [       IN_W-1:0] hist_q_r   [FIR_TAPS];
+  logic signed [     PAIR_W-1:0] hist_sum_r [FIR_TAPS];
+  logic signed [COEF_PAIR_W-1:0] coef_sum_r [FIR_TAPS];
+  logic signed [COEF_PAIR_W-1:0] coef_diff_r[FIR_TAPS];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       hist_i_r[0]   <= i_sample_i;
       hist_q_r[0]   <= i_sample_q;
+      hist_sum_r[0] <= PAIR_W'(i_sample_i) + PAIR_W'(i_sample_q);
       tag_hist_r[0] <= i_tag;
       for (int t = 1; t < FIR_TAPS; t++) begin
         hist_i_r[t]   <= hist_i_r[t-1];
         hist_q_r[t]   <= hist_q_r[t-1];
+        hist_sum_r[t] <= hist_sum_r[t-1];
         tag_hist_r[t] <= tag_hist_r[t-1];
       end
+    end
+  end
+
+  // The taps are held while a pass runs, so their pairs are formed a cycle
+  // after a bank change and long before the first sample.
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < FIR_TAPS; t++) begin
+      coef_sum_r[t]  <= COEF_PAIR_W'(i_taps[t].i) + COEF_PAIR_W'(i_taps[t].q);
+      coef_diff_r[t] <= COEF_PAIR_W'(i_taps[t].q) - COEF_PAIR_W'(i_taps[t].i);
     end
   end
 
@@ -91,100 +109,86 @@ module tdv_regress_fir
   // ---------------------------------------------------------------------------
   // Real products
   // ---------------------------------------------------------------------------
-  logic signed [REAL_W-1:0] prod_ii[FIR_TAPS];
-  logic signed [REAL_W-1:0] prod_qq[FIR_TAPS];
-  logic signed [REAL_W-1:0] prod_iq[FIR_TAPS];
-  logic signed [REAL_W-1:0] prod_qi[FIR_TAPS];
+  logic signed [REAL_W-1:0] k1[FIR_TAPS];
+  logic signed [REAL_W-1:0] k2[FIR_TAPS];
+  logic signed [REAL_W-1:0] k3[FIR_TAPS];
 
   if (SPLIT != 0) begin : g_split
     // Inputs wider than 18 bits are split into a signed high part and an
     // unsigned low part, and the two partial products meet a stage later.
-    logic signed [PART_HIGH_W-1:0] high_ii_r[FIR_TAPS];
-    logic signed [PART_HIGH_W-1:0] high_qq_r[FIR_TAPS];
-    logic signed [PART_HIGH_W-1:0] high_iq_r[FIR_TAPS];
-    logic signed [PART_HIGH_W-1:0] high_qi_r[FIR_TAPS];
-    logic signed [ PART_LOW_W-1:0] low_ii_r [FIR_TAPS];
-    logic signed [ PART_LOW_W-1:0] low_qq_r [FIR_TAPS];
-    logic signed [ PART_LOW_W-1:0] low_iq_r [FIR_TAPS];
-    logic signed [ PART_LOW_W-1:0] low_qi_r [FIR_TAPS];
-    logic signed [     REAL_W-1:0] real_ii_r[FIR_TAPS];
-    logic signed [     REAL_W-1:0] real_qq_r[FIR_TAPS];
-    logic signed [     REAL_W-1:0] real_iq_r[FIR_TAPS];
-    logic signed [     REAL_W-1:0] real_qi_r[FIR_TAPS];
+    logic signed [PART_HIGH_W-1:0] high_1_r[FIR_TAPS];
+    logic signed [PART_HIGH_W-1:0] high_2_r[FIR_TAPS];
+    logic signed [PART_HIGH_W-1:0] high_3_r[FIR_TAPS];
+    logic signed [ PART_LOW_W-1:0] low_1_r [FIR_TAPS];
+    logic signed [ PART_LOW_W-1:0] low_2_r [FIR_TAPS];
+    logic signed [ PART_LOW_W-1:0] low_3_r [FIR_TAPS];
+    logic signed [     REAL_W-1:0] real_1_r[FIR_TAPS];
+    logic signed [     REAL_W-1:0] real_2_r[FIR_TAPS];
+    logic signed [     REAL_W-1:0] real_3_r[FIR_TAPS];
 
     always_ff @(posedge i_clk) begin
       for (int t = 0; t < FIR_TAPS; t++) begin
-        high_ii_r[t] <= PART_HIGH_W'($signed(
-            hist_i_r[t][IN_W-1:LOW_W]
+        high_1_r[t] <= PART_HIGH_W'($signed(
+            hist_sum_r[t][PAIR_W-1:LOW_W]
         )) * PART_HIGH_W'(i_taps[t].i);
-        high_qq_r[t] <= PART_HIGH_W'($signed(
-            hist_q_r[t][IN_W-1:LOW_W]
-        )) * PART_HIGH_W'(i_taps[t].q);
-        high_iq_r[t] <= PART_HIGH_W'($signed(
+        high_2_r[t] <= PART_HIGH_W'($signed(
             hist_i_r[t][IN_W-1:LOW_W]
-        )) * PART_HIGH_W'(i_taps[t].q);
-        high_qi_r[t] <= PART_HIGH_W'($signed(
+        )) * PART_HIGH_W'(coef_diff_r[t]);
+        high_3_r[t] <= PART_HIGH_W'($signed(
             hist_q_r[t][IN_W-1:LOW_W]
-        )) * PART_HIGH_W'(i_taps[t].i);
-        low_ii_r[t] <= PART_LOW_W'($signed(
-            {1'b0, hist_i_r[t][LOW_W-1:0]}
+        )) * PART_HIGH_W'(coef_sum_r[t]);
+        low_1_r[t] <= PART_LOW_W'($signed(
+            {1'b0, hist_sum_r[t][LOW_W-1:0]}
         )) * PART_LOW_W'(i_taps[t].i);
-        low_qq_r[t] <= PART_LOW_W'($signed(
-            {1'b0, hist_q_r[t][LOW_W-1:0]}
-        )) * PART_LOW_W'(i_taps[t].q);
-        low_iq_r[t] <= PART_LOW_W'($signed(
+        low_2_r[t] <= PART_LOW_W'($signed(
             {1'b0, hist_i_r[t][LOW_W-1:0]}
-        )) * PART_LOW_W'(i_taps[t].q);
-        low_qi_r[t] <= PART_LOW_W'($signed(
+        )) * PART_LOW_W'(coef_diff_r[t]);
+        low_3_r[t] <= PART_LOW_W'($signed(
             {1'b0, hist_q_r[t][LOW_W-1:0]}
-        )) * PART_LOW_W'(i_taps[t].i);
+        )) * PART_LOW_W'(coef_sum_r[t]);
       end
     end
 
     always_ff @(posedge i_clk) begin
       for (int t = 0; t < FIR_TAPS; t++) begin
-        real_ii_r[t] <= (REAL_W'(high_ii_r[t]) <<< LOW_W) + REAL_W'(low_ii_r[t]);
-        real_qq_r[t] <= (REAL_W'(high_qq_r[t]) <<< LOW_W) + REAL_W'(low_qq_r[t]);
-        real_iq_r[t] <= (REAL_W'(high_iq_r[t]) <<< LOW_W) + REAL_W'(low_iq_r[t]);
-        real_qi_r[t] <= (REAL_W'(high_qi_r[t]) <<< LOW_W) + REAL_W'(low_qi_r[t]);
+        real_1_r[t] <= (REAL_W'(high_1_r[t]) <<< LOW_W) + REAL_W'(low_1_r[t]);
+        real_2_r[t] <= (REAL_W'(high_2_r[t]) <<< LOW_W) + REAL_W'(low_2_r[t]);
+        real_3_r[t] <= (REAL_W'(high_3_r[t]) <<< LOW_W) + REAL_W'(low_3_r[t]);
       end
     end
 
-    assign prod_ii = real_ii_r;
-    assign prod_qq = real_qq_r;
-    assign prod_iq = real_iq_r;
-    assign prod_qi = real_qi_r;
+    assign k1 = real_1_r;
+    assign k2 = real_2_r;
+    assign k3 = real_3_r;
   end else begin : g_direct
-    logic signed [REAL_W-1:0] real_ii_r[FIR_TAPS];
-    logic signed [REAL_W-1:0] real_qq_r[FIR_TAPS];
-    logic signed [REAL_W-1:0] real_iq_r[FIR_TAPS];
-    logic signed [REAL_W-1:0] real_qi_r[FIR_TAPS];
+    logic signed [REAL_W-1:0] real_1_r[FIR_TAPS];
+    logic signed [REAL_W-1:0] real_2_r[FIR_TAPS];
+    logic signed [REAL_W-1:0] real_3_r[FIR_TAPS];
 
     always_ff @(posedge i_clk) begin
       for (int t = 0; t < FIR_TAPS; t++) begin
-        real_ii_r[t] <= REAL_W'(hist_i_r[t]) * REAL_W'(i_taps[t].i);
-        real_qq_r[t] <= REAL_W'(hist_q_r[t]) * REAL_W'(i_taps[t].q);
-        real_iq_r[t] <= REAL_W'(hist_i_r[t]) * REAL_W'(i_taps[t].q);
-        real_qi_r[t] <= REAL_W'(hist_q_r[t]) * REAL_W'(i_taps[t].i);
+        real_1_r[t] <= REAL_W'(hist_sum_r[t]) * REAL_W'(i_taps[t].i);
+        real_2_r[t] <= REAL_W'(hist_i_r[t]) * REAL_W'(coef_diff_r[t]);
+        real_3_r[t] <= REAL_W'(hist_q_r[t]) * REAL_W'(coef_sum_r[t]);
       end
     end
 
-    assign prod_ii = real_ii_r;
-    assign prod_qq = real_qq_r;
-    assign prod_iq = real_iq_r;
-    assign prod_qi = real_qi_r;
+    assign k1 = real_1_r;
+    assign k2 = real_2_r;
+    assign k3 = real_3_r;
   end
 
   // ---------------------------------------------------------------------------
   // Complex products
   // ---------------------------------------------------------------------------
+  // Both parts fit PROD_W, so the top bits of the sums are dropped exactly.
   logic signed [PROD_W-1:0] cprod_i_r[FIR_TAPS];
   logic signed [PROD_W-1:0] cprod_q_r[FIR_TAPS];
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < FIR_TAPS; t++) begin
-      cprod_i_r[t] <= PROD_W'(prod_ii[t]) - PROD_W'(prod_qq[t]);
-      cprod_q_r[t] <= PROD_W'(prod_iq[t]) + PROD_W'(prod_qi[t]);
+      cprod_i_r[t] <= PROD_W'(k1[t] - k3[t]);
+      cprod_q_r[t] <= PROD_W'(k1[t] + k2[t]);
     end
   end
 
@@ -229,6 +233,33 @@ module tdv_regress_fir
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+
+  // The three products give the four-product result wherever the pair
+  // history holds the sum of the two histories, which random initial values
+  // need not do
+  for (genvar t = 0; t < FIR_TAPS; t++) begin : g_exact
+    logic signed [REAL_W:0] direct_i_r[PROD_LAT-1];
+    logic signed [REAL_W:0] direct_q_r[PROD_LAT-1];
+    logic                   paired_r  [PROD_LAT-1];
+
+    always_ff @(posedge i_clk) begin
+      direct_i_r[0] <= (REAL_W + 1)'(hist_i_r[t]) * (REAL_W + 1)'(i_taps[t].i)
+          - (REAL_W + 1)'(hist_q_r[t]) * (REAL_W + 1)'(i_taps[t].q);
+      direct_q_r[0] <= (REAL_W + 1)'(hist_i_r[t]) * (REAL_W + 1)'(i_taps[t].q)
+          + (REAL_W + 1)'(hist_q_r[t]) * (REAL_W + 1)'(i_taps[t].i);
+      paired_r[0] <= hist_sum_r[t] == PAIR_W'(hist_i_r[t]) + PAIR_W'(hist_q_r[t]);
+      for (int k = 1; k < PROD_LAT - 1; k++) begin
+        direct_i_r[k] <= direct_i_r[k-1];
+        direct_q_r[k] <= direct_q_r[k-1];
+        paired_r[k]   <= paired_r[k-1];
+      end
+    end
+
+    a_three_products :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[PROD_LAT] && paired_r[PROD_LAT-2] |-> (REAL_W + 1)'(cprod_i_r[t])
+        == direct_i_r[PROD_LAT-2] && (REAL_W + 1)'(cprod_q_r[t]) == direct_q_r[PROD_LAT-2]);
+  end
 `endif
 
 endmodule
