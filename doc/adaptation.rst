@@ -500,6 +500,15 @@ to (14, 15). Every pass gives the entry (a, b). The passes with a = 0 also give
 the diagonal and cross entries of b, and the first pass also gives those of
 unknown 0.
 
+Nine operand units form the column values of a pass and their mantissas.
+Unit s forms the right operand of accumulator s, and unit 8 forms the column
+of a row carried over from the previous pass. The left operand of each
+accumulator is taken from one of the nine units. Every row that starts in a
+pass starts with its diagonal entry, so the unit of that entry already forms
+the row's column, and only the first row of a pass can need unit 8. In the
+input-filter problem, unit 8 forms the lane of unknown a and the unit of the
+(b, b) or (0, 0) entry forms the other left operands.
+
 A pass takes ``CAP_LEN`` transfers and a fixed overhead of request, pipeline
 drain, load and set-up. A problem of P passes, scan included, takes about
 ``P (CAP_LEN + 86)`` cycles when the replay source offers its first triple in
@@ -563,6 +572,88 @@ so ``o_replay_ready`` falls with the abort and a replay pass in flight ends
 there. A start in the first cycle after ``o_busy`` falls is taken. The first
 replay request of the new problem then waits until the samples already taken
 have left the pipeline, which is 68 cycles after the abort.
+
+3.8 Multipliers
+---------------
+
+The unit holds 224 multipliers, each with a registered output. Every complex
+tap product of the four filters (the input filter, the two lane filters and
+the output filter for p) takes three real products. With x = a + jb and
+h = c + jd, the products ``k1 = c (a + b)``, ``k2 = a (d - c)`` and
+``k3 = b (c + d)`` give ``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The sum
+a + b is shifted along with the sample history, and c + d and d - c are
+registered from the working bank, which is held while the unit is busy. The
+21-bit lane inputs are split into a signed high part and an unsigned 3-bit low
+part, and the two partial products meet a stage later. The unit phasor takes
+two 17-step restoring dividers and no multiplier.
+
+.. list-table:: Regression multipliers
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Group
+     - Count
+     - Operand widths
+   * - Input filter
+     - 24
+     - 18 x 19
+   * - Shared gain stage
+     - 9
+     - those of the DPD gain stage
+   * - Gain slope
+     - 10
+     - 19 x 18 for pos nu, 19 x 10 and 19 x 11 for d pos nu
+   * - Hat weights
+     - 4
+     - 18 x 18
+   * - Input-filter Jacobian, two lanes
+     - 20
+     - 18 x 19 for G dv and nu dv, 20 x 10 and 20 x 11 for g rho
+   * - Lane filters, two lanes
+     - 96
+     - 48 high parts of 18 x 19, 48 low parts of 4 x 18 and 4 x 19
+   * - Output filter for p
+     - 24
+     - 18 x 19
+   * - Accumulators
+     - 32
+     - 16 x 16
+   * - Scan bounds
+     - 5
+     - 21 x 11 and 29 x 11 for the column bounds, 23 x 18 for Lambda Z
+
+3.9 Cells and timing
+--------------------
+
+The area target of the unit is at most the cells of ``tdv_dpd`` under the
+same operator mapping, and its timing target is setup met at 13.672 ns after
+``make place``. The unit was not synthesized as a whole. Its parts were
+synthesized on their own from the same configuration and constraints, with
+the results below. The counts include the buffers that ABC inserts, and the
+slack is that of the synthesized netlist, before any buffering of high-fanout
+nets.
+
+.. list-table:: Measured cells and slack
+   :header-rows: 1
+   :widths: 24 12 12 12 40
+
+   * - Part
+     - Cells
+     - Area, mm2
+     - Slack, ns
+     - Make target and RTL
+   * - ``tdv_regress_columns``
+     - 637,282
+     - 6.462
+     - -16.918
+     - ``make synth DESIGN=tdv_regress_columns``, before the three-product
+       filters of section 3.8
+
+Of the 637,282 cells of ``tdv_regress_columns``, 325,970 are buffers and
+18,674 are flip-flops. Its worst paths all start at the valid register of the
+lane filters, which enables the 752 history flip-flops of both lanes with no
+buffer, so they do not show the logic depth. No part was placed, so the
+timing target is not yet shown.
 
 4 Solver
 ========
