@@ -648,12 +648,22 @@ nets.
      - -16.918
      - ``make synth DESIGN=tdv_regress_columns``, before the three-product
        filters of section 3.8
+   * - ``tdv_regress_inverse``
+     - 252,978
+     - 2.641
+     - -1.231
+     - ``make synth DESIGN=tdv_regress_inverse``
 
 Of the 637,282 cells of ``tdv_regress_columns``, 325,970 are buffers and
-18,674 are flip-flops. Its worst paths all start at the valid register of the
+18,674 are flip-flops. ``tdv_dpd`` takes 333,408 cells, 171,241 of them
+buffers (``make synth DESIGN=tdv_dpd``), so the column part alone is 1.9
+times the target, and the area target is not met. Its worst paths all start at the valid register of the
 lane filters, which enables the 752 history flip-flops of both lanes with no
-buffer, so they do not show the logic depth. No part was placed, so the
-timing target is not yet shown.
+buffer, so they do not show the logic depth. The worst paths of
+``tdv_regress_inverse`` fetch the knots of the shared gain stage by segment,
+whose register also drives every knot multiplexer with no buffer. Every other
+group of paths of that part meets 13.672 ns before placement. No part was
+placed, so the timing target is not yet shown.
 
 4 Solver
 ========
