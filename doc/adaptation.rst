@@ -653,13 +653,32 @@ nets.
      - 2.641
      - -1.231
      - ``make synth DESIGN=tdv_regress_inverse``
+   * - ``tdv_regress_accum``
+     - 122,872
+     - 1.780
+     - +1.792
+     - ``make synth DESIGN=tdv_regress_accum``
+   * - ``tdv_regress_scan``
+     - 34,715
+     - 0.395
+     - +0.730
+     - ``make synth DESIGN=tdv_regress_scan``
+   * - ``tdv_regress_sched``
+     - 2,891
+     - 0.037
+     - +4.012
+     - ``make synth DESIGN=tdv_regress_sched``
 
 Of the 637,282 cells of ``tdv_regress_columns``, 325,970 are buffers and
-18,674 are flip-flops. ``tdv_dpd`` takes 333,408 cells, 171,241 of them
-buffers (``make synth DESIGN=tdv_dpd``), so the column part alone is 1.9
-times the target, and the area target is not met. Its worst paths all start at the valid register of the
-lane filters, which enables the 752 history flip-flops of both lanes with no
-buffer, so they do not show the logic depth. The worst paths of
+18,674 are flip-flops. The parts add up to 1,050,738 cells, without the
+sequencer and the registered working bank of ``tdv_regress``. ``tdv_dpd``
+takes 333,408 cells, 171,241 of them buffers (``make synth DESIGN=tdv_dpd``),
+so the parts are 3.2 times the target and the column part alone is 1.9 times.
+The area target is not met.
+
+The worst paths of ``tdv_regress_columns`` all start at the valid register of
+the lane filters, which enables the 752 history flip-flops of both lanes with
+no buffer, so they do not show the logic depth. The worst paths of
 ``tdv_regress_inverse`` fetch the knots of the shared gain stage by segment,
 whose register also drives every knot multiplexer with no buffer. Every other
 group of paths of that part meets 13.672 ns before placement. No part was
