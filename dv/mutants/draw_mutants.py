@@ -98,7 +98,7 @@ def keeps_width(expr, start, stop):
 
 def one_bit(expr, declared):
     """True only when the expression is known to be exactly one bit wide."""
-    select = re.fullmatch(r"(\w+)((?:\[[^\]:]*\])*)", expr)
+    select = re.fullmatch(r"(\w+(?:\.\w+)?)((?:\[[^\]:]*\])*)", expr)
     if re.fullmatch(r"1'b[01]", expr):
         return True
     if select:
@@ -213,6 +213,24 @@ def candidates(unit, rel):
     return rows
 
 
+def declarations(rel):
+    """Packed and unpacked dimension counts of the signals declared in a file,
+    with the fields of its packed structs as signal.field."""
+    source = [line.split("//")[0] for line in (ROOT / rel).read_text().splitlines()]
+    lines = [DECLARED.match(line) for line in source]
+    declared = {m.group(3): (m.group(2).count("["), m.group(4).count("[")) for m in lines if m}
+    fields = {}
+    for body, name in re.findall(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*(\w+)\s*;", "\n".join(source)):
+        found = [DECLARED.match(item + ";") for item in body.split(";")]
+        fields[name] = {m.group(3): (m.group(2).count("["), m.group(4).count("[")) for m in found if m}
+    for line in source:
+        variable = re.match(r"^\s*(\w+)\s+(\w+)\s*;", line)
+        if variable and variable.group(1) in fields:
+            for field, dims in fields[variable.group(1)].items():
+                declared[f"{variable.group(2)}.{field}"] = dims
+    return declared
+
+
 def draw(seed, taken, quota, units, keep):
     files = {unit: unit_files(unit, keep) for unit in units}
     present = [unit for unit in units if files[unit]]
@@ -238,8 +256,7 @@ def draw(seed, taken, quota, units, keep):
             turn += 1
             while pools[(unit, cls)]:
                 _, rel, number, _, text = pools[(unit, cls)].pop(0).split("\t")
-                lines = [DECLARED.match(line.split("//")[0]) for line in (ROOT / rel).read_text().splitlines()]
-                declared = {m.group(3): (m.group(2).count("["), m.group(4).count("[")) for m in lines if m}
+                declared = declarations(rel)
                 fault = mutate(text, rng, declared)
                 if fault:
                     picked.append((unit, f"{rel}:{number}", cls, fault[0], text, fault[1], files[unit][rel]))

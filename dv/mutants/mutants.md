@@ -152,6 +152,7 @@ The mutants are listed in the following table.
 | M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
+| M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
 
 ## Rows per unit
 
@@ -179,7 +180,16 @@ Rows M59 to M62 were drawn with `--add 1 --units regress`, `--add 1 --units
 adapt` and `--add 3 --units top`, the last of which found two lines. The
 top-level rows run against `dv/tests/run_top_mutant.sh`, six short top-level
 cases, because the whole top-level suite on each mutant would not fit the CI
-time budget. The top level needs one more row.
+time budget.
+
+Row M63 is the third top-level row, drawn with `--add 1 --units top` and
+committed before its run. The other lines of the top are port connections and
+wide assignments that no operator fits, and the two one-bit ones read fields of
+a packed struct. The draw now takes the width of such a field from the struct
+declared in the same file, so the stuck-bit fault could be placed on
+`dac_head.bank`. The top-level rows and the DAC buffer (`tdv_skid_fifo`) run
+against the short case set, and the gain block that the predistorter and the
+regression share (`tdv_pwl_gain`) runs against the predistorter testbench.
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
