@@ -397,6 +397,22 @@ module tdv_adapt_tb;
     return $countones(mask);
   endfunction
 
+  // Abort drain of a stand-in, true while an abort holds it. The wait count
+  // is only read here, so it is updated at once, and the caller drops busy
+  // in the cycle that clears the aborted flag.
+  function automatic bit abort_held(input bit busy, inout bit aborted, inout int wait_count);
+    if (abort && busy && !aborted) begin
+      aborted    = 1'b1;
+      wait_count = ABORT_DELAY;
+    end else if (aborted) begin
+      if (wait_count > 0) wait_count = wait_count - 1;
+      else aborted = 1'b0;
+    end else begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       regress_done  <= 1'b0;
@@ -416,16 +432,8 @@ module tdv_adapt_tb;
       regress_done <= 1'b0;
       solver_done  <= 1'b0;
 
-      if (abort && regress_busy && !regress_aborted) begin
-        regress_aborted = 1'b1;
-        regress_wait <= ABORT_DELAY;
-      end else if (regress_aborted) begin
-        if (regress_wait > 0) begin
-          regress_wait <= regress_wait - 1;
-        end else begin
-          regress_busy    <= 1'b0;
-          regress_aborted = 1'b0;
-        end
+      if (abort_held(regress_busy, regress_aborted, regress_wait)) begin
+        if (!regress_aborted) regress_busy <= 1'b0;
       end else if (regress_start) begin
         check(!regress_busy && !solver_busy, "regression started while a unit is busy");
         current_problem = (problem_queue.size() > 0) ? problem_queue.pop_front() :
@@ -449,16 +457,8 @@ module tdv_adapt_tb;
         end
       end
 
-      if (abort && solver_busy && !solver_aborted) begin
-        solver_aborted = 1'b1;
-        solver_wait <= ABORT_DELAY;
-      end else if (solver_aborted) begin
-        if (solver_wait > 0) begin
-          solver_wait <= solver_wait - 1;
-        end else begin
-          solver_busy    <= 1'b0;
-          solver_aborted = 1'b0;
-        end
+      if (abort_held(solver_busy, solver_aborted, solver_wait)) begin
+        if (!solver_aborted) solver_busy <= 1'b0;
       end else if (solver_start) begin
         check(!solver_busy && !regress_busy, "solver started while a unit is busy");
         check(solver_size == regress_size, "solver size differs from the regression's");
