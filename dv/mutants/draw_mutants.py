@@ -26,8 +26,11 @@ def data(name):
 # Data files
 # -----------------------------------------------------------------------------
 UNIT_MAP = {}
+SHARES = []
 for unit, test, *patterns in data("units.txt"):
-    if unit == "default":
+    if unit == "share":
+        SHARES.append((test, patterns[0]))
+    elif unit == "default":
         DEFAULT_UNITS = [test] + patterns
     else:
         UNIT_MAP.setdefault(unit, []).extend((test, p) for p in patterns)
@@ -274,23 +277,10 @@ def cells(line):
     return [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Draw mutation lines into the mutation table")
-    parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
-    parser.add_argument("--units", nargs="+", choices=list(UNIT_MAP), help="draw added rows only from these units")
-    parser.add_argument("--only", nargs="+", default=["*"], metavar="GLOB", help="draw only from source files that match")
-    parser.add_argument("--exclude", nargs="+", default=[], metavar="GLOB", help="leave out source files that match")
-    parser.add_argument("--dry-run", action="store_true", help="print the rows and leave the table as it is")
-    args = parser.parse_args()
-    units = [u for u in UNIT_MAP if u in (args.units or DEFAULT_UNITS)]
-    if args.units and not args.add:
-        print("--units only applies to a draw with --add")
-        return 2
-    text = TABLE.read_text().splitlines() if TABLE.exists() else []
+def add_rows(text, count, units, keep):
+    """Table lines with count new rows drawn after the last row, the new rows
+    and the units that hold RTL."""
     rows = [k for k, line in enumerate(text) if re.match(r"^\| M\d+ ", line)]
-    if rows and not args.add:
-        print(f"{TABLE.relative_to(ROOT)} already holds {len(rows)} rows; use --add N to draw more")
-        return 1
 
     # Drawn lines stay out of later draws, found by location or by their text
     taken, control = set(), 0
@@ -300,12 +290,9 @@ def main():
         control += row[3] == "control"
 
     # New rows bring the whole table back towards half control
-    count = args.add if rows else TOTAL
+    count = count if rows else TOTAL
     quota = {"control": min(count, max(0, (len(rows) + count) // 2 - control))}
     quota["datapath"] = count - quota["control"]
-
-    def keep(rel):
-        return any(fnmatch.fnmatch(rel, g) for g in args.only) and not any(fnmatch.fnmatch(rel, g) for g in args.exclude)
 
     present, picked = draw(SEED + len(rows), taken, quota, units, keep)
     first = max((int(cells(text[k])[0][1:]) for k in rows), default=0) + 1
@@ -313,15 +300,143 @@ def main():
     lines = [f"| M{k:02d} | " + " | ".join(row) + " |  |" for k, row in enumerate(quoted, first)]
 
     # Rows go after the last one, and every other line is kept as it is
+    heading = "| Id | Unit | Line | Class | Operator | Old text | New text | Test | Result |"
+    text = text or ["# Mutation Table", "", heading, "|" + " --- |" * 9]
+    position = rows[-1] + 1 if rows else len(text)
+    return text[:position] + lines + text[position:], lines, present
+
+
+# -----------------------------------------------------------------------------
+# Rows on the current RTL
+# -----------------------------------------------------------------------------
+def git(*words):
+    return subprocess.run(["git", *words], cwd=ROOT, capture_output=True, text=True).stdout
+
+
+def line_at(commit, path, number):
+    source = git("show", f"{commit}:{path}").split("\n")
+    return source[number - 1].split("//")[0].strip() if number <= len(source) else None
+
+
+def row_history(row, versions):
+    """Commit time of the draw of a row, and the commit time after which its
+    line is no longer in the RTL (None while it is). A row whose drawn line
+    cannot be found in the history counts as changed at once."""
+    path, number = row[2].rsplit(":", 1)
+    number, old = int(number), row[5].strip("`").replace("\\|", "|")
+    drawn = None
+    for commit, table in versions:
+        match = [line for line in table if line.startswith(f"| {row[0]} |")]
+        same = match and cells(match[0])[2] == row[2] and cells(match[0])[5] == row[5]
+        drawn = (drawn or commit) if same else None
+    if drawn is None:
+        return float("inf"), float("inf")
+    drawn_time = int(git("log", "-1", "--format=%ct", drawn))
+    later = git("rev-list", "--reverse", f"{drawn}..HEAD", "--", path).split()
+    base = next((c for c in [drawn + "~1", drawn] + later if line_at(c, path, number) == old), None)
+    if base is None:
+        return drawn_time, drawn_time
+    last = git("blame", "--reverse", "--porcelain", "-L", f"{number},{number}", f"{base}..HEAD", "--", path).split()
+    if last and last[0] == git("rev-parse", "HEAD").strip():
+        return drawn_time, None
+    return drawn_time, int(git("log", "-1", "--format=%ct", last[0])) if last else drawn_time
+
+
+def share_of(unit, path):
+    return next((name for name, pattern in SHARES if fnmatch.fnmatch(path, pattern)), unit)
+
+
+def fill(text, target, units, dry_run):
+    """Rows needed in each share of the units named: one for each row whose
+    line has changed since its draw and that no later draw in the share has
+    replaced, and at least enough for target rows that are current and killed
+    or not yet run."""
+    changed = git("status", "--porcelain", "--", "rtl", str(TABLE.relative_to(ROOT)))
+    if changed.strip():
+        print("fill needs the RTL and the table committed:\n" + changed)
+        return None
+    versions = []
+    for commit in git("log", "--format=%H", "--reverse", "--", str(TABLE.relative_to(ROOT))).split():
+        versions.append((commit, git("show", f"{commit}:{TABLE.relative_to(ROOT)}").splitlines()))
+    shares = {}
+    for row in (cells(line) for line in text if re.match(r"^\| M\d+ ", line)):
+        if row[1] not in units:
+            continue
+        drawn, gone = row_history(row, versions)
+        result = row[8] if len(row) > 8 else ""
+        live = result == "" or result.startswith("killed")
+        shares.setdefault((row[1], share_of(row[1], row[2].rsplit(":", 1)[0])), []).append((drawn, gone, live))
+    for unit in units:
+        shares.setdefault((unit, unit), [])
+        for name, pattern in SHARES:
+            if any(fnmatch.fnmatch(rel, pattern) for rel in unit_files(unit, lambda rel: True)):
+                shares.setdefault((unit, name), [])
+
+    needs = []
+    for (unit, name), entries in sorted(shares.items()):
+        current = sum(1 for _, gone, live in entries if gone is None and live)
+        replaced = sorted(drawn for drawn, _, _ in entries)
+        open_rows = 0
+        for _, gone, live in sorted(e for e in entries if e[1] is not None):
+            later = [d for d in replaced if d > gone]
+            if later:
+                replaced.remove(later[0])
+            elif live:
+                open_rows += 1
+        count = max(open_rows, target - current)
+        print(f"{name}: {current} current rows, {open_rows} to draw again, {max(0, count)} to add")
+        if count > 0:
+            needs.append((unit, name, count))
+
+    for unit, name, count in needs:
+        others = [pattern for share, pattern in SHARES if share != name]
+        mine = [pattern for share, pattern in SHARES if share == name] or ["*"]
+
+        def keep(rel, mine=mine, others=others):
+            return any(fnmatch.fnmatch(rel, g) for g in mine) and not any(fnmatch.fnmatch(rel, g) for g in others)
+
+        text, lines, _ = add_rows(text, count, [unit], keep)
+        print("\n".join(lines))
+    return text
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw mutation lines into the mutation table")
+    parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    parser.add_argument("--fill", type=int, default=0, metavar="N", help="draw again the rows whose line has changed and bring every share of the units to N rows")
+    parser.add_argument("--units", nargs="+", choices=list(UNIT_MAP), help="draw added rows only from these units")
+    parser.add_argument("--only", nargs="+", default=["*"], metavar="GLOB", help="draw only from source files that match")
+    parser.add_argument("--exclude", nargs="+", default=[], metavar="GLOB", help="leave out source files that match")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows and leave the table as it is")
+    args = parser.parse_args()
+    units = [u for u in UNIT_MAP if u in (args.units or DEFAULT_UNITS)]
+    if args.units and not (args.add or args.fill):
+        print("--units only applies to a draw with --add or --fill")
+        return 2
+    text = TABLE.read_text().splitlines() if TABLE.exists() else []
+    rows = [k for k, line in enumerate(text) if re.match(r"^\| M\d+ ", line)]
+    if rows and not (args.add or args.fill):
+        print(f"{TABLE.relative_to(ROOT)} already holds {len(rows)} rows; use --add N to draw more")
+        return 1
+
+    if args.fill:
+        text = fill(text, args.fill, units, args.dry_run)
+        if text is None:
+            return 1
+        if not args.dry_run:
+            TABLE.write_text("\n".join(text) + "\n")
+        return 0
+
+    def keep(rel):
+        return any(fnmatch.fnmatch(rel, g) for g in args.only) and not any(fnmatch.fnmatch(rel, g) for g in args.exclude)
+
+    new_text, lines, present = add_rows(text, args.add, units, keep)
     if args.dry_run:
         print("\n".join(lines))
     else:
-        heading = "| Id | Unit | Line | Class | Operator | Old text | New text | Test | Result |"
-        text = text or ["# Mutation Table", "", heading, "|" + " --- |" * 9]
-        position = rows[-1] + 1 if rows else len(text)
-        TABLE.write_text("\n".join(text[:position] + lines + text[position:]) + "\n")
+        TABLE.write_text("\n".join(new_text) + "\n")
     missing = [u for u in units if u not in present]
-    print(f"{len(picked)} rows drawn from {', '.join(present)}" + (f"; no RTL in {', '.join(missing)}" if missing else ""))
+    print(f"{len(lines)} rows drawn from {', '.join(present)}" + (f"; no RTL in {', '.join(missing)}" if missing else ""))
     return 0
 
 

@@ -153,6 +153,8 @@ The mutants are listed in the following table.
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
 | M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
+| M64 | regs | rtl/regs/tdv_regs.sv:615 | control | stuck bit | `read_value[SWITCH_ACTIVE_BIT]     = i_active_bank;` | `read_value[SWITCH_ACTIVE_BIT]     = (i_active_bank) \| 1'b1;` | dv/unit/regs/run.sh |  |
+| M65 | regs | rtl/regs/tdv_regs.sv:691 | datapath | stuck bit | `assign o_sw_coef_wr_bank = bank_select;` | `assign o_sw_coef_wr_bank = (bank_select) \| 1'b1;` | dv/unit/regs/run.sh |  |
 
 ## Rows per unit
 
@@ -190,6 +192,27 @@ declared in the same file, so the stuck-bit fault could be placed on
 `dac_head.bank`. The top-level rows and the DAC buffer (`tdv_skid_fifo`) run
 against the short case set, and the gain block that the predistorter and the
 regression share (`tdv_pwl_gain`) runs against the predistorter testbench.
+
+Rows M64 and M65 were drawn on the registers with `--fill 3 --units guard
+regs common top`. A fill traces each row in the history of the RTL (`git blame
+--reverse` from the commit that held its line when the row was drawn). The
+lines of M05 and M11 were realigned once and later restored to their drawn
+text, so both count as changed and were drawn again, while the two rows stay
+in the table as they are. A fill draws one row for each changed row that no
+later row of the same unit has replaced, and at least enough rows for three
+current ones that are killed or not yet run. TR step control counts apart from
+the rest of TR, as the share line of `dv/mutants/units.txt` says. A row whose
+drawn line cannot be found in the history counts as changed when it was drawn.
+
+The units whose RTL is still changing get their rows after the merge, with the
+RTL and the table committed, by one command:
+
+```
+dv/mutants/draw_mutants.py --fill 3 --units intake tr dpd interp align regress solver adapt
+```
+
+The table is committed with the new rows before they run (`make mutants
+UNITS="intake tr dpd interp align regress solver adapt"`).
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
