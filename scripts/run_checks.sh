@@ -23,7 +23,9 @@ record() {
   echo "$status $name${detail:+: $detail}"
 }
 
-# Run a suite script and count its PASS, FAIL, XFAIL and XPASS lines
+# Run a suite script and count its PASS, FAIL, XFAIL and XPASS lines. With
+# closing set, the log must also hold a line that matches it, so that a suite
+# which stops before its report fails.
 run_suite() {
   local name=$1
   shift
@@ -43,7 +45,9 @@ run_suite() {
       *) record FAIL "$name/${rest%%:*}" "${rest#*:}" ;;
     esac
   done < <(grep -E '^(PASS|FAIL|XFAIL|XPASS)( |$)' "$log" | sed -E 's/^(PASS|FAIL|XFAIL|XPASS)$/\1 run/')
-  if [ $found -eq 0 ]; then
+  if [ -n "${closing:-}" ] && ! grep -qE "$closing" "$log"; then
+    record FAIL "$name" "no closing report line, exit $rc (log $log)"
+  elif [ $found -eq 0 ]; then
     record FAIL "$name" "no result lines, exit $rc (log $log)"
   elif [ $rc -ne 0 ] && ! grep -qE '^(FAIL|XPASS)' "$log"; then
     record FAIL "$name" "exit $rc with no failing line (log $log)"
@@ -68,10 +72,11 @@ for step in "$@"; do
       run_suite top dv/tests/run_top.sh
       run_suite loop dv/tests/run_loop.sh
       run_suite tr_review env TR_REVIEW_RUNS=build/tb_top/runs dv/tests/run_tr_review.sh
-      run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common tr adapt align regress solver top
+      closing='^mutants: [0-9]+ killed, [0-9]+ waived, [0-9]+ failing' \
+        run_suite mutants dv/mutants/run_mutants.sh intake guard interp dpd regs common tr adapt align regress solver top
       ;;
     coverage)
-      run_suite coverage dv/coverage/run_coverage.sh
+      closing='^(PASS|FAIL) coverage' run_suite coverage dv/coverage/run_coverage.sh
       ;;
     formal)
       run_suite formal dv/formal/run.sh

@@ -103,7 +103,7 @@ def exclusions(out):
 # Totals
 # -----------------------------------------------------------------------------
 def percent(hit, total):
-    return 100 if total == 0 else 100 * hit / total
+    return 0 if total == 0 else 100 * hit / total
 
 
 def main():
@@ -157,6 +157,9 @@ def main():
     (out / "gaps.txt").write_text("".join(g[2] + "\n" for g in sorted(gaps)))
 
     reasons = []
+    empty = [kind for kind in ("lines", "branches") if totals["Total"][kind][1] == 0]
+    if empty:
+        reasons.append(f"no {' or '.join(empty)} of rtl/ found in the merged database")
     below = [f"{kind} {percent(*totals['Total'][kind]):.1f}% below {int(threshold)}%" for kind in ("lines", "branches")
              if percent(*totals["Total"][kind]) < threshold]  # fmt: skip
     if below:
@@ -176,6 +179,19 @@ def main():
         if match:
             hits[match.group(1)] = hits.get(match.group(1), 0) + int(match.group(2))
     known = dict((line.split(None, 1) + [""])[:2] for line in entries("known_missed.txt"))
+    unreasoned = [name for name, reason in known.items() if not reason.strip()]
+    if unreasoned:
+        reasons.append(f"known missed cover points without a reason: {' '.join(unreasoned)}")
+
+    # Every point the plan declares must reach the database, hit or missed
+    declared = set()
+    for plan in sorted(HERE.glob("cover_points*.sv")):
+        declared |= set(re.findall(r"^\s*(c_\w+)\s*:\s*$", plan.read_text(), re.MULTILINE))
+    absent = sorted(declared - set(hits))
+    if not declared:
+        reasons.append("no cover points declared in the test plan files")
+    if absent:
+        reasons.append(f"cover points not in the database: {' '.join(absent)}")
     missed, notes = [], []
     print("\nCover points:")
     for name, count in sorted(hits.items(), key=lambda item: f"{item[0]} {item[1]}"):

@@ -15,6 +15,42 @@ def rows():
             yield [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
 
 
+def problems():
+    """Lines of the mutation table that do not parse as a row, and rows that
+    break a rule of the table."""
+    units = {line.split()[0] for line in open("dv/mutants/units.txt") if line.strip() and line[0] != "#"}
+    found, seen, waived, inside = [], set(), 0, False
+    for number, line in enumerate(open(TABLE), 1):
+        if line.startswith("| Id | Unit |"):
+            inside = True
+            continue
+        if not inside or re.match(r"^\|( --- \|)+$", line.strip()):
+            continue
+        if not line.startswith("|"):
+            inside = False
+            continue
+        cells = [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
+        where = f"{TABLE}:{number}"
+        if len(cells) != 9 or not re.fullmatch(r"M\d+", cells[0]) or not re.fullmatch(r"\S+:\d+", cells[2]):
+            found.append(f"{where}: not a row of nine cells with an id and a file:line")
+            continue
+        if cells[0] in seen:
+            found.append(f"{where}: {cells[0]} appears twice")
+        seen.add(cells[0])
+        if cells[1] not in units - {"default", "share"}:
+            found.append(f"{where}: {cells[0]} names unit {cells[1]}, which dv/mutants/units.txt does not list")
+        if not os.path.isfile(cells[7]):
+            found.append(f"{where}: {cells[0]} names test {cells[7]}, which does not exist")
+        if not code(cells[5]) or not code(cells[6]) or code(cells[5]) == code(cells[6]):
+            found.append(f"{where}: {cells[0]} has no fault")
+        waived += cells[8].startswith("waived")
+    if not seen:
+        found.append(f"{TABLE}: no rows")
+    if waived > 2:
+        found.append(f"{TABLE}: {waived} rows waived, two at the most")
+    return found
+
+
 def row(ident):
     for cells in rows():
         if cells[0] == ident:
@@ -47,9 +83,19 @@ def main():
     # (for example "M31 M32") keeps only the rows named there
     if command == "rows":
         only = set(os.environ.get("MUTANT_IDS", "").split())
+        known = {line.split()[0] for line in open("dv/mutants/units.txt") if line.strip() and line[0] != "#"}
+        unknown = [unit for unit in args if unit not in known - {"default", "share"}]
+        if unknown:
+            sys.exit(f"units not in dv/mutants/units.txt: {' '.join(unknown)}")
         for cells in rows():
             if cells[1] in args and (not only or cells[0] in only):
                 print(cells[0], cells[1], *cells[2].rsplit(":", 1), cells[7])
+
+    # Every line of the table parses and the table keeps its rules
+    elif command == "check":
+        found = problems()
+        print("".join(f"{text}\n" for text in found), end="")
+        sys.exit(1 if found else 0)
 
     # Waiver reason of a row, empty unless its result starts with waived
     elif command == "waiver":
