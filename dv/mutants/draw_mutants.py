@@ -332,8 +332,11 @@ def row_history(row, versions):
     if drawn is None:
         return float("inf"), float("inf")
     drawn_time = int(git("log", "-1", "--format=%ct", drawn))
+    # The RTL of the draw is the newest version of the file at or before the
+    # table commit that holds the line, or else the first one after it
+    earlier = git("rev-list", "--max-count=20", drawn, "--", path).split()
     later = git("rev-list", "--reverse", f"{drawn}..HEAD", "--", path).split()
-    base = next((c for c in [drawn + "~1", drawn] + later if line_at(c, path, number) == old), None)
+    base = next((c for c in [drawn] + earlier + later if line_at(c, path, number) == old), None)
     if base is None:
         return drawn_time, drawn_time
     last = git("blame", "--reverse", "--porcelain", "-L", f"{number},{number}", f"{base}..HEAD", "--", path).split()
