@@ -36,7 +36,9 @@ read_list() {
   local name reason
   [ -r "$2" ] || fail "$2 not found"
   while read -r name reason; do
-    [ -z "$name" ] || [ "${name:0:1}" = "#" ] || list[$name]=$reason
+    [ -z "$name" ] || [ "${name:0:1}" = "#" ] && continue
+    [ -n "$reason" ] || fail "$2 names $name without a reason"
+    list[$name]=$reason
   done <"$2"
 }
 
