@@ -109,7 +109,14 @@ if [ $# -eq 0 ]; then
   exit 2
 fi
 [ -f "$table" ] || { echo "FAIL mutants: $table not found"; exit 1; }
-rows=$(python3 dv/mutants/table.py rows "$@")
+if ! problems=$(python3 dv/mutants/table.py check 2>&1); then
+  echo "${problems:-table check failed}" | sed 's/^/FAIL mutants: /'
+  exit 1
+fi
+if ! rows=$(python3 dv/mutants/table.py rows "$@" 2>&1); then
+  echo "FAIL mutants: rows not read ($rows)"
+  exit 1
+fi
 [ -n "$rows" ] || { echo "FAIL mutants: no rows for units $*"; exit 1; }
 start=$(date +%s)
 rm -rf "$work/results"
