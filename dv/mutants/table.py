@@ -31,7 +31,7 @@ def problems():
             continue
         cells = [c.strip() for c in re.split(r"(?<!\\)\|", line.strip())[1:-1]]
         where = f"{TABLE}:{number}"
-        if len(cells) != 9 or not re.fullmatch(r"M\d+", cells[0]) or not re.fullmatch(r"\S+:\d+", cells[2]):
+        if not re.match(r"^\| M\d+ \|", line) or len(cells) != 9 or not re.fullmatch(r"\S+:\d+", cells[2]):
             found.append(f"{where}: not a row of nine cells with an id and a file:line")
             continue
         if cells[0] in seen:
