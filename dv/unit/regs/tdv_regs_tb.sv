@@ -269,6 +269,15 @@ module tdv_regs_tb;
     end
   end
 
+  // The sequencer clears its unchecked flag on a software write to the
+  // previous bank, so the write strobe must name the bank that was written.
+  always @(posedge clk) begin
+    if (rst_n && sw_coef_wr_en) begin
+      check(coef_wr_en && sw_coef_wr_bank == coef_wr_bank, $sformatf(
+            "software write strobe names bank %0b, bank %0b written", sw_coef_wr_bank, coef_wr_bank));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Kernel store stand-in
   // ---------------------------------------------------------------------------
