@@ -309,12 +309,16 @@ def add_rows(text, count, units, keep):
 # -----------------------------------------------------------------------------
 # Rows on the current RTL
 # -----------------------------------------------------------------------------
-def git(*words):
-    return subprocess.run(["git", *words], cwd=ROOT, capture_output=True, text=True).stdout
+def git(*words, check=True):
+    done = subprocess.run(["git", *words], cwd=ROOT, capture_output=True, text=True)
+    if check and done.returncode:
+        sys.exit(f"git {' '.join(words)} failed: {done.stderr.strip()}")
+    return done.stdout
 
 
 def line_at(commit, path, number):
-    source = git("show", f"{commit}:{path}").split("\n")
+    # A commit that does not hold the file has no line to match
+    source = git("show", f"{commit}:{path}", check=False).split("\n")
     return source[number - 1].split("//")[0].strip() if number <= len(source) else None
 
 
