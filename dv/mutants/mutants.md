@@ -18,8 +18,10 @@ interp"`).
 
 Every unit of the current build passes its own tests, so all rows run in the
 test step of CI and by `make mutants UNITS="intake guard interp dpd regs common
-tr adapt align regress solver"`. Each row is run against its own unit
+tr adapt align regress solver top"`. Each row is run against its own unit
 testbench only, on six parallel jobs unless `MUTANT_JOBS` says otherwise. The
+run checks the table first and fails on a line that does not parse as a row,
+on a unit or test that does not exist and on more than two waivers. The
 Result column holds the outcome of the last run of each row. Rows M02 to M53
 were last run together (574 s of wall time), and rows M54 to M58 on their own
 (`MUTANT_IDS="M54 M55 M56 M57 M58" dv/mutants/run_mutants.sh tr common`). A
@@ -152,31 +154,39 @@ The mutants are listed in the following table.
 | M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
-| M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh |  |
-| M64 | regs | rtl/regs/tdv_regs.sv:615 | control | stuck bit | `read_value[SWITCH_ACTIVE_BIT]     = i_active_bank;` | `read_value[SWITCH_ACTIVE_BIT]     = (i_active_bank) \| 1'b1;` | dv/unit/regs/run.sh |  |
-| M65 | regs | rtl/regs/tdv_regs.sv:691 | datapath | stuck bit | `assign o_sw_coef_wr_bank = bank_select;` | `assign o_sw_coef_wr_bank = (bank_select) \| 1'b1;` | dv/unit/regs/run.sh |  |
+| M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_clip_limit` (bank 1 recorded for a bank 0 capture) |
+| M64 | regs | rtl/regs/tdv_regs.sv:615 | control | stuck bit | `read_value[SWITCH_ACTIVE_BIT]     = i_active_bank;` | `read_value[SWITCH_ACTIVE_BIT]     = (i_active_bank) \| 1'b1;` | dv/unit/regs/run.sh | killed by the DPD_SWITCH read-back (ACTIVE set with bank 0 in use) |
+| M65 | regs | rtl/regs/tdv_regs.sv:691 | datapath | stuck bit | `assign o_sw_coef_wr_bank = bank_select;` | `assign o_sw_coef_wr_bank = (bank_select) \| 1'b1;` | dv/unit/regs/run.sh | killed by the software write strobe check (bank 1 named, bank 0 written) |
 
 ## Rows per unit
 
 The count below sorts rows by the file of their line, with TR split into the
 pass engine (engine, peak search and kernel store) and step control. A unit
-needs three killed rows.
+needs three killed rows on the current RTL. The Current column counts the rows
+whose line is unchanged since the draw and that are killed or not yet run, as
+`draw_mutants.py --fill` counts them.
 
-| Unit | Rows | Killed | Waived |
-| --- | --- | --- | --- |
-| intake | 4 | 4 | 0 |
-| TR pass engine and kernel store | 5 | 5 | 0 |
-| TR step control | 4 | 4 | 0 |
-| guard | 7 | 6 | 1 |
-| interp | 7 | 7 | 0 |
-| dpd | 4 | 4 | 0 |
-| regs | 4 | 4 | 0 |
-| common | 5 | 4 | 1 |
-| align | 3 | 3 | 0 |
-| regress | 3 | 3 | 0 |
-| solver | 3 | 3 | 0 |
-| adapt | 3 | 3 | 0 |
-| top | 2 | 2 | 0 |
+| Unit | Rows | Killed | Waived | Current |
+| --- | --- | --- | --- | --- |
+| intake | 4 | 4 | 0 | 2 |
+| TR pass engine and kernel store | 5 | 5 | 0 | 5 |
+| TR step control | 4 | 4 | 0 | 4 |
+| guard | 7 | 6 | 1 | 6 |
+| interp | 7 | 7 | 0 | 2 |
+| dpd | 4 | 4 | 0 | 4 |
+| regs | 6 | 6 | 0 | 4 |
+| common | 5 | 4 | 1 | 4 |
+| align | 3 | 3 | 0 | 3 |
+| regress | 3 | 3 | 0 | 3 |
+| solver | 3 | 3 | 0 | 3 |
+| adapt | 3 | 3 | 0 | 3 |
+| top | 3 | 3 | 0 | 3 |
+
+The intake and interpolator rows of the first draw hold old text that is still
+in the RTL, but the line numbers they were drawn at never held that text in a
+committed version, so their draw cannot be traced and they count as changed.
+Intake and interp, like the other units whose RTL is changing now, get their
+missing rows from the fill command below.
 
 Rows M59 to M62 were drawn with `--add 1 --units regress`, `--add 1 --units
 adapt` and `--add 3 --units top`, the last of which found two lines. The
@@ -199,10 +209,18 @@ regs common top`. A fill traces each row in the history of the RTL (`git blame
 lines of M05 and M11 were realigned once and later restored to their drawn
 text, so both count as changed and were drawn again, while the two rows stay
 in the table as they are. A fill draws one row for each changed row that no
-later row of the same unit has replaced, and at least enough rows for three
+later row of the same unit or share has replaced, and at least enough rows for three
 current ones that are killed or not yet run. TR step control counts apart from
 the rest of TR, as the share line of `dv/mutants/units.txt` says. A row whose
 drawn line cannot be found in the history counts as changed when it was drawn.
+
+Rows M05, M11, M20, M26 and M63 to M65 were last run together with
+`MUTANT_IDS="M05 M11 M20 M26 M63 M64 M65" MUTANT_JOBS=2
+dv/mutants/run_mutants.sh regs top`, and every row but M65 was killed. M65
+survived its first run, because no check read the bank of the software write
+strobe, and was killed on its second run. The register testbench now checks that the strobe names the bank that the write
+reaches, which the sequencer needs to clear its unchecked flag only on a write
+to the previous bank.
 
 The units whose RTL is still changing get their rows after the merge, with the
 RTL and the table committed, by one command:
@@ -216,6 +234,6 @@ UNITS="intake tr dpd interp align regress solver adapt"`).
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
-leaves the table, and the unit gets one new row for each with `--add N
---units UNIT`. New rows in a file that is still changing are left out with
-`--exclude` (for example `--units dpd --exclude rtl/dpd/tdv_dpd_gain.sv`).
+leaves the table, and the unit gets its new rows with `--fill 3 --units UNIT`.
+New rows in a file that is still changing are left out with `--add N --units
+UNIT --exclude` (for example `--units dpd --exclude rtl/dpd/tdv_dpd_gain.sv`).
