@@ -203,13 +203,13 @@ declared in the same file, so the stuck-bit fault could be placed on
 against the short case set, and the gain block that the predistorter and the
 regression share (`tdv_pwl_gain`) runs against the predistorter testbench.
 
-Rows M64 and M65 were drawn on the registers with `--fill 3 --units guard
-regs common top`. A fill traces each row in the history of the RTL (`git blame
+Rows M64 and M65 were drawn on the registers with `--fill 3 --units guard regs
+common top`. A fill traces each row in the history of the RTL (`git blame
 --reverse` from the commit that held its line when the row was drawn). The
 lines of M05 and M11 were realigned once and later restored to their drawn
-text, so both count as changed and were drawn again, while the two rows stay
-in the table as they are. A fill draws one row for each changed row that no
-later row of the same unit or share has replaced, and at least enough rows for three
+text, so both count as changed and were drawn again, while the two rows stay in
+the table as they are. A fill draws one row for each changed row that no later
+row of the same unit or share has replaced, and at least enough rows for three
 current ones that are killed or not yet run. TR step control counts apart from
 the rest of TR, as the share line of `dv/mutants/units.txt` says. A row whose
 drawn line cannot be found in the history counts as changed when it was drawn.
@@ -218,9 +218,9 @@ Rows M05, M11, M20, M26 and M63 to M65 were last run together with
 `MUTANT_IDS="M05 M11 M20 M26 M63 M64 M65" MUTANT_JOBS=2
 dv/mutants/run_mutants.sh regs top`, and every row but M65 was killed. M65
 survived its first run, because no check read the bank of the software write
-strobe, and was killed on its second run. The register testbench now checks that the strobe names the bank that the write
-reaches, which the sequencer needs to clear its unchecked flag only on a write
-to the previous bank.
+strobe, and was killed on its second run. The register testbench now checks
+that the strobe names the bank that the write reaches, which the sequencer
+needs to clear its unchecked flag only on a write to the previous bank.
 
 The units whose RTL is still changing get their rows after the merge, with the
 RTL and the table committed, by one command:
