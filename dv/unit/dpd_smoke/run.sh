@@ -8,7 +8,7 @@ cd "$(dirname "$0")/../../.."
 build=build/unit_dpd_smoke
 mkdir -p "$build"
 
-if ! verilator --binary --timing --assert -Wno-fatal -j 4 \
+if ! verilator --binary --timing --assert -Wno-fatal -j 2 \
   --top-module tdv_dpd_smoke_tb -Mdir "$build/obj" -o tdv_dpd_smoke_tb \
   rtl/common/tdv_pkg.sv rtl/common/tdv_isqrt.sv rtl/common/tdv_power.sv rtl/common/tdv_pwl_gain.sv \
   -f rtl/dpd/dpd.f \
