@@ -906,8 +906,8 @@ The adaptation registers are listed below.
    * - 0x220
      - ``NMSE_MARGIN``
      - RW
-     - 0x0800
-     - Relative rollback margin, unsigned with 15 fraction bits
+     - 0xA000
+     - Relative rollback margin, unsigned with 11 fraction bits
    * - 0x224
      - ``CAP_LEN``
      - RW

@@ -252,7 +252,7 @@
 #define TDV_ADAPT_LAMBDA_RESET                 0x00000010u
 #define TDV_ADAPT_EPSILON_RESET                0x00000100u
 #define TDV_PIVOT_MIN_RESET                    0x00000040u
-#define TDV_NMSE_MARGIN_RESET                  0x00000800u
+#define TDV_NMSE_MARGIN_RESET                  0x0000A000u
 #define TDV_CAP_LEN_RESET                      0x00004000u
 #define TDV_CORR_LEN_RESET                     0x00001000u
 #define TDV_COARSE_DELAY_RESET                 0x00000010u

@@ -511,11 +511,11 @@ class Checker:
                   f"{np.std(best_db, ddof=1):.2f} dB, range {np.ptp(best_db):.2f} dB")
         self.note(f"SCATTER delay offset mean {np.mean(offsets):+.4f}, std "
                   f"{np.std(offsets, ddof=1):.4f}, range {np.ptp(offsets):.4f} samples")
-        ratio = 10.0 * math.log10(1.0 + self.settings.nmse_margin / 32768.0)
+        ratio = als.margin_db(self.settings.nmse_margin)
         spread = float(np.std(reported, ddof=1))
         self.note(f"SCATTER NMSE_MARGIN {self.settings.nmse_margin:#x} is {ratio:.3f} dB; three "
                   f"times the E/P std is {3 * spread:.3f} dB, or NMSE_MARGIN "
-                  f"{math.ceil(32768.0 * (10.0 ** (0.3 * spread) - 1.0)):#x}")
+                  f"{math.ceil(als.MARGIN_ONE * (10.0 ** (0.3 * spread) - 1.0)):#x}")
 
     def margin(self):
         """Rollback decisions against NMSE_MARGIN on the stored E and P.
@@ -526,7 +526,7 @@ class Checker:
         """
         spec = self.checks["margin"]
         margin = self.settings.nmse_margin
-        margin_db = 10.0 * math.log10(1.0 + margin / 32768.0)
+        margin_db = als.margin_db(margin)
         outcomes = []
         for (previous_tag, new_tag), wanted in ((spec["within"], False), (spec["beyond"], True)):
             previous = self.capture(previous_tag)

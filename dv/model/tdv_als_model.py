@@ -43,6 +43,7 @@ NUM_LAGS = 64
 HISTORY = 14
 MANTISSA_MAX = (1 << 15) - 1
 FRAC_ONE = 1 << 16
+MARGIN_ONE = 1 << 11
 
 # Amplifier output is registered once in the amplifier and once in the
 # observation receiver, so y lands two cycles after its DAC sample.
@@ -63,7 +64,7 @@ class AdaptSettings:
     lam: int = 0x0010
     epsilon: int = 0x0100
     pivot_min: int = 0x40
-    nmse_margin: int = 0x0800
+    nmse_margin: int = 0xA000
     cap_len: int = 16384
     corr_len: int = 4096
     coarse_delay: int = 16
@@ -478,7 +479,14 @@ def best_delay(capture, around, reach=0.5, step=2.0 ** -10):
 
 def nmse_better(err_new, pwr_new, err_prev, pwr_prev, margin):
     """False when the new bank is worse by the sequencer's rule (5.1, step 3)."""
-    return not (err_new * pwr_prev * 32768.0 > err_prev * pwr_new * (32768.0 + margin))
+    left = int(err_new) * int(pwr_prev) * MARGIN_ONE
+    right = int(err_prev) * int(pwr_new) * (MARGIN_ONE + int(margin))
+    return not left > right
+
+
+def margin_db(margin):
+    """NMSE_MARGIN as an E/P ratio in dB."""
+    return 10.0 * math.log10(1.0 + margin / MARGIN_ONE)
 
 
 # =============================================================================

@@ -862,7 +862,7 @@ REGISTERS = {
     "ADAPT_LAMBDA":       (0x214, "RW",  0x0010,      None),
     "ADAPT_EPSILON":      (0x218, "RW",  0x0100,      None),
     "PIVOT_MIN":          (0x21C, "RW",  0x00000040,  None),
-    "NMSE_MARGIN":        (0x220, "RW",  0x0800,      None),
+    "NMSE_MARGIN":        (0x220, "RW",  0xA000,      None),
     "CAP_LEN":            (0x224, "RW",  16384,       None),
     "CORR_LEN":           (0x228, "RW",  4096,        None),
     "COARSE_DELAY":       (0x22C, "RW",  16,          None),

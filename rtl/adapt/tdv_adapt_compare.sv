@@ -23,8 +23,8 @@ module tdv_adapt_compare
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int UNITY_SHIFT = 15;
-  localparam int SCALE_W = MARGIN_W + 1;  // 2^15 + margin
+  localparam int UNITY_SHIFT = MARGIN_FRAC;
+  localparam int SCALE_W = MARGIN_W + 1;  // 2^11 + margin
   localparam int PRODUCT_W = 2 * EP_W;
   localparam int WIDE_W = PRODUCT_W + SCALE_W;
   localparam int COUNT_W = $clog2(EP_W + 1);

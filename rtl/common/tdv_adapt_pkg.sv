@@ -115,6 +115,7 @@ package tdv_adapt_pkg;
   localparam int LAMBDA_W = 16;
   localparam int PIVOT_W = 32;
   localparam int MARGIN_W = 16;
+  localparam int MARGIN_FRAC = 11;  // NMSE_MARGIN fraction bits
   localparam int KNOT_COUNT_W = 15;
   localparam int SETTLE_W = 32;
   localparam int STEP_W = 4;

@@ -60,7 +60,7 @@ module tdv_regs_adapt
   localparam logic [LAMBDA_W-1:0] LAMBDA_RESET = 16'h0010;
   localparam logic [LAMBDA_W-1:0] EPSILON_RESET = 16'h0100;
   localparam logic [PIVOT_W-1:0] PIVOT_RESET = 32'h0000_0040;
-  localparam logic [MARGIN_W-1:0] MARGIN_RESET = 16'h0800;
+  localparam logic [MARGIN_W-1:0] MARGIN_RESET = 16'hA000;
   localparam logic [CAP_LEN_W-1:0] CAP_LEN_RESET = 15'd16384;
   localparam logic [CAP_LEN_W-1:0] CAP_LEN_MIN = 15'd64;
   localparam logic [CAP_LEN_W-1:0] CAP_LEN_MAX = 15'(CAP_MAX);

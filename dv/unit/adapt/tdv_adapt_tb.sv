@@ -15,7 +15,8 @@ module tdv_adapt_tb;
   localparam int CAPTURE_CYCLES = 60;
   localparam int REGRESS_CYCLES = 40;
   localparam int SOLVER_CYCLES = 25;
-  localparam int MARGIN_DEFAULT = 16'h0800;
+  localparam int MARGIN_DEFAULT = 16'hA000;
+  localparam int MARGIN_ONE = 1 << MARGIN_FRAC;
   localparam int TIMEOUT_CYCLES = 5000;
   // Bound on leaving adaptive operation, adaptation specification 5.6
   localparam int EXIT_BOUND = 32;
@@ -615,12 +616,12 @@ module tdv_adapt_tb;
     return result;
   endfunction
 
-  // E_new P_prev 2^15 > E_prev P_new (2^15 + margin)
+  // E_new P_prev 2^11 > E_prev P_new (2^11 + margin)
   function automatic bit is_worse(input longint e_new, input longint p_new, input longint e_prev,
                                   input longint p_prev, input int margin);
     logic [127:0] left, right;
-    left  = 128'(e_new) * 128'(p_prev) * 128'(32768);
-    right = 128'(e_prev) * 128'(p_new) * 128'(32768 + margin);
+    left  = 128'(e_new) * 128'(p_prev) * 128'(MARGIN_ONE);
+    right = 128'(e_prev) * 128'(p_new) * 128'(MARGIN_ONE + margin);
     return left > right;
   endfunction
 
@@ -805,7 +806,7 @@ module tdv_adapt_tb;
     problem_queue.push_back(solved_problem(5, '1));
     problem_queue.push_back(solved_problem(6, '1));
     capture_queue.push_back('{cause: 0, err: 1000, pwr: 1000000});
-    capture_queue.push_back('{cause: 0, err: 2000, pwr: 1000000});
+    capture_queue.push_back('{cause: 0, err: 30000, pwr: 1000000});
     command(0);
     wait_idle(20000, "final rollback");
     check(n_round_done == 1 && n_rollback == 1 && n_adapt_done == 1 && n_check_failed == 0,
@@ -828,8 +829,8 @@ module tdv_adapt_tb;
     longint e_prev = 100000;
     longint p_prev = 1000000;
     longint p_new = 1000000;
-    longint e_keep = 106200;  // 6.2 percent worse, margin 6.25 percent
-    longint e_roll = 106300;
+    longint e_keep = 2099900;  // 20.999 times worse, margin 21 times
+    longint e_roll = 2100100;
     open_case();
     check(!is_worse(e_keep, p_new, e_prev, p_prev, MARGIN_DEFAULT), "model: keep case");
     check(is_worse(e_roll, p_new, e_prev, p_prev, MARGIN_DEFAULT), "model: rollback case");
@@ -852,12 +853,42 @@ module tdv_adapt_tb;
 
     // Exact tie on the margin keeps the bank (strict comparison)
     begin_case();
-    capture_queue.push_back('{cause: 0, err: 32768, pwr: 1000000});
-    capture_queue.push_back('{cause: 0, err: 32768 + MARGIN_DEFAULT, pwr: 1000000});
+    capture_queue.push_back('{cause: 0, err: MARGIN_ONE, pwr: 1000000});
+    capture_queue.push_back('{cause: 0, err: MARGIN_ONE + MARGIN_DEFAULT, pwr: 1000000});
     command(0);
     wait_idle(20000, "margin tie");
     check(n_rollback == 0, "exact margin rolled back");
     close_case("margin");
+  endtask
+
+  // Largest margin on 48-bit E and P: a tie keeps the bank, one LSB more rolls back
+  task automatic case_margin_wide();
+    int     margin = 16'hFFFF;
+    longint p_full = (longint'(1) << EP_W) - 1;
+    longint e_prev = longint'(1) << 42;
+    longint e_tie = e_prev * (MARGIN_ONE + margin) / MARGIN_ONE;
+    open_case();
+    check(e_tie < (longint'(1) << EP_W), "model: tie E fits EP_W");
+    check(!is_worse(e_tie, p_full, e_prev, p_full, margin), "model: wide tie");
+    check(is_worse(e_tie + 1, p_full, e_prev, p_full, margin), "model: wide rollback");
+
+    begin_case();
+    cfg.nmse_margin = MARGIN_W'(margin);
+    capture_queue.push_back('{cause: 0, err: e_prev, pwr: p_full});
+    capture_queue.push_back('{cause: 0, err: e_tie, pwr: p_full});
+    command(0);
+    wait_idle(20000, "wide margin tie");
+    check(n_rollback == 0 && n_adapt_done == 1, "tie at the largest margin was rolled back");
+
+    begin_case();
+    cfg.nmse_margin = MARGIN_W'(margin);
+    capture_queue.push_back('{cause: 0, err: e_prev, pwr: p_full});
+    capture_queue.push_back('{cause: 0, err: e_tie + 1, pwr: p_full});
+    command(0);
+    wait_idle(20000, "wide margin rollback");
+    check(n_rollback == 1 && n_adapt_done == 1, "bank beyond the largest margin was kept");
+    check(active_bank == 1'b0, "bank beyond the largest margin not rolled back");
+    close_case("margin_wide");
   endtask
 
   // Rejected captures after a switch up to the limit, then CHECK_FAILED
@@ -928,10 +959,10 @@ module tdv_adapt_tb;
     marker_delay = 400;
     capture_queue.push_back('{cause: 0, err: 3000, pwr: 1000000});  // bank 0
     capture_queue.push_back('{cause: 0, err: 2000, pwr: 1000000});  // bank 1, better
-    capture_queue.push_back('{cause: 0, err: 3100, pwr: 1000000});  // bank 0 again, worse
+    capture_queue.push_back('{cause: 0, err: 45000, pwr: 1000000});  // bank 0 again, worse
     command(0);
     wait_idle(40000, "rollback per bank");
-    // Bank 0 at 3100 against bank 1 at 2000: rolled back to bank 1
+    // Bank 0 at 45000 against bank 1 at 2000: rolled back to bank 1
     check(n_round_done == 2 && n_rollback == 1 && n_adapt_done == 1, $sformatf(
           "events: round %0d, rollback %0d, done %0d", n_round_done, n_rollback, n_adapt_done));
     check(active_bank == 1'b1, "rollback did not return to bank 1");
@@ -1046,7 +1077,7 @@ module tdv_adapt_tb;
       end
       if (points[p].state == tdv_adapt_seq_pkg::SEQ_ROLLBACK_WAIT) begin
         capture_queue.push_back('{cause: 0, err: 1000, pwr: 1000000});
-        capture_queue.push_back('{cause: 0, err: 9000, pwr: 1000000});
+        capture_queue.push_back('{cause: 0, err: 30000, pwr: 1000000});
         marker_delay = 300;
       end
       if (points[p].state == tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT) begin
@@ -1171,7 +1202,7 @@ module tdv_adapt_tb;
     begin_case();
     cfg.rounds = 8'd2;
     capture_queue.push_back('{cause: 0, err: 1000, pwr: 1000000});
-    capture_queue.push_back('{cause: 0, err: 9000, pwr: 1000000});
+    capture_queue.push_back('{cause: 0, err: 30000, pwr: 1000000});
     timeout_mode = 1'b1;
     timeout_from = 2;
     command(0);
@@ -1376,6 +1407,7 @@ module tdv_adapt_tb;
     case_normal_round();
     case_final_rollback();
     case_margin();
+    case_margin_wide();
     case_check_reject_limit();
     case_knot_extension();
     case_rollback_per_bank();

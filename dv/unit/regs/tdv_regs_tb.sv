@@ -1242,7 +1242,7 @@ module tdv_regs_tb;
     read(A_ADAPT_LAMBDA, 32'h0010);
     read(A_ADAPT_EPSILON, 32'h0100);
     read(A_PIVOT_MIN, 32'h40);
-    read(A_NMSE_MARGIN, 32'h0800);
+    read(A_NMSE_MARGIN, 32'hA000);
     read(A_CAP_LEN, 32'd16384);
     read(A_CORR_LEN, 32'd4096);
     read(A_COARSE_DELAY, 32'd16);
