@@ -478,10 +478,12 @@ def best_delay(capture, around, reach=0.5, step=2.0 ** -10):
 
 
 def nmse_better(err_new, pwr_new, err_prev, pwr_prev, margin):
-    """False when the new bank is worse by the sequencer's rule (5.1, step 3)."""
-    left = int(err_new) * int(pwr_prev) * MARGIN_ONE
-    right = int(err_prev) * int(pwr_new) * (MARGIN_ONE + int(margin))
-    return not left > right
+    """False when the new bank is worse by the sequencer's rule (5.1, step 3).
+
+    Integer E and P from the RTL are compared exactly, as the RTL does, and the
+    model's own floating-point E and P in floating point.
+    """
+    return not err_new * pwr_prev * MARGIN_ONE > err_prev * pwr_new * (MARGIN_ONE + margin)
 
 
 def margin_db(margin):
