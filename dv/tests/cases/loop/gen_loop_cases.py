@@ -12,7 +12,10 @@ the register header, so the case follows the default when it is
 regenerated. With damping at 1/16 every round writes a bank that differs
 from the bank in use by a few LSBs, and the observation noise, which sets E
 on a nearly linear amplifier, is raised by half the margin after the first
-round and by twice the margin after the second.
+round and by twice the margin after the second. The noise starts at -30 dB,
+or lower where needed to end the second step at -10 dB, because a wide
+margin would otherwise take the noise above the signal. Captures of 4096
+pairs keep the two regression rounds and the check inside the stream.
 
 The scatter case loads the bank in use after four rounds of the model's
 fixed-point closed loop on the settings of loop_8rounds, freezes it and
@@ -20,7 +23,6 @@ takes 16 software captures on the same stimulus and amplifier.
 """
 
 import json
-import math
 import re
 import sys
 from pathlib import Path
@@ -31,6 +33,7 @@ HEADER = ROOT / "sw" / "tdv_regs.h"
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 NOISE_DB = -30.0
+NOISE_TOP_DB = -10.0
 
 # Damping of 1/16 keeps each new bank within a few LSBs of the bank in use.
 # A bank equal to it word for word would make its switch invisible in the
@@ -39,6 +42,7 @@ DAMPING = 0x0800
 SYMBOLS = 640
 SETTLE = 393216
 BEAT = 2048
+CAPTURE = 4096
 
 
 def reset_margin():
@@ -58,11 +62,14 @@ def wait(mask, timeout=8000000):
 
 
 def case_for(margin):
-    margin_db = 10.0 * math.log10(1.0 + margin / 32768.0)
-    within_db = NOISE_DB + 0.5 * margin_db
+    import tdv_als_model as als
+
+    margin_db = als.margin_db(margin)
+    noise_db = round(min(NOISE_DB, NOISE_TOP_DB - 2.5 * margin_db), 6)
+    within_db = noise_db + 0.5 * margin_db
     beyond_db = within_db + 2.0 * margin_db
     registers = [
-        ("LIM_CLIP", 22807), ("CAP_LEN", 16384), ("CORR_LEN", 4096), ("COARSE_DELAY", 4),
+        ("LIM_CLIP", 22807), ("CAP_LEN", CAPTURE), ("CORR_LEN", CAPTURE), ("COARSE_DELAY", 4),
         ("CLIP_LIMIT", 0), ("ADAPT_DAMPING", DAMPING), ("ADAPT_LAMBDA", 16), ("ADAPT_EPSILON", 256),
         ("PIVOT_MIN", 64), ("NMSE_MARGIN", margin), ("KNOT_MIN_COUNT", 16),
         ("KNOT_MIN_OCCUPIED", 8), ("ADAPT_ITERS", 1), ("CHECK_REJECT_LIMIT", 2),
@@ -103,7 +110,7 @@ def case_for(margin):
         }],
         "amplifier": {
             "saturation": 3.0, "knee": 2.0, "am_pm_deg": 0.0, "delay": 9.3, "gain": 0.8,
-            "phase_deg": 25.0, "noise_db": NOISE_DB, "reference_rms": 0.176, "seed": 86,
+            "phase_deg": 25.0, "noise_db": noise_db, "reference_rms": 0.176, "seed": 86,
             "in_taps": [[1.0, 0.0], [0.0, 0.0], [0.0, 0.0]],
             "out_taps": [[1.0, 0.0], [0.0, 0.0], [0.0, 0.0]],
         },
