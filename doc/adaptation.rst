@@ -809,7 +809,7 @@ use was written by the sequencer and has not yet been judged.
    rejected capture with the flag clear ends the round with no write.
 3. If the unchecked flag is set, compare the new bank's E/P with the previous
    bank's, using only values stored with those bank numbers. The new bank is
-   worse when E_new P_prev 2^15 > E_prev P_new (2^15 + ``NMSE_MARGIN``). Then
+   worse when E_new P_prev 2^11 > E_prev P_new (2^11 + ``NMSE_MARGIN``). Then
    switch back to the previous bank, wait for its switch-done, set
    ``ROLLBACK``, clear the flag and end the round. Otherwise clear the flag.
 4. Copy the bank in use into the working coefficients. Solve the knots
@@ -998,6 +998,51 @@ restarts with every step, so each problem is timed on its own.
 When a wait reaches the bound, the sequence ends as in section 5.6 with the
 abort pulse, and ``ADAPT_TIMEOUT`` (``STATUS`` bit 24) is set. No bank is
 written or switched, and the round count and unchecked flag keep their values.
+
+5.9 Rollback margin
+-------------------
+
+``NMSE_MARGIN`` is unsigned with 11 fraction bits, so step 3 keeps a new bank
+whose E/P is up to 1 + ``NMSE_MARGIN``/2^11 times that of the previous bank.
+The largest value, 0xFFFF, allows a factor of 33.0 (15.18 dB).
+
+The E/P of one capture varies with the content of the capture even when the
+bank does not change, and a margin inside that scatter rolls back banks that
+are no worse. The reset value is therefore set above three times the standard
+deviation of E/P measured on the closed-loop stimulus. The measurement is the
+top-level case ``loop_scatter``, run by ``LOOP_LONG=1 JOBS=1
+dv/tests/run_loop.sh loop_scatter``. It loads one bank near convergence in
+frozen mode on the 8K stimulus and amplifier of ``loop_8rounds`` and takes 16
+software captures of 16,384 pairs. Its results and the reset value derived
+from them are given in the table below.
+
+.. list-table:: Capture scatter and reset value of NMSE_MARGIN
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Value
+   * - Captures, all accepted
+     - 16
+   * - E/P mean
+     - -51.53 dB
+   * - E/P standard deviation
+     - 4.37 dB
+   * - E/P range
+     - 11.57 dB
+   * - Fractional delay against the delay of least error
+     - within 0.0001 samples
+   * - Three times the standard deviation
+     - 13.10 dB (factor 20.4)
+   * - ``NMSE_MARGIN`` reset value
+     - 0xA000 (factor 21.0, 13.22 dB)
+
+The scatter follows the largest peak of each capture (correlation 0.97 between
+E/P and the largest DPD input magnitude). Three of the 16 captures hold a
+limiter event, and their E/P lies between -45.9 and -44.5 dB, against a mean of
+-53.0 dB and a standard deviation of 3.33 dB for the other 13. In the six
+captures above -50 dB the 64 samples of largest error carry 80 to 92 percent of
+E. No DPD output sample reaches the DAC full scale.
 
 6 Unit Interfaces
 =================
