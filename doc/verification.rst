@@ -427,15 +427,15 @@ test`` took 40 to 220 s each and 324 s as a suite, build included.
      - ``LOOP_LONG=1``
      - known failing, figures below
    * - ``loop_scatter``
-     - 5.96 M
-     - 457 s
+     - 11.86 M
+     - 1,253 s
      - ``LOOP_LONG=1``
      - pass, figures below
    * - ``loop_margin``
      - 5.30 M
-     - 301 s
+     - 1,234 s
      - ``LOOP_LONG=1``
-     - known failing at 0x800, pass at 0x2000
+     - known failing, figures below
 
 Note that the fractional delay of section 2.3 of the adaptation specification
 is biased by up to about 0.04 of a sample on these captures, and the RTL
@@ -534,13 +534,14 @@ the adaptation specification) the delay offset is within 0.0001 of a sample
 on every capture, where the parabolic estimate alone was 0.0365 off on
 average. The E/P at the best delay still varies by 11.6 dB from capture to
 capture, so the spread comes from the content of each capture and not from
-the alignment. A rollback margin above three times the standard deviation of
-the reported E/P would be 13.1 dB, which is beyond the range of
-``NMSE_MARGIN`` (at most 4.77 dB), so the default stays 0x800 (0.26 dB).
+the alignment. Three times the standard deviation of the reported E/P is
+13.1 dB, and the reset value of ``NMSE_MARGIN`` is set above it at 0xA000
+(13.22 dB), as section 5.9 of the adaptation specification states. The three
+captures that hold a limiter event are the highest, at -45.9 to -44.5 dB.
 
-``loop_margin`` was run at two margins, written by ``gen_loop_cases.py``. The
-E/P rise of each step, measured on the stored E and P of the two captures, is
-listed below against the margin.
+``loop_margin`` was run at the reset value of ``NMSE_MARGIN``, written by
+``gen_loop_cases.py``. The E/P rise of each step, measured on the stored E and
+P of the two captures, is listed below against the margin.
 
 .. list-table:: Rollback margin case
    :header-rows: 1
@@ -550,18 +551,21 @@ listed below against the margin.
      - Step of half the margin
      - Step of twice the margin
      - Result
-   * - 0x2000 (0.97 dB)
-     - +0.69 dB, kept
-     - +1.63 dB, rolled back
-     - pass
-   * - 0x800 (0.26 dB)
-     - +0.34 dB, rolled back
-     - not reached
-     - fail
+   * - 0xA000 (13.22 dB)
+     - +6.72 dB, kept
+     - +26.50 dB, rolled back
+     - margin rule met
 
-A measured rise differs from the noise step by up to 0.3 dB, which is the
-scatter of one capture at this noise level. The committed case is written
-for the default of 0x800 and is known failing there.
+The E/P of the first round's capture was -44.69 dB with the noise at -43.06 dB.
+The case is known failing because ``check_top.py`` finds the second round's
+capture (4096 pairs, noise at -36.4 dB) with delta at +0.30048, 0.0078 samples
+from the delay of least error (+0.30829), against the bound of 0.003 in section
+2.6 of the adaptation specification. The RTL matches the model on that capture
+and lies within 0.0005 of the amplifier's delay, so the delay of least error is
+the one moved by the noise. At the earlier reset value, 0x80 in the format of
+section 5.9 of the adaptation specification (0.26 dB), the step of half the
+margin measured +0.34 dB and was rolled back, because one capture scatters by
+up to 0.3 dB at that noise level.
 
 2.3 Coverage
 ------------
@@ -698,7 +702,9 @@ search of the alignment of section 2.5 of the adaptation specification.
 at one ``NMSE_MARGIN``. With damping at 1/16 every round writes a bank within
 a few LSBs of the bank in use, and on a nearly linear amplifier the
 observation noise sets E, so the noise is raised by half the margin after the
-first round and by twice the margin after the second. A bank equal to the
+first round and by twice the margin after the second. The noise starts at
+-30 dB, or lower where a wide margin would otherwise end the second step above
+-10 dB. A bank equal to the
 bank in use word for word would hide its switch from ``check_top.py``, which
 finds sequencer switches in the DAC stream. The bank of the second round must be kept and
 the final check must roll back. ``gen_loop_cases.py margin`` in the case folder

@@ -173,7 +173,7 @@ yet built.
 | Adjacent-channel target missed (`loop_8rounds`, known failing) | by the windowed procedure the adjacent-channel power falls only 0.82 dB against bypass, because the DPD input itself holds adjacent power from symbol boundaries and limiter events (-32.6 dB over the windows); the NMSE of -49.49 dB and the floating-point comparison (+0.01 dB) pass |
 | Adjacent-channel target missed (`loop_a3_cubic`, known failing) | 5.39 dB against 20 dB, for the same reason, with the limiter at full scale; NMSE -44.05 dB and the floating-point comparison (0.00 dB) pass |
 | Long closed-loop cases not measured on this RTL | `loop_8rounds` and `loop_a3_cubic` were last run before the fine-delay refinement and the smaller regression accumulator; `loop_limiter_r2` and `loop_rollback_32k` were not run again. The regression round is now about 3.3 million cycles at a 16K capture and the alignment about 185,000, so their input streams, sized for the old round, may end before the last round. Three short loop cases and `adapt_mode_changes` needed longer streams for the same reason |
-| Rollback margin below the capture scatter (`loop_margin`, known failing) | with the fractional delay within 0.0001 samples of the best delay, the E/P of one capture of a frozen bank still spreads by 4.37 dB (standard deviation) with the capture's content; three times that is beyond the range of `NMSE_MARGIN` (16 bits with 15 fraction bits, at most 4.77 dB), so the default stays 0x800 (0.26 dB) and rollbacks near the noise floor follow the capture content |
+| Alignment bound on a noisy short capture (`loop_margin`, known failing) | at the new `NMSE_MARGIN` reset value of 0xA000 (13.22 dB, three times the 4.37 dB capture scatter) the case keeps the bank after +6.72 dB and rolls back after +26.50 dB, but its round-2 capture of 4096 pairs at -36.4 dB noise puts delta 0.0078 samples from the delay of least error, against the 0.003 bound of the adaptation specification, which was derived for -55 dB noise |
 | Regression accumulator above its area target | the lane filters are shared and the input filter is solved by pairs, which brings the round to 3,277,620 cycles at a 16K capture, but its cells were not measured; an estimate from the multiplier sizes gives about three times `tdv_dpd`. Reaching the target needs the whole datapath time-shared, which the input-filter pass count does not allow inside 4,000,000 cycles. Its timing fixes are in the RTL but were not timed |
 | Intake fails timing after placement | -4.799 ns (`make place DESIGN=tdv_intake`) from the buffer state register through the fill-role decode and write-data select to a macro data pin, mostly wire buffers across the 48-macro floorplan; the input paths of the last figure (-7.254 ns) now start at registers. Request registers per row bank ahead of the macros, with one more write cycle in D_F, are the next fix |
 | Units not placed or synthesized with the chosen mapping | `tdv_tr_engine`, `tdv_dpd`, `tdv_obs_align` and `tdv_solver` as wholes, `tdv_regress`, and the whole block; `make synth DESIGN=tdv_top` and `make area` are written but were not run to the end, so no whole-block figure exists |
