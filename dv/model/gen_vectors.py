@@ -20,7 +20,8 @@ Test case (dv/tests/cases/NAME.json)
     ``CTRL.SB_OVERRIDE`` is set at the first beat.
     ``content`` is ``"ofdm"``, ``"random"``, ``"ramp"`` or ``"tone"``, or an
     object with ``type`` and its parameters (ofdm: ``occupied``, ``rms``,
-    ``qam``; random: ``amplitude``; ramp: ``start``; tone: ``bin`` and
+    ``qam``, ``spacing`` of the carriers in use and ``same`` for the same
+    data in every symbol; random: ``amplitude``; ramp: ``start``; tone: ``bin`` and
     ``rms``, the magnitude of a constant-envelope tone). Any content may also take ``peak_at``
     (rotate the symbol circularly so that its largest sample lands on that
     index), ``peak_value`` (replace the largest sample by the given I and Q
@@ -531,9 +532,20 @@ def content_samples(spec, seed, index, n_points, n_beats, reserved=None):
     length = max(n_points, n_beats)
     kind = spec.get("type", "ofdm")
     if kind == "ofdm":
+        # A spacing of S uses every S-th carrier, so the symbol repeats every
+        # N / S samples, and with S = N / G the guard continues the waveform.
+        # Symbols marked same also carry the same data, so the whole stream is
+        # periodic and has no step at a symbol boundary.
+        spacing = int(spec.get("spacing", 1))
+        if spacing < 1 or n_points % spacing or (spacing > 1 and reserved is not None):
+            raise ValueError(f"ofdm spacing {spacing} for N {n_points} or with reserved tones")
+        if spec.get("same", False):
+            rng = np.random.default_rng([seed])
         codes_i, codes_q, _ = model.ofdm_symbol(
-            rng, n_points, float(spec.get("occupied", 0.8)), float(spec.get("rms", 0.25)),
-            int(spec.get("qam", 64)), reserved)
+            rng, n_points // spacing, float(spec.get("occupied", 0.8)),
+            float(spec.get("rms", 0.25)), int(spec.get("qam", 64)), reserved)
+        codes_i = np.tile(codes_i, spacing)
+        codes_q = np.tile(codes_q, spacing)
         if length > n_points:
             tail_i, tail_q = model.random_symbol(rng, length - n_points, 0.25)
             codes_i = np.concatenate([codes_i, tail_i])

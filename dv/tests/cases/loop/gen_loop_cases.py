@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_loop_cases.py : writes the margin and scatter loop cases
+# gen_loop_cases.py : writes the generated loop cases
 # =============================================================================
-"""Write loop_margin.json or loop_scatter.json.
+"""Write loop_margin.json, loop_scatter.json or loop_aclr_periodic.json.
 
 Usage: gen_loop_cases.py margin [MARGIN]
        gen_loop_cases.py scatter
+       gen_loop_cases.py aclr
 
 The margin case takes MARGIN, by default the reset value of NMSE_MARGIN in
 the register header, so the case follows the default when it is
@@ -17,6 +18,12 @@ round and by twice the margin after the second.
 The scatter case loads the bank in use after four rounds of the model's
 fixed-point closed loop on the settings of loop_8rounds, freezes it and
 takes 16 software captures on the same stimulus and amplifier.
+
+The adjacent-channel case runs the rounds and windows of loop_8rounds on a
+stimulus that holds almost no adjacent power of its own. Every 8K symbol
+carries the same data on every fourth carrier, so with guard 1/4 the stream
+repeats every 2048 input samples and has no step at a symbol boundary, and
+the limiter clip is at full scale above the stream's peak.
 """
 
 import json
@@ -24,6 +31,8 @@ import math
 import re
 import sys
 from pathlib import Path
+
+import numpy as np
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[3]
@@ -187,8 +196,64 @@ def scatter_case():
     }
 
 
+# -----------------------------------------------------------------------------
+# Adjacent-channel case
+# -----------------------------------------------------------------------------
+ACLR_SEED = 87
+ACLR_GUARD = 6
+ACLR_SPACING = 4
+ACLR_RMS = 0.22
+ACLR_SYMBOLS = 500
+ACLR_CLIP = 0x7FFF
+
+# The first window must hold a boundary, which comes one symbol of 81,920
+# cycles after the change of CNT_SYM_OUT, later than for guard 1/8.
+ACLR_BOUNDARY_IDLE = 73728
+
+
+def periodic_output_rms(content, seed, amp):
+    """rms of the noiseless bypass output, the reference of the noise level."""
+    import gen_vectors
+    import tdv_als_model as als
+    import tdv_model as tm
+
+    size = 8192
+    codes_i, codes_q = gen_vectors.content_samples(content, seed, 0, size, size)
+    slots = np.tile((codes_i + 1j * codes_q) / als.FULL_SCALE, 3)
+    out_i, out_q = tm.interp(slots.real, slots.imag, fixed=False)
+    x = (out_i + 1j * out_q)[8 * size:16 * size]
+    peak = float(np.max(np.abs(x)))
+    if peak >= ACLR_CLIP / 32768.0:
+        raise SystemExit(f"stimulus peak {peak:.3f} reaches the limiter clip")
+    out = als.Amplifier(amp).noiseless(np.tile(x, 2))[len(x):]
+    return float(np.sqrt(np.mean(np.abs(out) ** 2)))
+
+
+def aclr_case():
+    import check_adapt
+
+    base = json.loads((HERE / "loop_8rounds.json").read_text())
+    case = json.loads(json.dumps(base))
+    content = {"type": "ofdm", "occupied": 0.42, "rms": ACLR_RMS, "spacing": ACLR_SPACING,
+               "same": True}
+    case["generator"] = "gen_loop_cases.py aclr"
+    case["seed"] = ACLR_SEED
+    case["symbols"] = [{"size": 3, "guard": ACLR_GUARD, "type": 0, "tr_en": 0,
+                        "repeat": ACLR_SYMBOLS, "content": content}]
+    amp = case["amplifier"]
+    amp["seed"] = ACLR_SEED
+    amp["reference_rms"] = round(periodic_output_rms(
+        content, ACLR_SEED, check_adapt.amplifier_settings(base)), 4)
+    for op in case["apb"]:
+        if op.get("addr") == "LIM_CLIP":
+            op["data"] = ACLR_CLIP
+        if op.get("op") == "idle" and op["cycles"] == 65536:
+            op["cycles"] = ACLR_BOUNDARY_IDLE
+    return case
+
+
 def main(argv):
-    if not argv or argv[0] not in ("margin", "scatter"):
+    if not argv or argv[0] not in ("margin", "scatter", "aclr"):
         print(__doc__)
         return 2
     if argv[0] == "margin":
@@ -196,6 +261,11 @@ def main(argv):
         path = HERE / "loop_margin.json"
         path.write_text(json.dumps(case_for(margin), indent=2) + "\n")
         print(f"{path.name}: NMSE_MARGIN {margin:#x}")
+    elif argv[0] == "aclr":
+        path = HERE / "loop_aclr_periodic.json"
+        case = aclr_case()
+        path.write_text(json.dumps(case, indent=2) + "\n")
+        print(f"{path.name}: reference rms {case['amplifier']['reference_rms']}")
     else:
         path = HERE / "loop_scatter.json"
         path.write_text(json.dumps(scatter_case(), indent=2) + "\n")
