@@ -16,7 +16,9 @@ name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
     The three closed-loop figures of the requirements, measured on the
     windows named by ``windows`` as the verification plan (section 7.1)
     defines, with the floating-point ALS run on the captures ``round1`` to
-    ``roundN`` and the banks ``start`` to ``done``.
+    ``roundN`` and the banks ``start`` to ``done``. The adjacent-channel
+    bound, the bypass ratio less the ratio of the DPD input, is printed
+    beside them, and for every other case on the x of its last capture.
 ``windows``
     Tag prefixes of the ``bypass`` and ``final`` window captures and their
     ``count``. Each window capture is placed in the pre-noise amplifier
@@ -244,10 +246,15 @@ class AmpLog:
     def dac(self, index):
         return np.where(self.valid[index], _complex_words(self.words[index]), 0.0)
 
-    def place(self, u_words):
-        """(window, offset) where the recorded DAC words run through u, or None."""
+    def place(self, u_words, first=0):
+        """(window, offset) where the recorded DAC words run through u, or None.
+
+        Records before ``first`` are skipped. Windows are placed in time
+        order, each after the record of the one before, because a periodic
+        stimulus repeats the same words in every record.
+        """
         length = len(u_words)
-        for index, words in enumerate(self.words):
+        for index, words in enumerate(self.words[first:], start=first):
             for start in np.nonzero(words[:max(0, len(words) - length + 1)] == u_words[0])[0]:
                 if np.array_equal(words[start:start + length], u_words):
                     return index, int(start)
@@ -346,6 +353,7 @@ class Checker:
         self.lines = []
         self._captures = {}
         self._banks = {}
+        self._next_record = 0
 
     def capture(self, tag):
         if tag not in self._captures:
@@ -409,10 +417,11 @@ class Checker:
         log = self.amp_log()
         if len(dump.x) != als.WINDOW:
             raise ValueError(f"window {tag}: {len(dump.x)} samples, expected {als.WINDOW}")
-        placed = log.place(dump.u_words)
+        placed = log.place(dump.u_words, self._next_record)
         if placed is None:
             raise ValueError(f"window {tag}: capture u not found in amp.txt")
         index, start = placed
+        self._next_record = index + 1
         span = slice(start, start + als.WINDOW)
         cycles = log.cycles[index][span]
         if not log.valid[index][span].all() or np.any(np.diff(cycles) != 1):
@@ -594,6 +603,7 @@ class Checker:
         aclr_source, _ = power_mean(final.source_aclr)
         aclr_recorded_bypass, _ = power_mean([f.aclr_db for f in bypass.recorded])
         gain = aclr_bypass - aclr_final
+        bound = aclr_bypass - aclr_source
         inner_gain = (power_mean(final.inner(final.bypass_aclr))[0]
                       - power_mean(final.inner([f.aclr_db for f in final.recorded]))[0])
         check = self.capture("check")
@@ -614,6 +624,8 @@ class Checker:
                   f"{aclr_final:.2f} dB on the same windows, DPD input {aclr_source:.2f} dB, "
                   f"{inner_gain:.2f} dB gain inside symbols, recorded bypass windows "
                   f"{aclr_recorded_bypass:.2f} dB)")
+        self.note(f"FIGURE aclr_bound_db {bound:8.2f}   bypass output over the DPD input's own "
+                  f"adjacent power, the most that any bank can give")
         self.note(f"FIGURE on_chip_ep_db {on_chip_db:8.2f}   final check capture, for reference")
         if rtl_db > NMSE_TARGET_DB:
             self.error(f"NMSE {rtl_db:.2f} dB above {NMSE_TARGET_DB} dB")
@@ -664,6 +676,52 @@ class Checker:
             float_banks.append(new if new is not None else float_banks[source])
             written.append(after.in_use().to_words())
             before = after
+
+    def occupied(self):
+        """Occupied fraction of the stimulus, from the checks or the first ofdm symbol."""
+        if "occupied" in self.checks:
+            return float(self.checks["occupied"])
+        for symbol in self.case.get("symbols", []):
+            content = symbol.get("content", "ofdm")
+            if content == "ofdm":
+                return 0.8
+            if isinstance(content, dict) and content.get("type", "ofdm") == "ofdm":
+                return float(content.get("occupied", 0.8))
+        return None
+
+    def aclr_bound(self):
+        """Adjacent-channel bound on the x of the last capture of a case without windows.
+
+        The Python amplifier with the case's starting settings gives the
+        bypass output, and its adjacent-channel ratio less that of x is the
+        most that any bank can gain on that x.
+        """
+        occupied = self.occupied()
+        tag = next((tag for tag in ["final", "check"]
+                    + [f"round{index}" for index in range(self.settings.rounds, 0, -1)]
+                    if (self.run_dir / f"capture_{tag}.txt").exists()), None)
+        if tag is None:
+            dumps = sorted(self.run_dir.glob("capture_*.txt"), key=lambda path: path.stat().st_mtime)
+            tag = dumps[-1].stem[len("capture_"):] if dumps else None
+        if occupied is None:
+            self.note("FIGURE aclr_bound_db not measured: no ofdm stimulus")
+            return
+        if tag is None:
+            self.note("FIGURE aclr_bound_db not measured: no capture dumped")
+            return
+        x = self.capture(tag).x
+        settle = slice(als.WINDOW_SETTLE, len(x))
+        if len(x) - als.WINDOW_SETTLE < 4096:
+            self.note(f"FIGURE aclr_bound_db not measured: capture {tag} has {len(x)} samples, "
+                      f"fewer than one 4096-point segment")
+            return
+        if not np.any(x[settle]):
+            self.note(f"FIGURE aclr_bound_db not measured: capture {tag} holds no signal")
+            return
+        source = als.aclr_db(x[settle], occupied)
+        bypass = als.aclr_db(als.Amplifier(self.amp).noiseless(x)[settle], occupied)
+        self.note(f"FIGURE aclr_bound_db {bypass - source:8.2f}   capture {tag}, bypass output "
+                  f"{bypass:.2f} dB over DPD input {source:.2f} dB, starting amplifier")
 
     def _bank_source(self, words, written):
         """Index of the round that wrote these bank words, 0 for the start."""
@@ -739,6 +797,8 @@ class Checker:
                 if reference.nmse_db > checks["nmse_max_db"]:
                     self.error(f"final NMSE {reference.nmse_db:.2f} dB above "
                                f"{checks['nmse_max_db']} dB")
+            if not checks.get("figures"):
+                self.aclr_bound()
             if "rounds" in checks and self.banks("done").rounds != checks["rounds"]:
                 self.error(f"round count {self.banks('done').rounds}, expected {checks['rounds']}")
             for tag, count in checks.get("rounds_at", {}).items():
