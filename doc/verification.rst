@@ -190,6 +190,11 @@ the model.
    * - ``loop_a3_cubic``
      - cubic amplifier y = u (1 - 0.15 abs(u)^2), limiter at full scale and
        8 dB above rms, knot range 1.03, the same three figures
+   * - ``loop_aclr_periodic``
+     - the rounds, windows and amplifier of ``loop_8rounds`` on 8K symbols
+       with guard 1/4 that all carry the same data on every fourth carrier,
+       so the stream repeats every 2,048 input samples and has no step at a
+       symbol boundary, limiter clip at full scale above its peak
    * - ``loop_scatter``
      - one bank near convergence loaded in frozen mode on the stimulus and
        amplifier of ``loop_8rounds``, 16 software captures, spread of E/P and
@@ -358,9 +363,12 @@ minutes of the suite on eight cores.
 The closed-loop cases are kept in ``dv/tests/cases/loop/`` and run by
 ``dv/tests/run_loop.sh``, which is the top-level runner with its loop suite
 selected. It builds the same testbench, compares the whole DAC stream with ``check_top.py`` and then runs
-``check_adapt.py`` on the capture and bank dumps. A round takes about 1.5
-million cycles after its capture, because the knot problem alone replays the
-capture 71 times, so the cost of a case is set by its rounds. A case that reads
+``check_adapt.py`` on the capture and bank dumps. A round at a 16K capture
+takes 3,277,620 cycles, because the alignment runs three trial delays
+(184,987 cycles) and the knot problem alone replays the capture 71 times, so
+the cost of a case is set by its rounds. The stream of every long case is
+sized to last past the closing operations of the case by about 10% or more,
+because every capture needs DAC transfers. A case that reads
 a capture back while the sequencer runs sets ``SETTLE`` to 393,216 cycles,
 because the readback takes about 246,000 cycles and the next capture would
 otherwise overwrite the memory being read. Cases marked ``long`` in their
@@ -368,8 +376,11 @@ otherwise overwrite the memory being read. Cases marked ``long`` in their
 runs the others.
 
 The last run of each case is listed below. The wall times were measured on a
-shared 8-core host under heavy load, so they compare the cases rather than
-predict the time on an idle host. On a lighter load the five cases of ``make
+shared 8-core host under heavy load (load average 30 to 37 for the two cases
+run on the current RTL), so they compare the cases rather than predict the
+time on an idle host. The rows marked as earlier RTL were last run before the
+three-point fractional delay search lengthened the alignment, and their
+streams have been lengthened since but not run again. On a lighter load the five cases of ``make
 test`` took 40 to 220 s each and 324 s as a suite, build included.
 
 .. list-table:: Closed-loop runs
@@ -410,22 +421,27 @@ test`` took 40 to 220 s each and 324 s as a suite, build included.
      - 9.28 M
      - 1,119 s
      - ``LOOP_LONG=1``
-     - pass, check capture -52.6 dB, final capture -46.8 dB
+     - pass on earlier RTL, check capture -52.6 dB, final capture -46.8 dB
    * - ``loop_rollback_32k``
      - 9.84 M
      - 1,204 s
      - ``LOOP_LONG=1``
-     - pass, final E/P -40.8 dB
+     - pass on earlier RTL, final E/P -40.8 dB
    * - ``loop_8rounds``
-     - 25.1 M
-     - 2,887 s
+     - 41.0 M
+     - 3,890 s
      - ``make adapt-figures``
      - known failing, figures below
    * - ``loop_a3_cubic``
      - 25.1 M
      - 2,951 s
      - ``LOOP_LONG=1``
-     - known failing, figures below
+     - known failing on earlier RTL, figures below
+   * - ``loop_aclr_periodic``
+     - 41.0 M
+     - 4,813 s
+     - ``LOOP_LONG=1``
+     - loop checker passes, figures below
    * - ``loop_scatter``
      - 5.96 M
      - 457 s
@@ -445,63 +461,100 @@ several dB on one capture, so the on-chip E/P is a noisy measure of a bank.
 figures are taken by the procedure of section 2.4 instead.
 
 ``make adapt-figures`` runs ``loop_8rounds`` and prints the three closed-loop
-figures of the requirements with their mean and spread. The last runs of
-``loop_8rounds`` and ``loop_a3_cubic`` (``LOOP_LONG=1 dv/tests/run_loop.sh``,
-both on the RTL of commit c8cee0a) matched the whole DAC stream to the model,
-and the Python amplifier matched the recorded output on the RTL's DAC stream
-to -295.8 and -298.9 dB of its rms. The fixed-point DPD model with the RTL's
-final bank was bit-exact to the DAC in every window. Their figures are listed
-below.
+figures of the requirements with their mean and spread, and the bound of
+section 2.4 beside them. ``loop_8rounds`` was run by ``make adapt-figures`` and
+``loop_aclr_periodic`` by ``LOOP_LONG=1 JOBS=1 dv/tests/run_loop.sh``, both on
+the current RTL. In both the Python amplifier matched the recorded output on
+the RTL's DAC stream to -295.6 and -299.4 dB of its rms, and the fixed-point
+DPD model with the RTL's final bank was bit-exact to the DAC in every window.
+``loop_8rounds`` also matched the whole DAC stream to the model. The
+whole-stream comparison of ``loop_aclr_periodic`` had not finished when its
+figures were taken with ``check_adapt.py`` on its run folder. The ``loop_a3_cubic`` column is from its
+last run, on the RTL of commit c8cee0a, which matched the whole DAC stream,
+and its bound is the difference of the two ratios printed then.
 
 .. list-table:: Closed-loop figures, mean over four windows and range
    :header-rows: 1
-   :widths: 34 16 25 25
+   :widths: 28 13 20 20 19
 
    * - Figure
      - Target
      - ``loop_8rounds``
      - ``loop_a3_cubic``
+     - ``loop_aclr_periodic``
    * - Output NMSE after eight rounds
      - -40 dB or less
-     - -49.49 dB, range 20.24 dB, pass
+     - -49.56 dB, range 20.54 dB, pass
      - -44.05 dB, range 4.08 dB, pass
+     - -59.36 dB, range 0.00 dB, pass
    * - Floating-point ALS, same chain
      - within 1.5 dB
-     - -49.50 dB, +0.01 dB, pass
+     - -49.57 dB, +0.01 dB, pass
      - -44.05 dB, 0.00 dB, pass
+     - -59.39 dB, +0.03 dB, pass
    * - Adjacent-channel power below bypass
      - 20 dB or more
-     - 0.82 dB, fail
+     - 6.27 dB, fail
      - 5.39 dB, fail
+     - 25.25 dB, pass
+   * - Bound, bypass ratio less the ratio of x
+     - none
+     - 7.44 dB
+     - 6.67 dB
+     - 45.14 dB
    * - Bypass and adapted ratio, same windows
      - none
-     - -31.74 and -32.56 dB
+     - -38.43 and -44.70 dB
      - -33.18 and -38.57 dB
+     - -40.31 and -65.55 dB
    * - Ratio of the DPD input x
      - none
-     - -32.61 dB
+     - -45.87 dB
      - -39.85 dB
+     - -85.44 dB
    * - Gain over the three windows inside a symbol
      - none
-     - 9.98 dB
+     - 11.05 dB
      - 6.98 dB
+     - 25.24 dB
    * - E/P of the final check capture
      - none
-     - -51.86 dB
+     - -53.63 dB
      - -38.38 dB
+     - -54.78 dB
+   * - Banks rolled back
+     - none
+     - 3 (rounds 2 and 4, and round 8 by the final check)
+     - not recorded
+     - none
 
-The adjacent-channel figure is set by the stimulus, not by the predistorter.
-The DPD input itself holds adjacent power from every symbol boundary (-26.6 dB
-in the boundary window of ``loop_8rounds``) and from the limiter wherever it
-acts (-49.2 dB in its last window, -85.8 dB in a window without either). The
-predistorter cannot remove power that its input carries, so the adapted ratio
-stays within 0.1 dB of that of x in ``loop_8rounds``. The NMSE also varies
-with the content of each window, from -64.7 dB in the boundary window to
--44.5 dB in the window where the limiter acts. In ``loop_a3_cubic`` the DPD output reaches the
-DAC's full scale in 0.16% of the samples, and that saturation sets the error
-of both banks alike, so the floating-point bank and the RTL bank give the same
-figure although 86 of their 97 words differ. Both cases are listed in
-``dv/tests/known_failing.txt``.
+The adjacent-channel figure of ``loop_8rounds`` and ``loop_a3_cubic`` is set
+by the stimulus, not by the predistorter. The DPD input itself holds adjacent
+power from every symbol boundary (-39.9 dB in the boundary window of
+``loop_8rounds``) and from the limiter wherever it acts (-69.6 dB in the
+window where it acts, -85.7 dB in a window without either). The predistorter
+cannot remove power that its input carries, so the adapted ratio of the
+boundary window stays within 0.2 dB of that of x, and the figure is within
+1.2 dB of its bound. The NMSE also varies with the content of each window,
+from -65.4 dB in a window without a boundary or limiter event to -44.9 dB in
+the window where the limiter acts. In ``loop_a3_cubic`` the DPD output
+reaches the DAC's full scale in 0.16% of the samples, and that saturation
+sets the error of both banks alike, so the floating-point bank and the RTL
+bank give the same figure although 86 of their 97 words differ. Both cases
+are listed in ``dv/tests/known_failing.txt``.
+
+``loop_aclr_periodic`` keeps the amplifier, noise, registers, rounds and
+windows of ``loop_8rounds`` and changes only the stimulus, so that the bound
+lies well above the target. Every 8K symbol carries the same data on every
+fourth carrier, so with guard 1/4 the guard continues the waveform and the
+stream repeats every 2,048 input samples with no step at a symbol boundary.
+The limiter clip is at full scale, above the peak of the stream. The DPD
+input then holds -85.4 dB of adjacent power, the bypass output -40.3 dB, and
+the adapted output -65.6 dB, so the predistorter meets all three targets with
+20 dB of bound to spare. Every window holds the same period of the stream,
+so the range of each figure is zero and the four windows measure one period
+rather than four independent ones. The generator ``gen_loop_cases.py aclr``
+writes the case from ``loop_8rounds``.
 
 ``loop_scatter`` took 16 captures of one frozen bank on the stimulus and
 amplifier of ``loop_8rounds``. The spread of one capture is listed below. The
@@ -676,6 +729,14 @@ bypass ratio less the adapted ratio. The case also records the same number of
 windows, placed the same way, with ``CTRL.DPD_MODE`` at bypass before the
 first round. Their ratio is printed beside the figure, with the ratio of x
 itself and the gain over the windows that lie inside a symbol.
+
+The DPD input x carries adjacent power of its own wherever the stimulus has a
+step at a symbol boundary or the limiter acts. An output exactly proportional
+to x has the ratio of x, so no bank can gain more than the bypass ratio less
+the ratio of x on the same windows. ``check_adapt.py`` prints that bound
+beside the figure. For a case without windows it prints the bound on the x of
+the last capture, with the Python amplifier at the case's starting settings
+in bypass. A figure is rated against the target whatever its bound.
 
 The floating-point ALS repeats every round on the captures the RTL took and
 starts each round from the floating-point bank of the round whose bank the
