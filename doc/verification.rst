@@ -209,7 +209,7 @@ the model.
    * - ``loop_knot_gap``
      - 1K OFDM symbols at 0.07 rms alternating with constant-envelope tones at
        0.55 of full scale, so that sparse knots lie between trained knots, one
-       round holding them (marked long, 11 minutes on a loaded machine)
+       round holding them (marked long)
    * - ``loop_rollback_1k``, ``loop_rollback_32k``
      - a worse bank after an amplifier change, rolled back at 1K and 32K with
        guard 1/128
@@ -417,6 +417,12 @@ test`` took 40 to 220 s each and 324 s as a suite, build included.
      - 883 s
      - ``make test``
      - pass
+   * - ``loop_knot_gap``
+     - 5.12 M
+     - 561 s
+     - ``LOOP_LONG=1``
+     - known failing, fractional delay of two captures off the delay of
+       least error, sparse knots held
    * - ``loop_limiter_r2``
      - 9.28 M
      - 1,119 s
@@ -452,6 +458,12 @@ test`` took 40 to 220 s each and 324 s as a suite, build included.
      - 301 s
      - ``LOOP_LONG=1``
      - known failing at 0x800, pass at 0x2000
+
+In ``loop_knot_gap`` the alignment of the RTL equals that of the model on
+every capture, but d0 moves from 7 to 6 to 9 over its three captures, and the
+fractional delay of the round and check captures lies 0.004 and 0.247 of a
+sample from the delay of least error, beyond the 0.003 that ``check_top.py``
+allows. The loop checks of that case pass.
 
 Note that the fractional delay of section 2.3 of the adaptation specification
 is biased by up to about 0.04 of a sample on these captures, and the RTL
