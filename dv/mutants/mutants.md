@@ -157,6 +157,11 @@ The mutants are listed in the following table.
 | M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_clip_limit` (bank 1 recorded for a bank 0 capture) |
 | M64 | regs | rtl/regs/tdv_regs.sv:615 | control | stuck bit | `read_value[SWITCH_ACTIVE_BIT]     = i_active_bank;` | `read_value[SWITCH_ACTIVE_BIT]     = (i_active_bank) \| 1'b1;` | dv/unit/regs/run.sh | killed by the DPD_SWITCH read-back (ACTIVE set with bank 0 in use) |
 | M65 | regs | rtl/regs/tdv_regs.sv:691 | datapath | stuck bit | `assign o_sw_coef_wr_bank = bank_select;` | `assign o_sw_coef_wr_bank = (bank_select) \| 1'b1;` | dv/unit/regs/run.sh | killed by the software write strobe check (bank 1 named, bank 0 written) |
+| M66 | intake | rtl/intake/tdv_intake_peak.sv:149 | control | stuck bit | `assign o_done  = done_r;` | `assign o_done  = (done_r) \| 1'b1;` | dv/unit/intake/run.sh |  |
+| M67 | interp | rtl/interp/tdv_limiter.sv:245 | control | swap + and - | `out_marker_r <= tag_r[OUT_AT-1].marker;` | `out_marker_r <= tag_r[OUT_AT+1].marker;` | dv/unit/interp/run.sh |  |
+| M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh |  |
+| M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh |  |
+| M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh |  |
 
 ## Rows per unit
 
