@@ -51,24 +51,10 @@ module tdv_tr_engine
 );
 
   localparam int GROUP_W = KERNEL_ADDR_W - LANE_SEL_W;
-  localparam int PRODUCT_W = STEP_W + KERNEL_W;
-  localparam int SUM_W = PRODUCT_W + 1;
-  localparam int CORRECTION_W = SUM_W - KERNEL_FRAC;
-  localparam int DIFF_W = CORRECTION_W + 1;
+  localparam int STEP_SUM_W = STEP_W + 1;
   localparam int RMW_DELAY = 7;  // read to write of one pair, odd
   localparam int KERNEL_RD_LATENCY = 2;
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (KERNEL_FRAC - 1);
-  localparam logic signed [DIFF_W-1:0] SAMPLE_MAX = DIFF_W'((1 << (SAMPLE_W - 1)) - 1);
-  localparam logic signed [DIFF_W-1:0] SAMPLE_MIN = -DIFF_W'(1 << (SAMPLE_W - 1));
-
-  function automatic sample_t sat_sample(input logic signed [DIFF_W-1:0] value);
-    if (value > SAMPLE_MAX) begin
-      return sample_t'(SAMPLE_MAX);
-    end else if (value < SAMPLE_MIN) begin
-      return sample_t'(SAMPLE_MIN);
-    end
-    return sample_t'(value);
-  endfunction
+  localparam int KERNEL_SUM_LATENCY = 1;
 
   // ---------------------------------------------------------------------------
   // Sweep control
@@ -147,30 +133,17 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Kernel store
   // ---------------------------------------------------------------------------
-  // Kernel reads trail the buffer reads by one cycle, because the buffer read
-  // takes one cycle more, so the kernel and the samples of a pair arrive
-  // together.
-  csample_t               kernel              [LANES];
-  logic                   kernel_sweep_r;
-  logic     [GROUP_W-1:0] kernel_group_low_r;
-  logic     [GROUP_W-1:0] kernel_group_high_r;
+  // Kernel and buffer reads are issued together. The kernel returns one cycle
+  // earlier and spends that cycle in the kernel sum of each slot, so the
+  // kernel and the samples of a pair reach the multipliers together.
+  csample_t kernel           [LANES];
+  logic     kernel_read_next;
 
-  if (STORE_RD_LATENCY != KERNEL_RD_LATENCY + 1) begin : g_latency_check
+  if (STORE_RD_LATENCY != KERNEL_RD_LATENCY + KERNEL_SUM_LATENCY) begin : g_latency_check
     $error("tdv_tr_engine expects the buffer read to take one cycle more than the kernel read");
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kernel_sweep_r <= 1'b0;
-    end else begin
-      kernel_sweep_r <= sweep_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    kernel_group_low_r  <= group_low_r;
-    kernel_group_high_r <= group_high_r;
-  end
+  assign kernel_read_next = i_pass_start || (sweep_r && !sweep_last);
 
   tdv_tr_kernel_store u_kernel_store (
       .i_clk             (i_clk),
@@ -184,11 +157,11 @@ module tdv_tr_engine
       .i_kern_rd_addr    (i_kern_rd_addr),
       .o_kern_rd_valid   (o_kern_rd_valid),
       .o_kern_rd_data    (o_kern_rd_data),
-      .i_rd_next         (sweep_r),
-      .i_rd_en           (kernel_sweep_r),
+      .i_rd_next         (kernel_read_next),
+      .i_rd_en           (sweep_r),
       .i_rd_base         (base_r),
-      .i_rd_group_low    (kernel_group_low_r),
-      .i_rd_group_high   (kernel_group_high_r),
+      .i_rd_group_low    (group_low_r),
+      .i_rd_group_high   (group_high_r),
       .i_rd_shift        (shift_r),
       .o_rd_kernel       (kernel)
   );
@@ -271,10 +244,24 @@ module tdv_tr_engine
   end
 
   // ---------------------------------------------------------------------------
+  // Step
+  // ---------------------------------------------------------------------------
+  // Step control holds the step from the third cycle after the pass start to
+  // the end of the sweep. The registered copies below are valid from the
+  // fourth cycle, when the first kernel and samples reach the multipliers.
+  logic signed [    STEP_W-1:0] step_i_r;
+  logic signed [STEP_SUM_W-1:0] step_sum_r;
+  logic signed [STEP_SUM_W-1:0] step_diff_r;
+
+  always_ff @(posedge i_clk) begin
+    step_i_r    <= i_step_i;
+    step_sum_r  <= STEP_SUM_W'(i_step_i) + STEP_SUM_W'(i_step_q);
+    step_diff_r <= STEP_SUM_W'(i_step_q) - STEP_SUM_W'(i_step_i);
+  end
+
+  // ---------------------------------------------------------------------------
   // Slots
   // ---------------------------------------------------------------------------
-  // The step is taken straight from step control, which holds it from the third
-  // cycle after the pass start to the end of the sweep.
   csample_t read_sample[LANES];
   csample_t slot_result[LANES];
 
@@ -283,43 +270,18 @@ module tdv_tr_engine
   end
 
   for (genvar j = 0; j < LANES; j++) begin : g_slot
-    csample_t                       sample_s3_r;
-    csample_t                       sample_s4_r;
-    logic signed [   PRODUCT_W-1:0] product_ii_r;
-    logic signed [   PRODUCT_W-1:0] product_qq_r;
-    logic signed [   PRODUCT_W-1:0] product_iq_r;
-    logic signed [   PRODUCT_W-1:0] product_qi_r;
-    logic signed [       SUM_W-1:0] sum_i;
-    logic signed [       SUM_W-1:0] sum_q;
-    logic signed [CORRECTION_W-1:0] correction_i_r;
-    logic signed [CORRECTION_W-1:0] correction_q_r;
-    logic signed [      DIFF_W-1:0] diff_i;
-    logic signed [      DIFF_W-1:0] diff_q;
-
-    // Step times kernel
-    always_ff @(posedge i_clk) begin
-      product_ii_r <= PRODUCT_W'(i_step_i) * PRODUCT_W'(kernel[j].i);
-      product_qq_r <= PRODUCT_W'(i_step_q) * PRODUCT_W'(kernel[j].q);
-      product_iq_r <= PRODUCT_W'(i_step_i) * PRODUCT_W'(kernel[j].q);
-      product_qi_r <= PRODUCT_W'(i_step_q) * PRODUCT_W'(kernel[j].i);
-      sample_s3_r  <= read_sample[gather_sel_r[j]];
-    end
-
-    // Complex sum and rounding
-    assign sum_i = SUM_W'(product_ii_r) - SUM_W'(product_qq_r) + ROUND_HALF;
-    assign sum_q = SUM_W'(product_iq_r) + SUM_W'(product_qi_r) + ROUND_HALF;
-
-    always_ff @(posedge i_clk) begin
-      correction_i_r <= CORRECTION_W'(sum_i >>> KERNEL_FRAC);
-      correction_q_r <= CORRECTION_W'(sum_q >>> KERNEL_FRAC);
-      sample_s4_r    <= sample_s3_r;
-    end
-
-    // Subtract and saturate
-    assign diff_i           = DIFF_W'(sample_s4_r.i) - DIFF_W'(correction_i_r);
-    assign diff_q           = DIFF_W'(sample_s4_r.q) - DIFF_W'(correction_q_r);
-    assign slot_result[j].i = sat_sample(diff_i);
-    assign slot_result[j].q = sat_sample(diff_q);
+    tdv_tr_slot #(
+        .STEP_W(STEP_W)
+    ) u_slot (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_step_i   (step_i_r),
+        .i_step_sum (step_sum_r),
+        .i_step_diff(step_diff_r),
+        .i_kernel   (kernel[j]),
+        .i_sample   (read_sample[gather_sel_r[j]]),
+        .o_result   (slot_result[j])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -361,7 +323,7 @@ module tdv_tr_engine
       .o_sample(o_peak_sample)
   );
 
-  assign o_busy = sweep_r || kernel_sweep_r || (|stage_valid_r) || fetch_r || (|fetch_stage_r);
+  assign o_busy = sweep_r || (|stage_valid_r) || fetch_r || (|fetch_stage_r);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -381,9 +343,10 @@ module tdv_tr_engine
       (o_tr_rd_en && o_tr_wr_en) |-> (o_tr_rd_pair[0] != o_tr_wr_pair[0]));
   a_fetch_not_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fetch_r && sweep_r));
+  // The slots take the step a cycle late through the step registers
   a_step_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid_r[STORE_RD_LATENCY] && !stage_first_r[STORE_RD_LATENCY] |-> $stable(
+      stage_valid_r[STORE_RD_LATENCY-1] && !stage_first_r[STORE_RD_LATENCY-1] |-> $stable(
       i_step_i
   ) && $stable(
       i_step_q

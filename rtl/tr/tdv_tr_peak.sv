@@ -26,6 +26,7 @@ module tdv_tr_peak
 );
 
   localparam int SQUARE_W = 2 * SAMPLE_W - 1;
+  localparam int MAGNITUDE_W = SAMPLE_W - 1;
   localparam int STAGES = 4;
   localparam int HALF_LANES = LANES / 2;
   localparam int QUARTER_LANES = LANES / 4;
@@ -36,10 +37,31 @@ module tdv_tr_peak
     csample_t sample;
   } candidate_t;
 
+  // The square is taken from the ones' complement v of x as v^2 + s (2v + 1),
+  // with each cross product of v formed once. That halves the partial products
+  // of a general multiplier, and the value is exact.
   function automatic logic [SQUARE_W-1:0] square(input sample_t value);
-    logic signed [2*SAMPLE_W-1:0] wide;
-    wide = (2 * SAMPLE_W)'(value);
-    return SQUARE_W'(unsigned'(wide * wide));
+    logic [   SAMPLE_W-1:0] bits;
+    logic                   negative;
+    logic [MAGNITUDE_W-1:0] magnitude;
+    logic [   SQUARE_W-1:0] row       [MAGNITUDE_W+1];
+    logic [   SQUARE_W-1:0] sum;
+
+    bits      = unsigned'(value);
+    negative  = bits[SAMPLE_W-1];
+    magnitude = bits[MAGNITUDE_W-1:0] ^ {MAGNITUDE_W{negative}};
+
+    for (int i = 0; i < MAGNITUDE_W; i++) begin
+      row[i] = {SQUARE_W{magnitude[i]}} &
+          ((SQUARE_W'(magnitude >> (i + 1)) << (2 * i + 2)) | (SQUARE_W'(1) << (2 * i)));
+    end
+    row[MAGNITUDE_W] = {SQUARE_W{negative}} & SQUARE_W'({magnitude, 1'b1});
+
+    sum = '0;
+    for (int i = 0; i <= MAGNITUDE_W; i++) begin
+      sum = sum + row[i];
+    end
+    return sum;
   endfunction
 
   // Keep the lower lane unless the upper one is strictly larger

@@ -16,7 +16,7 @@ if ! python3 dv/unit/tr/tr_vectors.py "$build/vectors" "$seed" >"$build/vectors.
   exit 1
 fi
 
-if ! verilator --binary --timing --assert --timescale 1ns/1ps -j 0 -Mdir "$build/obj" --top-module tb_tr -o tb_tr \
+if ! verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Mdir "$build/obj" --top-module tb_tr -o tb_tr \
   scripts/lint_waivers.vlt rtl/common/tdv_pkg.sv rtl/common/tdv_ram_1p.sv rtl/common/tdv_isqrt.sv \
   rtl/common/tdv_div.sv -f rtl/tr/tr.f dv/unit/tr/tb_tr.sv \
   >"$build/build.log" 2>&1; then
