@@ -173,13 +173,20 @@ The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
 it writes the pair seven behind (L_RMW = 7, odd), so a read and a write never
 meet in one row bank. The store delays reads and writes alike, so this holds at
-the macros. The results wait one cycle before the write to keep L_RMW odd, and
-the kernel reads trail the buffer reads by one cycle, because the buffer read
-takes one cycle more than the kernel read. Samples are rotated onto the kernel
-banks before the multipliers and rotated back before the write, so the
-multipliers see no rotation mux. The peak of the written samples, with its
-index and value, is found in the same sweep by a pipelined sixteen-lane
-reduction.
+the macros. The results wait one cycle before the write to keep L_RMW odd.
+Samples are rotated onto the kernel banks before the multipliers and rotated
+back before the write, so the multipliers see no rotation mux. The peak of the
+written samples, with its index and value, is found in the same sweep by a
+pipelined sixteen-lane reduction.
+
+Each of the sixteen lanes (``tdv_tr_slot``) forms the complex product of the
+step c = a + jb and the kernel sample p = c' + jd' with three multipliers, as
+``a(c' + d') - d'(a + b)`` for the real part and ``a(c' + d') + c'(b - a)`` for
+the imaginary part. The result is exactly that of the four-multiplier product.
+The step sums are formed once for all lanes, and the kernel sum in each lane.
+Kernel and buffer reads are issued in the same cycle. The kernel returns one
+cycle before the samples and spends that cycle in the kernel sum. The peak
+search squares I and Q with squarers that form each cross product once.
 
 The kernel store has sixteen banks of one 2048 x 64 macro each, two samples per
 row, 64K samples in all. Bank j holds the store addresses congruent to j modulo
