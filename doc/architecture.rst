@@ -232,6 +232,71 @@ L = 51 cycles, and a pass takes N/16 + 43 cycles from one first read to the
 next. 32 passes at 1K take 3,442 cycles against the 4,128 of half the symbol
 period with guard 1/128.
 
+5.3 Size and timing
+-------------------
+
+The pass engine contains 48 multipliers and 32 squarers, and a sweep of
+sixteen samples a cycle uses each of them in every cycle. They cannot be
+shared within the pass budget. With eight lanes a pass would take N/8 + 43
+cycles, and 32 passes at 1K would need 5,472 cycles against the 4,128 of half
+the symbol period. The three-multiplier lanes and the squarers of the peak
+search give the same results as a four-multiplier product and a general
+multiplier.
+
+The engine is synthesized whole with the operator mapping of section 10.1. It
+is far above the size at which a unit is placed whole, so it is placed in
+parts from the same configuration and constraints: one lane
+(``tdv_tr_slot``, of which the engine holds sixteen), the peak search
+(``tdv_tr_peak``) and the kernel store (``tdv_tr_kernel_store``). The table
+below gives each figure with the make target that measured it. Synthesis cells
+include the buffers that ABC inserts, which placement removes and rebuilds.
+
+.. list-table:: TR pass engine size and slow-corner slack
+   :header-rows: 1
+   :widths: 22 30 12 12 12 12
+
+   * - Module
+     - Make target
+     - Synthesis cells
+     - Area (um2)
+     - Placed cells
+     - Slack (ns)
+   * - ``tdv_tr_engine``
+     - ``make synth DESIGN=tdv_tr_engine``
+     - 358,776
+     - 11,244,503
+     - not placed
+     - -2.574 after synthesis
+   * - ``tdv_tr_slot``
+     - ``make place DESIGN=tdv_tr_slot``
+     - 8,180
+     - 91,035
+     - 8,337
+     - 3.906
+   * - ``tdv_tr_peak``
+     - ``make place DESIGN=tdv_tr_peak``
+     - 73,980
+     - 1,059,660
+     - 43,248
+     - 2.851
+   * - ``tdv_tr_kernel_store``
+     - ``make place DESIGN=tdv_tr_kernel_store``
+     - 9,527
+     - 8,001,970
+     - not finished
+     - not measured
+
+The areas of the engine and the kernel store each hold 7,866,148 um2 of SRAM
+macros, and 183,130 of the engine's synthesis cells are ABC buffers.
+
+The rotations, step sums and sweep control of the engine lie between the parts
+and are timed only on the synthesized engine. Its three failing paths each
+start at a register that drives several hundred loads without buffers: the
+byte-mask pins of the kernel macros (-2.574 ns, 512 loads), the register read
+return of the kernel store (-1.624 ns) and the rotation selects (-0.340 ns).
+Synthesis merges the per-bank request registers of the kernel store into one,
+so the mask net is buffered only at placement.
+
 6 Guard Insertion
 =================
 
