@@ -283,8 +283,8 @@ include the buffers that ABC inserts, which placement removes and rebuilds.
      - ``make place DESIGN=tdv_tr_kernel_store``
      - 9,527
      - 8,001,970
-     - not finished
-     - not measured
+     - 18,465
+     - 1.475
 
 The areas of the engine and the kernel store each hold 7,866,148 um2 of SRAM
 macros, and 183,130 of the engine's synthesis cells are ABC buffers.
