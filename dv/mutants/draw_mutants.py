@@ -343,6 +343,9 @@ def row_history(row, versions):
     base = next((c for c in [drawn] + earlier + later if line_at(c, path, number) == old), None)
     if base is None:
         return drawn_time, drawn_time
+    # A line read at the table's own commit is current
+    if git("rev-parse", base).strip() == git("rev-parse", "HEAD").strip():
+        return drawn_time, None
     last = git("blame", "--reverse", "--porcelain", "-L", f"{number},{number}", f"{base}..HEAD", "--", path).split()
     if last and last[0] == git("rev-parse", "HEAD").strip():
         return drawn_time, None
