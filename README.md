@@ -113,38 +113,42 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 | `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus |
 
 The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
-`loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`, `loop_scatter` and
-`loop_margin`) are left out of `make test` to keep CI inside its time budget.
-They run with `LOOP_LONG=1 dv/tests/run_loop.sh` and, for the requirement's
-case, with `make adapt-figures`. Layout (`make pnr`), the gate-level run and
-synthesis are not part of CI either.
+`loop_aclr_periodic`, `loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`,
+`loop_scatter` and `loop_margin`) are left out of `make test` to keep CI
+inside its time budget. They run with `LOOP_LONG=1 dv/tests/run_loop.sh
+<case>` and, for the requirement's case, with `make adapt-figures`; their last
+results are in the tables below. Layout (`make pnr`), placement, the
+gate-level run and synthesis are not part of CI either.
 
 ## Measured results
 
-The figures below were measured by the make target named with each.
+The figures below were measured by the make target named with each, on the
+release RTL unless the row says otherwise.
 
 | Figure | Make target | Result | Required |
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
 | Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 52 of 52 | bit-exact |
-| TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.6 dB | -55 dB or lower |
-| TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 0.0002 dB | within 0.1 dB |
+| TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.5 dB | -55 dB or lower |
+| TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | equal | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,442 cycles | 4,128 (half the symbol period) |
-| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -49.49 dB | -40 dB or lower |
+| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -49.56 dB (windows -44.88 to -65.42 dB) | -40 dB or lower |
 | Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.01 dB apart | within 1.5 dB |
-| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 0.82 dB lower | at least 20 dB lower |
+| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 6.27 dB lower, bound 7.44 dB | at least 20 dB lower |
+| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.36 dB, +0.03 dB, 25.25 dB lower (bound 45.14 dB) | as above |
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
 | Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples | 0.003 samples |
+| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
 | Solver cycles for 32 unknowns | `make solver-figures` | 30,553 | 50,000 or fewer |
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.264 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` with `REGRESS_GAP=0` | 3,277,620 | 4,000,000 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.0% (4,713 of 4,761), on the RTL before the current alignment, regression, solver, sequencer and intake changes | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 96.5% (1,595 of 1,653), same RTL | 90% |
-| Test-plan cover points hit | `make coverage` | 53 of 54, same RTL | all |
-| Mutants killed or proved equivalent | `make mutants` | 54 rows, 52 killed, 2 waived | all, at most two waived |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | COVERAGE_LINES | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | COVERAGE_BRANCHES | 90% |
+| Test-plan cover points hit | `make coverage` | COVERAGE_POINTS | all |
+| Mutants killed or proved equivalent | `make mutants` | MUTANT_ROWS | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
@@ -153,60 +157,99 @@ The closed-loop figures are measured by one procedure, given in the
 verification plan, on the amplifier output before the observation noise over
 four disjoint 16K windows after the last round. The floating-point bank is
 measured on the same windows through the fixed-point DPD model and the
-amplifier copy. The closed-loop figures of `loop_8rounds` and
-`loop_a3_cubic` were measured on the RTL before the fine-delay refinement and
-the smaller regression accumulator, and have not been measured again.
+amplifier copy. The adjacent-channel bound is the bypass output's adjacent
+power over the DPD input's own, which no bank can exceed. The long cases were
+run on the RTL of this release before its last TR, intake, regression and
+solver changes, which keep the DAC stream bit-exact and do not touch the
+adaptation arithmetic; the rollback margin cases ran at the margin format of
+this release. The last results of the long cases are listed below.
+
+| Case | Command | Result |
+| --- | --- | --- |
+| `loop_8rounds` | `make adapt-figures` | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), DAC stream bit-exact, 3 rollbacks, final E/P -53.63 dB |
+| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | all three figures pass; the DAC-stream comparison of the run was stopped before it ended, so the case has no pass |
+| `loop_scatter` | same runner | pass |
+| `loop_margin` | same runner | known failing on the alignment bound of one noisy capture; the margin rule itself holds |
+| `loop_knot_gap` | same runner | known failing on the fractional delay of two captures; the knot checks pass |
+| `loop_a3_cubic`, `loop_limiter_r2`, `loop_rollback_32k` | same runner | not run on this RTL; streams lengthened for the longer regression round |
+
+## Implementation
 
 Synthesis uses Booth-encoded multipliers, carry-save adder trees and the ABC
-area script (`make mapping`, architecture specification section 10). Cells
-and setup slack at 13.672 ns are listed below for each unit after global
-placement and `repair_design` (`make place`) or after routing (`make pnr`).
-Figures marked "default mapping" were taken before the mapping was chosen.
-Where a unit was placed in parts from the same configuration and constraints,
-the parts are named.
+area script (`make mapping`, architecture specification section 10). The
+tables give each unit's cells after synthesis, which include the buffers of
+timing-driven mapping that the floorplan removes, and its cells and setup
+slack at 13.672 ns at the slow corner after global placement and
+`repair_design` (`make place`) or after routing (`make pnr`). A unit too large
+to place here was placed in parts from the same configuration and
+constraints, and the parts are named. `make area` prints the same columns
+from the synthesis and placement reports in one build folder.
 
-| Unit | Cells | Placed or routed setup slack | Source |
-| --- | --- | --- | --- |
-| `tdv_guard` | 10,561 routed | +0.744 ns routed, hold +0.192 ns at the fast corner | `make pnr` |
-| `tdv_tr_step` | 17,021 routed | +1.985 ns routed, hold +0.175 ns at the fast corner | `make pnr` |
-| `tdv_regs` | 10,696 routed | +0.330 ns routed, hold +0.193 ns at the fast corner | `make pnr` |
-| `tdv_interp` | 63,677, default mapping | +2.286 ns placed, default mapping | `make place` |
-| `tdv_dpd_gain` | 44,510, default mapping | +0.792 ns placed, default mapping, before the gain stage became the shared `tdv_pwl_gain` | `make place` |
-| `tdv_adapt` | 115,726 synthesized, 73,344 placed | +1.503 ns placed | `make place` |
-| `tdv_intake` | 77,980, default mapping | -4.799 ns placed | `make place` |
-| `tdv_obs_align` parts: fit, gain solution, shared multiplier | 7,038, 4,845, 6,722, default mapping | +3.746, +3.864, +4.841 ns placed | `make place DESIGN=<part>` |
-| `tdv_solver` parts: multiply-accumulate, shared multiplier, scaling, reciprocal square root, preparation | 16,695, 8,420, 10,700, 3,924, 16,696 | +3.901, +2.718, +2.235, +5.496, +1.058 ns placed, default mapping | `make place DESIGN=<part>` |
-| `tdv_solver_ctrl` | 37,899 | +3.692 ns before placement, not placed | `make synth` |
-| `tdv_regress` | not synthesized | not measured | |
-| `tdv_tr_engine`, `tdv_dpd` | about 600,000 and 490,000, default mapping, before the shared gain stage | not placed | `make synth` |
+| Unit | Synthesized cells | Placed cells | Setup slack | Make target |
+| --- | --- | --- | --- | --- |
+| `tdv_intake` | INTAKE_SYN | INTAKE_PLACED | INTAKE_SLACK | `make place DESIGN=tdv_intake` |
+| `tdv_tr_engine` | 358,776 (16 macros) | not placed whole | -2.574 ns before placement, from unbuffered registers of 500 to 770 loads | `make synth DESIGN=tdv_tr_engine` |
+| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 9,527 | 8,337, 43,248, 18,465 | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
+| `tdv_tr_step` | 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
+| `tdv_guard` | 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
+| `tdv_interp` | 87,751 | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
+| `tdv_dpd` | 333,408 | not placed whole | | `make synth DESIGN=tdv_dpd` |
+| parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
+| `tdv_obs_align` | 255,370 | not placed | -6.377 ns before placement, to the replay output | `make synth DESIGN=tdv_obs_align` |
+| `tdv_regress` parts: columns, inverse, accumulator, scan, schedule | 637,282, 252,978, 122,872, 34,715, 2,891 | not placed | -16.918, -1.231, +1.792, +0.730, +4.012 ns before placement | `make synth DESIGN=<part>` |
+| `tdv_solver` | SOLVER_SYN | SOLVER_PLACED | SOLVER_SLACK | `make place DESIGN=tdv_solver` |
+| `tdv_solver_ctrl` | 37,899 | not placed | +3.692 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
+| `tdv_adapt` | 115,726 | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
+| `tdv_regs` | 8,056 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
 
-The routed layout of `tdv_guard` (`make pnr-report`) has no router DRC
-violation, zero setup and hold TNS at both corners, a 0.324 mm2 die with its
-core 48.4% utilized, and 6.24 mW of vectorless power at the slow corner. Its
-routed netlist passes `make gate`: the unit test runs on the netlist in
-Verilator from random register values, and the same netlist leaves reset in
-Icarus from X with every control output known.
+The regression parts are from their own runs on the RTL of this release, the
+columns part before the three-product filters. The TR parts, the DPD parts,
+the interpolator and `tdv_adapt` were measured on the RTL of this release or
+on RTL that differs from it only in other units. No figure exists for the
+whole block (see the known issues).
 
-`tdv_tr_step` was routed with setup +1.985 ns at the slow corner, hold +0.175 ns at the fast corner, no router DRC violation, a 0.523 mm2 die, 17,021 cells and 11.93 mW. The register file `tdv_regs` was routed from the RTL before the adaptation timeout status bit and the wider `GAIN` field: setup +0.330 ns at the slow corner, hold +0.193 ns at the fast corner, no router DRC violation, a 0.328 mm2 die, 10,696 cells and 5.31 mW.
+## Layout
+
+`make pnr` runs the stock OpenROAD flow from `syn/config.mk` and
+`syn/constraint.sdc` through floorplan with the SRAM macros, placement, clock
+tree, repair, global and detailed route and the final report at the slow and
+fast corners; `make pnr-report` prints the table below from the flow's
+reports. Hold is given at the fast corner and power is vectorless at the slow
+corner.
+
+| Unit | Stage | Setup WNS | Hold WNS | TNS | DRC | Die | Core use | Cells | Power |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tdv_guard` | final | +0.744 ns | +0.192 ns | 0 | 0 | 0.324 mm2 | 48.4% | 10,561 | 6.24 mW |
+| `tdv_tr_step` | final | +1.985 ns | +0.175 ns | 0 | 0 | 0.523 mm2 | | 17,021 | 11.93 mW |
+| `tdv_regs` | final | +0.387 ns | +0.192 ns | 0 | 0 | 0.328 mm2 | 49.0% | 10,663 | 5.34 mW |
+DPD_GAIN_ROW
+`tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
+changed to 0xA000; `tdv_guard` and `tdv_tr_step` from the RTL of this release.
+The routed netlist of `tdv_guard` passes `make gate`: the unit test runs on the
+netlist in Verilator from random register values, and the same netlist leaves
+reset in Icarus from X with every control output known.
 
 ## Known issues
 
-The list below gives every known failing test, missed target and feature not
-yet built.
+The list below gives every known failing test, missed target, skipped check
+and feature not yet built, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Adjacent-channel target missed (`loop_8rounds`, known failing) | by the windowed procedure the adjacent-channel power falls only 0.82 dB against bypass, because the DPD input itself holds adjacent power from symbol boundaries and limiter events (-32.6 dB over the windows); the NMSE of -49.49 dB and the floating-point comparison (+0.01 dB) pass |
-| Adjacent-channel target missed (`loop_a3_cubic`, known failing) | 5.39 dB against 20 dB, for the same reason, with the limiter at full scale; NMSE -44.05 dB and the floating-point comparison (0.00 dB) pass |
-| Long closed-loop cases not measured on this RTL | `loop_8rounds` and `loop_a3_cubic` were last run before the fine-delay refinement and the smaller regression accumulator; `loop_limiter_r2` and `loop_rollback_32k` were not run again. The regression round is now about 3.3 million cycles at a 16K capture and the alignment about 185,000, so their input streams, sized for the old round, may end before the last round. Three short loop cases and `adapt_mode_changes` needed longer streams for the same reason |
-| Alignment bound on a noisy short capture (`loop_margin`, known failing) | at the new `NMSE_MARGIN` reset value of 0xA000 (13.22 dB, three times the 4.37 dB capture scatter) the case keeps the bank after +6.72 dB and rolls back after +26.50 dB, but its round-2 capture of 4096 pairs at -36.4 dB noise puts delta 0.0078 samples from the delay of least error, against the 0.003 bound of the adaptation specification, which was derived for -55 dB noise |
-| Regression accumulator above its area target | the lane filters are shared and the input filter is solved by pairs, which brings the round to 3,277,620 cycles at a 16K capture, but its cells were not measured; an estimate from the multiplier sizes gives about three times `tdv_dpd`. Reaching the target needs the whole datapath time-shared, which the input-filter pass count does not allow inside 4,000,000 cycles. Its timing fixes are in the RTL but were not timed |
-| Intake fails timing after placement | -4.799 ns (`make place DESIGN=tdv_intake`) from the buffer state register through the fill-role decode and write-data select to a macro data pin, mostly wire buffers across the 48-macro floorplan; the input paths of the last figure (-7.254 ns) now start at registers. Request registers per row bank ahead of the macros, with one more write cycle in D_F, are the next fix |
-| Units not placed or synthesized with the chosen mapping | `tdv_tr_engine`, `tdv_dpd`, `tdv_obs_align` and `tdv_solver` as wholes, `tdv_regress`, and the whole block; `make synth DESIGN=tdv_top` and `make area` are written but were not run to the end, so no whole-block figure exists |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs` (the last from the RTL before its last two register changes); `tdv_dpd_gain` and `tdv_interp` were not started, and the large units need a reduced size or parts |
+| Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 6.27 dB against 20 dB by the windowed procedure. The DPD input itself holds adjacent power from a symbol boundary and a limiter event (-45.87 dB over the windows, -39.85 dB in the boundary window), so no bank can lower the output by more than 7.44 dB on this stimulus. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.25 dB |
+| Adjacent-channel target missed (`loop_a3_cubic`, known failing) | 5.39 dB against a bound of 6.67 dB, for the same reason, with the limiter at full scale; figures from the RTL before the fine-delay refinement, not run again |
+| `loop_aclr_periodic` has no pass | its three figures pass, but the run's DAC-stream comparison against the model was stopped before it ended, and its four windows hold the same period of the stream, so their spread is zero |
+| Long closed-loop cases not run on this RTL | `loop_a3_cubic`, `loop_limiter_r2` and `loop_rollback_32k` were not run after the regression round grew to 3,277,620 cycles; their streams were lengthened from the cycle formulas but not run |
+| Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0078 samples from the delay of least error, and on `loop_knot_gap`'s tone captures 0.004 and 0.247, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.72 dB is kept and +26.50 dB is rolled back |
+| Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
+| Regression accumulator above its area target | the parts synthesize to 1,050,738 cells (about 530,000 without the mapping's buffers) against 333,408 for `tdv_dpd` (about 162,000 without them). The column builder alone is about 311,000 cells without buffers, so fewer accumulators, which would take the round to about 3.7 million cycles with six, cannot close the gap |
+| Regression scaling reads filter history | the scan's maxima include the first samples of a pass, whose filter history is left from the previous pass or from power-up, so the block exponents can depend on old state. Every unit case stays inside the error bound, but the exponents are not a function of the capture alone |
+| Units not placed whole | `tdv_tr_engine`, `tdv_dpd`, `tdv_regress` and `tdv_obs_align` were synthesized but are too large to place here in a session; the TR and DPD parts meet the clock after placement, the regression and alignment parts were not placed, and the alignment's parts were last placed under the default mapping. The negative slacks before placement start at registers driving 500 to 3,600 loads without buffers |
+| No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes longer than a session here, so `make area` has no whole-block row and the paths between units were not timed |
+| Synthesis merges per-bank registers | the kernel store's per-bank request registers are merged by synthesis into one register per signal, so one register drives 512 macro mask pins, and the architecture specification's description of per-bank registers does not hold for the netlist; keeping the copies needs keep attributes, which are not set. The intake's new per-bank registers were not checked for the same merge |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`; the other units were not routed because their placement alone takes most of a session here |
 | Gate-level unit test runs in Verilator | Icarus 13 cannot compile the guard testbench (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist; the unit test leaves out the time-base wrap phase, which forces an internal register |
-| TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port (47 before), so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
-| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy` and the guard's valid and marker outputs pass logic between units without a register, because a register there would move a buffer hand-over or add a read cycle |
-| Top-level mutant rows run a short case set | the two top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget; the top level has two rows, not three |
-| Coverage not measured on the current RTL | the last local `make ci` stopped the coverage step at its time limit, because it also ran the two long scatter and margin cases, which are now left out; the coverage figures above are from the RTL before the current unit changes |
+| TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port, so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
+| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle; the intake's TR and drain requests enter its bank registers through a decode without an input register |
+| Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
 | Solver mid-solve STOP shown at unit level only | the registers cannot tell a regression from a solve, so `adapt_halt_bound` stops in mid-solve only by chance; `dv/unit/adapt` and `dv/unit/solver` abort in every state |

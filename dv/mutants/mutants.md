@@ -157,11 +157,11 @@ The mutants are listed in the following table.
 | M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_clip_limit` (bank 1 recorded for a bank 0 capture) |
 | M64 | regs | rtl/regs/tdv_regs.sv:615 | control | stuck bit | `read_value[SWITCH_ACTIVE_BIT]     = i_active_bank;` | `read_value[SWITCH_ACTIVE_BIT]     = (i_active_bank) \| 1'b1;` | dv/unit/regs/run.sh | killed by the DPD_SWITCH read-back (ACTIVE set with bank 0 in use) |
 | M65 | regs | rtl/regs/tdv_regs.sv:691 | datapath | stuck bit | `assign o_sw_coef_wr_bank = bank_select;` | `assign o_sw_coef_wr_bank = (bank_select) \| 1'b1;` | dv/unit/regs/run.sh | killed by the software write strobe check (bank 1 named, bank 0 written) |
-| M66 | intake | rtl/intake/tdv_intake_peak.sv:149 | control | stuck bit | `assign o_done  = done_r;` | `assign o_done  = (done_r) \| 1'b1;` | dv/unit/intake/run.sh |  |
-| M67 | interp | rtl/interp/tdv_limiter.sv:245 | control | swap + and - | `out_marker_r <= tag_r[OUT_AT-1].marker;` | `out_marker_r <= tag_r[OUT_AT+1].marker;` | dv/unit/interp/run.sh |  |
-| M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh |  |
-| M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh |  |
-| M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh |  |
+| M66 | intake | rtl/intake/tdv_intake_peak.sv:149 | control | stuck bit | `assign o_done  = done_r;` | `assign o_done  = (done_r) \| 1'b1;` | dv/unit/intake/run.sh | killed by assertion `a_peak_in_order` |
+| M67 | interp | rtl/interp/tdv_limiter.sv:245 | control | swap + and - | `out_marker_r <= tag_r[OUT_AT-1].marker;` | `out_marker_r <= tag_r[OUT_AT+1].marker;` | dv/unit/interp/run.sh | killed by assertion `a_marker_latency` |
+| M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (13,731 of 19,808 outputs differ) |
+| M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh | killed by assertion `a_operands_in_range` in the limiter's divider |
+| M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,761 of 19,808 outputs differ) |
 
 ## Rows per unit
 
@@ -227,15 +227,18 @@ strobe, and was killed on its second run. The register testbench now checks
 that the strobe names the bank that the write reaches, which the sequencer
 needs to clear its unchecked flag only on a write to the previous bank.
 
-The units whose RTL is still changing get their rows after the merge, with the
-RTL and the table committed, by one command:
+After the intake, TR, DPD, interpolator and adaptation changes were merged,
+the fill was run over those units with the RTL and the table committed:
 
 ```
 dv/mutants/draw_mutants.py --fill 3 --units intake tr dpd interp align regress solver adapt
 ```
 
-The table is committed with the new rows before they run (`make mutants
-UNITS="intake tr dpd interp align regress solver adapt"`).
+It drew M66 for the intake and M67 to M70 for the interpolator, whose earlier
+rows cannot be traced to their drawn text in the history, and none for the
+other units; TR was merged last, and the same fill over it drew nothing. The five rows were
+committed before their run (`MUTANT_IDS="M66 M67 M68 M69 M70"
+dv/mutants/run_mutants.sh intake interp`), and all five were killed.
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
