@@ -28,11 +28,24 @@ module tdv_solver_prep
 
   typedef logic signed [EXP_W-1:0] wide_exp_t;
 
+  // Highest set bit, zero for zero. The OR of the higher bits is a prefix of
+  // log2 steps and each position bit a reduction, so the depth stays
+  // logarithmic in the width, where a priority chain missed the clock.
   function automatic logic [POS_W-1:0] leading_one(input logic [FLOOR_W-1:0] value);
-    logic [POS_W-1:0] pos;
-    pos = '0;
-    for (int bit_index = 0; bit_index < FLOOR_W; bit_index++) begin
-      if (value[bit_index]) pos = POS_W'(unsigned'(bit_index));
+    logic [FLOOR_W-1:0] above;
+    logic [FLOOR_W-1:0] highest;
+    logic [FLOOR_W-1:0] mask;
+    logic [  POS_W-1:0] pos;
+    above = value >> 1;
+    for (int span = 1; span < FLOOR_W; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    highest = value & ~above;
+    for (int pos_bit = 0; pos_bit < POS_W; pos_bit++) begin
+      for (int bit_index = 0; bit_index < FLOOR_W; bit_index++) begin
+        mask[bit_index] = bit_index[pos_bit];
+      end
+      pos[pos_bit] = |(highest & mask);
     end
     return pos;
   endfunction
