@@ -114,8 +114,8 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 | `make adapt-figures` | the eight-round closed-loop case and its three figures by the windowed procedure of the verification plan |
 | `make mapping` | cells and slack of three arithmetic test designs under each operator mapping |
 | `make synth DESIGN=tdv_dpd` | OpenROAD flow synthesis of one module and its slow-corner timing before placement; `DESIGN=tdv_top` maps unit by unit and times the netlists together |
-| `make area` | cells and area of every unit and the whole block from their synthesis reports |
-| `make place DESIGN=tdv_guard` | OpenROAD flow to global placement and `repair_design` of one module, then its setup slack with estimated parasitics |
+| `make area` | cells and area of every unit and the whole block from the synthesis reports, and the placed cells and area where the unit was placed |
+| `make place DESIGN=tdv_guard` | OpenROAD flow to global placement and `repair_design` of one module, then its setup slack with estimated parasitics, in the synthesis run's folder |
 | `make pnr DESIGN=tdv_guard` | OpenROAD flow from synthesis to the routed, extracted layout of one module at the slow and fast corners |
 | `make pnr-report` | stage, setup and hold slack, DRC count, area, cells and power of every layout in the build folder |
 | `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus |
