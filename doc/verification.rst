@@ -325,8 +325,7 @@ The worst case is 1K, where 32 passes take 83% of half the period.
 In ``tr_review_realtime_8k`` every reduced symbol had a budget of 36,871
 cycles, seven more than half the period, and ran all 16 passes.
 ``tr_review_kernel_reload_8k`` and ``tr_review_two_32k`` carry no pass-count
-rule and pass on the top-level checks alone (bit-exact symbols, refused kernel
-writes and the reload while the other slot runs TR).
+rule and pass on the top-level checks alone.
 
 The capture cases read the results and both capture memories back and compare
 them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
