@@ -16,7 +16,7 @@ limit=${MUTANT_TIMEOUT:-1200}
 make_copy() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r rtl dv scripts Makefile "$1"/
+  cp -r rtl dv doc sw scripts Makefile "$1"/
   find "$1" -name __pycache__ -type d -prune -exec rm -rf {} +
 }
 
