@@ -195,7 +195,7 @@ from the synthesis and placement reports in one build folder.
 
 | Unit | Synthesized cells | Placed cells | Setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| `tdv_intake` | 36,156 (48 macros) | placement not finished | not measured after the per-bank request registers; -4.799 ns placed before them | `make place DESIGN=tdv_intake` |
+| `tdv_intake` | 36,156 (48 macros) | 75,665 | -2.079 ns (-4.799 ns before the per-bank request registers) | `make place DESIGN=tdv_intake` |
 | `tdv_tr_engine` | 358,776 (16 macros) | not placed whole | -2.574 ns before placement, from unbuffered registers of 500 to 770 loads | `make synth DESIGN=tdv_tr_engine` |
 | parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 9,527 | 8,337, 43,248, 18,465 | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
 | `tdv_tr_step` | 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
@@ -205,7 +205,7 @@ from the synthesis and placement reports in one build folder.
 | parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
 | `tdv_obs_align` | 255,370 | not placed | -6.377 ns before placement, to the replay output | `make synth DESIGN=tdv_obs_align` |
 | `tdv_regress` parts: columns, inverse, accumulator, scan, schedule | 637,282, 252,978, 122,872, 34,715, 2,891 | not placed | -16.918, -1.231, +1.792, +0.730, +4.012 ns before placement | `make synth DESIGN=<part>` |
-| `tdv_solver` | 192,672 (4 macros) | placement not finished | -0.854 ns at the floorplan's timing repair, before placement | `make place DESIGN=tdv_solver` |
+| `tdv_solver` | 192,672 (4 macros) | 114,883 | +1.745 ns | `make place DESIGN=tdv_solver` |
 | `tdv_solver_ctrl` | 37,899 | not placed | +3.692 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
 | `tdv_adapt` | 115,726 | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
 | `tdv_regs` | 8,056 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
@@ -251,7 +251,8 @@ and feature not yet built, with its reason.
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | the parts synthesize to 1,050,738 cells (about 530,000 without the mapping's buffers) against 333,408 for `tdv_dpd` (about 162,000 without them). The column builder alone is about 311,000 cells without buffers, so fewer accumulators, which would take the round to about 3.7 million cycles with six, cannot close the gap |
 | Regression scaling reads filter history | the scan's maxima include the first samples of a pass, whose filter history is left from the previous pass or from power-up, so the block exponents can depend on old state. Every unit case stays inside the error bound, but the exponents are not a function of the capture alone |
-| Units not placed whole | the placements of `tdv_intake` (after its per-bank request registers) and `tdv_solver` (after the leading-one fix in its preparation) had not finished at release, so neither has a placed slack; `tdv_tr_engine`, `tdv_dpd`, `tdv_regress` and `tdv_obs_align` were synthesized but are too large to place here in a session; the TR and DPD parts meet the clock after placement, the regression and alignment parts were not placed, and the alignment's parts were last placed under the default mapping. The negative slacks before placement start at registers driving 500 to 3,600 loads without buffers |
+| Intake fails timing after placement | -2.079 ns (`make place DESIGN=tdv_intake`, -4.799 ns before the per-bank request registers) from a macro's read data, which arrives 7.3 ns after the clock at the slow corner, to the wrapper's own read register, which the placer puts far from the macro across the 48-macro floorplan (about 5 ns of wire buffers); keeping each read register beside its macro needs a placement constraint or a floorplan with the macros grouped by row bank, which were not tried |
+| Units not placed whole | `tdv_tr_engine`, `tdv_dpd`, `tdv_regress` and `tdv_obs_align` were synthesized but are too large to place here in a session; the TR and DPD parts meet the clock after placement, the regression and alignment parts were not placed, and the alignment's parts were last placed under the default mapping. The negative slacks before placement start at registers driving 500 to 3,600 loads without buffers |
 | No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes longer than a session here, so `make area` has no whole-block row and the paths between units were not timed |
 | Synthesis merges per-bank registers | the kernel store's per-bank request registers are merged by synthesis into one register per signal, so one register drives 512 macro mask pins, and the architecture specification's description of per-bank registers does not hold for the netlist; keeping the copies needs keep attributes, which are not set. The intake's new per-bank registers were not checked for the same merge |
 | Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`; the other units were not routed because their placement alone takes most of a session here |
