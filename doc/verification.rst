@@ -673,32 +673,26 @@ The last run gave the results below.
    * - Measure
      - Result
    * - Lines of ``rtl/``
-     - 4,713 of 4,761 (99.0%)
+     - 5,124 of 5,164 (99.2%)
    * - Branches of ``rtl/``
-     - 1,595 of 1,653 (96.5%)
+     - 1,694 of 1,749 (96.9%)
    * - Cover points
-     - 53 of 54, ``c_adapt_capture_other_bank`` missed (known)
+     - 58 of 58
    * - Runs
-     - 76 passed
-   * - Wall time
-     - 548 s, and 598 s for the coverage and formal steps of the checks, on
-       8 cores shared with other jobs (load average 3 to 9), or 1,095 s and
-       1,165 s at a load average of 10 to 27
+     - 82 passed
 
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
-``tdv_regress_columns`` (22 of 28), ``tdv_regress_gain`` and ``tdv_dpd_bank``
-(83%). In ``tdv_adapt`` no test reaches a rollback that ends a round other
-than the last, a rejected capture with the unchecked flag clear, or the
-missing E and P entry at the failed-check limit. The missed cover point was
-an accepted capture whose bank differs from the bank in use when it completes.
-
-Since that run, ``unit_adapt`` reaches the accepted capture of the other bank
-(``c_adapt_capture_other_bank``), a rollback whose switch times out and
-``STOP`` while a capture waits to start, and four cover points were added for
-the exit and the watchdog (``c_adapt_abort_capture``,
+``tdv_regress_columns`` (26 of 32), ``tdv_align_stream`` (47 of 53) and the
+TR lane's saturation (``tdv_tr_slot``, 1 of 2, which the exclusion for
+saturation returned from a branch now removes). In ``tdv_adapt`` no test
+reaches a rollback that ends a round other than the last, a rejected capture
+with the unchecked flag clear, or the missing E and P entry at the
+failed-check limit. Every cover point was hit, ``c_adapt_capture_other_bank``
+and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
-``c_adapt_watchdog``). The coverage run has not been repeated with them, so
-the table above does not include them.
+``c_adapt_watchdog``) included. In that run the TR saturation exclusion did
+not resolve and the periodic-stimulus loop case, which is now left out with
+the other long cases, ran into the time limit.
 
 2.4 Closed-loop measurement
 ---------------------------
