@@ -684,10 +684,9 @@ The last run gave the results below.
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
 ``tdv_regress_columns`` (26 of 32), ``tdv_align_stream`` (47 of 53) and the
 TR lane's saturation (``tdv_tr_slot``, 1 of 2, which the exclusion for
-saturation returned from a branch now removes). In ``tdv_adapt`` no test
-reaches a rollback that ends a round other than the last, a rejected capture
-with the unchecked flag clear, or the missing E and P entry at the
-failed-check limit. Every cover point was hit, ``c_adapt_capture_other_bank``
+saturation returned from a branch now removes). The 12 lines and 6
+branches of ``tdv_adapt`` that no test reaches are listed with the others in
+the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
 ``c_adapt_watchdog``) included. In that run the TR saturation exclusion did
