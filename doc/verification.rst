@@ -673,25 +673,23 @@ The last run gave the results below.
    * - Measure
      - Result
    * - Lines of ``rtl/``
-     - 5,124 of 5,164 (99.2%)
+     - 5,131 of 5,168 (99.3%)
    * - Branches of ``rtl/``
-     - 1,694 of 1,749 (96.9%)
+     - 1,691 of 1,745 (96.9%)
    * - Cover points
      - 58 of 58
    * - Runs
      - 82 passed
+   * - Wall time
+     - 853 s on 8 cores
 
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
-``tdv_regress_columns`` (26 of 32), ``tdv_align_stream`` (47 of 53) and the
-TR lane's saturation (``tdv_tr_slot``, 1 of 2, which the exclusion for
-saturation returned from a branch now removes). The 12 lines and 6
+``tdv_regress_columns`` (26 of 32) and ``tdv_align_stream`` (47 of 53). The 12 lines and 6
 branches of ``tdv_adapt`` that no test reaches are listed with the others in
 the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
-``c_adapt_watchdog``) included. In that run the TR saturation exclusion did
-not resolve and the periodic-stimulus loop case, which is now left out with
-the other long cases, ran into the time limit.
+``c_adapt_watchdog``) included.
 
 2.4 Closed-loop measurement
 ---------------------------

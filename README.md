@@ -153,8 +153,8 @@ release RTL unless the row says otherwise.
 | Solver cycles for 32 unknowns | `make solver-figures` | 30,553 | 50,000 or fewer |
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.264 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` with `REGRESS_GAP=0` | 3,277,620 | 4,000,000 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.2% (5,124 of 5,164) | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 96.9% (1,694 of 1,749) | 90% |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.3% (5,131 of 5,168) | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 96.9% (1,691 of 1,745) | 90% |
 | Test-plan cover points hit | `make coverage` | 58 of 58 | all |
 | Mutants killed or proved equivalent | `make mutants` | 62 rows, 60 killed, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
