@@ -252,10 +252,10 @@ and feature not yet built, with its reason.
 | Regression accumulator above its area target | the parts synthesize to 1,050,738 cells (about 530,000 without the mapping's buffers) against 333,408 for `tdv_dpd` (about 162,000 without them). The column builder alone is about 311,000 cells without buffers, so fewer accumulators, which would take the round to about 3.7 million cycles with six, cannot close the gap |
 | Regression scaling reads filter history | the scan's maxima include the first samples of a pass, whose filter history is left from the previous pass or from power-up, so the block exponents can depend on old state. Every unit case stays inside the error bound, but the exponents are not a function of the capture alone |
 | Intake fails timing after placement | -2.079 ns (`make place DESIGN=tdv_intake`, -4.799 ns before the per-bank request registers) from a macro's read data, which arrives 7.3 ns after the clock at the slow corner, to the wrapper's own read register, which the placer puts far from the macro across the 48-macro floorplan (about 5 ns of wire buffers); keeping each read register beside its macro needs a placement constraint or a floorplan with the macros grouped by row bank, which were not tried |
-| Units not placed whole | `tdv_tr_engine`, `tdv_dpd`, `tdv_regress` and `tdv_obs_align` were synthesized but are too large to place here in a session; the TR and DPD parts meet the clock after placement, the regression and alignment parts were not placed, and the alignment's parts were last placed under the default mapping. The negative slacks before placement start at registers driving 500 to 3,600 loads without buffers |
-| No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes longer than a session here, so `make area` has no whole-block row and the paths between units were not timed |
+| Units not placed whole | `tdv_tr_engine`, `tdv_dpd`, `tdv_regress` and `tdv_obs_align` were synthesized but are too large to place whole on an 8-core, 24 GiB machine in the few hours a placement was given; the TR and DPD parts meet the clock after placement, the regression and alignment parts were not placed, and the alignment's parts were last placed under the default mapping. The negative slacks before placement start at registers driving 500 to 3,600 loads without buffers |
+| No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes several hours on an 8-core machine and was not made, so `make area` has no whole-block row and the paths between units were not timed |
 | Synthesis merges per-bank registers | the kernel store's per-bank request registers are merged by synthesis into one register per signal, so one register drives 512 macro mask pins, and the architecture specification's description of per-bank registers does not hold for the netlist; keeping the copies needs keep attributes, which are not set. The intake's new per-bank registers were not checked for the same merge |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`; a layout of `tdv_dpd_gain` (about 40,000 cells) was still in detailed route when the release was cut, and the other units were not routed because their placement alone takes most of a session here |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`; a layout of `tdv_dpd_gain` (about 40,000 cells) was still in detailed route when the release was cut, and the other units were not routed because their placement alone takes hours on an 8-core machine |
 | Gate-level unit test runs in Verilator | Icarus 13 cannot compile the guard testbench (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist; the unit test leaves out the time-base wrap phase, which forces an internal register |
 | TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port, so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle; the intake's TR and drain requests enter its bank registers through a decode without an input register |
