@@ -26,7 +26,7 @@ flow=(make -C "$work" -f "$FLOW_HOME/Makefile"
 # Synthesis to global placement and repair_design
 # -----------------------------------------------------------------------------
 "${flow[@]}" synth
-cat $files syn/config.mk syn/constraint.sdc | sha1sum | cut -c1-40 >"$work/sources.sha1"
+syn/unit_files.sh "$design" --stamp >"$work/sources.sha1"
 "${flow[@]}" place
 
 # -----------------------------------------------------------------------------

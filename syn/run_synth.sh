@@ -33,11 +33,10 @@ flow_synth() {
     "$target"
 }
 
-# A module's stamp covers its sources, the configuration and the constraints.
 # A unit whose stamp matches its last finished synthesis keeps its netlist,
 # and any other unit is synthesized from a clean folder.
 stamp() {
-  cat $(syn/unit_files.sh "$1") syn/config.mk syn/constraint.sdc | sha1sum | cut -c1-40
+  syn/unit_files.sh "$1" --stamp
 }
 
 synth_unit() {
