@@ -344,8 +344,11 @@ replay sample,
 Unlike the DPD output, p and e are neither rounded nor saturated, because a
 residual near the noise floor would otherwise keep only a few bits.
 
-The first ``HISTORY`` = 14 samples of a pass fill the filter histories and
-enter no sum. Every sum of this section runs over n = 14 to ``CAP_LEN`` - 1.
+Every filter history (z, w and the column histories of section 3.5) is zero
+at the start of every replay pass, so every value of a pass is a function of
+the capture and the working coefficients alone. The first ``HISTORY`` = 14
+samples of a pass fill the filter histories and enter no sum. Every sum of
+this section runs over n = 14 to ``CAP_LEN`` - 1.
 
 3.2 Problems
 ------------
@@ -485,63 +488,129 @@ the mantissa system is turned back into coefficient units by
 3.5 Passes
 ----------
 
-Accumulation is output-stationary. Each pass after the scan computes up to
-eight entries of A or b, one in each of eight complex accumulators, from
-columns built during the pass. Two lane filters through h_out serve the knot
-and input-filter problems. The knot problem runs a_lo and a_hi through them and
-picks each knot column from the tap products by knot tag. The input-filter
-problem runs the D of one unknown through each.
+Accumulation is sample-major. A problem takes two replay passes, a scan pass
+and one accumulation pass. The post-inverse of section 3.1 is evaluated once
+per sample in each pass on time-shared multipliers, and the unit takes one
+replay triple every T cycles, where T is fixed by the problem and the pass and
+never by the data. ``o_replay_ready`` is high for one cycle in every T while
+the pass waits for a triple, and a gap in the replay stream delays the next
+slot by the length of the gap.
 
-The knot and output-filter problems take the entries in order through the
-upper triangle, row at most column, with each row closed by its cross entry
-and eight entries to a pass. The input-filter problem takes one pair of
-unknowns a < b per pass, in the order (0, 1), (0, 2) to (0, 15), (1, 2) and on
-to (14, 15). Every pass gives the entry (a, b). The passes with a = 0 also give
-the diagonal and cross entries of b, and the first pass also gives those of
-unknown 0.
-
-Nine operand units form the column values of a pass and their mantissas.
-Unit s forms the right operand of accumulator s, and unit 8 forms the column
-of a row carried over from the previous pass. The left operand of each
-accumulator is taken from one of the nine units. Every row that starts in a
-pass starts with its diagonal entry, so the unit of that entry already forms
-the row's column, and only the first row of a pass can need unit 8. In the
-input-filter problem, unit 8 forms the lane of unknown a and the unit of the
-(b, b) or (0, 0) entry forms the other left operands.
-
-A pass takes ``CAP_LEN`` transfers and a fixed overhead of request, pipeline
-drain, load and set-up. A problem of P passes, scan included, takes about
-``P (CAP_LEN + 86)`` cycles when the replay source offers its first triple in
-the cycle after the request and then one a cycle. The replay of section 2.5
-offers its first triple 17 cycles after the request, which adds 16 cycles to
-every pass. The counts for a full problem are listed below, with the cycles
-measured by the unit test at ``CAP_LEN`` 16384 with no gaps in the replay
-stream.
-
-.. list-table:: Passes per problem
+.. list-table:: Cycles per sample
    :header-rows: 1
-   :widths: 20 20 30 30
+   :widths: 30 20 50
+
+   * - Pass
+     - T
+     - Work per sample
+   * - Scan, every problem
+     - 16
+     - post-inverse, bounds and knot counts of sections 3.3 and 3.4
+   * - ``PROB_KNOTS`` accumulation
+     - 76
+     - 136 Gram and 16 cross entries, complex
+   * - ``PROB_HOUT`` accumulation
+     - 22
+     - 36 Gram and 8 cross entries, complex
+   * - ``PROB_HIN`` accumulation
+     - 38
+     - 136 Gram and 16 cross entries, real
+
+Every sample of the accumulation pass from n = 14 on is turned into one
+column record: S slots and the target mantissa ``mant_t(n)``. Slot i holds a
+valid bit, the unknown j_i that it stands for and the mantissa ``mant_i(n)``
+of column j_i (section 3.4). S is 16 for ``PROB_KNOTS`` and ``PROB_HIN`` and
+8 for ``PROB_HOUT``. For ``PROB_HOUT`` slot t is unknown t, and for
+``PROB_HIN`` slot u is unknown u, every slot valid.
+
+For ``PROB_KNOTS`` the slots are the knots that the output filter's window
+touches. Slot 2t stands for knot s(n - t) and slot 2t + 1 for knot
+s(n - t) + 1, t = 0 to 7. Where several slots name one knot, the lowest slot
+is its primary slot, and it carries the knot's whole column, the sum of
+``h_out(t) a(n - t)`` over every slot that names the knot. A slot is valid
+when it is the primary slot of a trained knot, and j_i is then that knot's
+index among the trained knots (section 3.3).
+
+Two accumulation lanes take the records in turn, lane 0 the samples with n
+even and lane 1 those with n odd, so a lane has 2T cycles for each of its
+samples. Each lane holds its own copy of the entries. For every record the
+lane walks a fixed sequence of steps, one a cycle. The step sequence visits
+the slot pairs row by row, each row closed by its cross entry:
+
+* for i = 0 to S - 1, the pairs (i, i), (i, i + 1) to (i, S - 1) and then the
+  cross entry of slot i, which gives S (S + 3) / 2 steps (152 for S = 16, 44
+  for S = 8)
+* a step whose slots are not both valid does nothing and keeps its cycle
+* a Gram step (i, k) with j_i <= j_k adds ``conj(mant_i) mant_k`` to entry
+  (j_i, j_k), and with j_i > j_k it adds ``conj(mant_k) mant_i`` to entry
+  (j_k, j_i)
+* a cross step adds ``conj(mant_i) mant_t`` to entry j_i of m
+
+``PROB_HIN`` entries are real (``Re`` of the same products), and its lane
+takes two consecutive steps of the sequence in one cycle, so its 152 steps
+take 76 cycles. Every step of a lane reads its entry, adds the product and
+writes the entry back. A lane at ``PROB_KNOTS`` or ``PROB_HOUT`` has 2T = S (S +
+3) / 2 cycles for a record, and one at ``PROB_HIN`` has 2T = S (S + 3) / 4.
+
+The entries live in two-port SRAM (``RM_IHPSG13_2P_1024x32``) behind the
+two-port RAM wrapper ``tdv_ram_2p``, three macros wide for a 96-bit word, so
+each lane's copy is three macros and the unit has six. A word holds a
+complex entry as ``{Q, I}`` in two 48-bit signed fields. Gram entry (r, c),
+r <= c, is word ``c (c + 1) / 2 + r``, and entry r of m is word 528 + r. For
+``PROB_HIN`` the real entries of steps 2k and 2k + 1 share word k, the first
+in the I field and the second in the Q field.
+
+One port of each copy reads and the other writes. A step's read, its addition
+and its write take ``RMW_DEPTH`` cycles from the read to the write inclusive.
+Where a step reads an entry that an earlier step of the same lane is still
+updating (that step is anywhere from its read to its write cycle), the lane
+takes the entry from that step's sum instead of the macro's read data, the
+newest one where there are several. No read and write of one address reach
+one macro in the same cycle, and an assertion in the wrapper checks it. In
+the knot problem the same entry recurs in a lane after as few as two cycles,
+for entry (k, k) at step (S - 1, S - 1) of one record and step (0, 0) of the
+next.
+
+Both copies are cleared through their write ports, one word a cycle, during
+the scan pass, and the accumulation pass asks for its first triple only after
+the clear is done. No RAM content from reset, an earlier problem or an
+aborted pass therefore reaches a result. After the accumulation pass the
+pipeline drains and the unit reads both copies at one address at a time, adds
+them and loads the sum into the solver (section 6.2), one entry a cycle:
+every entry with row at most column below n, and the n entries of m. A
+``PROB_HIN`` word gives two entries. Integer sums do not depend on their
+order, so the loaded values are exactly the sums of section 3.4 over n = 14 to
+``CAP_LEN`` - 1.
+
+A problem takes ``16 CAP_LEN + T CAP_LEN + O`` cycles, with T the problem's
+accumulation T above and O a fixed overhead of request, drain, classing and
+load that the table below gives, when the replay source offers a triple in
+every slot. The replay of section 2.5 offers its first triple 17 cycles after
+each request, which is part of O.
+
+.. list-table:: Cycles per problem
+   :header-rows: 1
+   :widths: 24 16 30 30
 
    * - Problem
-     - Entries
-     - Passes, scan included
+     - T
      - Cycles at ``CAP_LEN`` 16384
+     - O
    * - ``PROB_KNOTS``, 32 knots
-     - 560
-     - 71
-     - 1,169,400
+     - 76
+     - 1,507,328 + O
+     - to be measured
    * - ``PROB_HOUT``
-     - 44
-     - 7
-     - 115,320
+     - 22
+     - 622,592 + O
+     - to be measured
    * - ``PROB_HIN``
-     - 152
-     - 121
-     - 1,992,900
+     - 38
+     - 884,736 + O
+     - to be measured
 
-A knot problem of n trained knots takes ``ceil(n (n + 3) / 16) + 1`` passes.
-One round with one inner iteration of each problem takes 3,277,620 cycles
-(44.8 ms) at ``CAP_LEN`` 16384 in the unit test.
+One round with one inner iteration of each problem takes 3,014,656 cycles plus
+the three overheads at ``CAP_LEN`` 16384.
 
 3.6 Accuracy
 ------------
@@ -1277,10 +1346,10 @@ working coefficients, which hold from the start until done. It requests its
 own replay passes, the scan pass and then the passes of section 3.5, and asks
 for a pass only after the last triple of the one before. ``o_replay_ready`` is
 high only inside a pass and while an aborted pass drains (section 3.7), and is
-low in reset. As each pass ends, its entries of
-M (row at most column) and of m (``o_load_rhs`` set) are written into the
-solver through the solver's load port, one entry a cycle, so the solver must
-accept the entries in any order. Done then pulses with the number of unknowns,
+low in reset. After the accumulation pass the entries of M (row at most
+column) and of m (``o_load_rhs`` set) are written into the solver through the
+solver's load port, one entry a cycle, and the solver accepts them in any
+order. Done then pulses with the number of unknowns,
 the trained-knot mask, the block exponents and the knot rejection flag, which
 hold until the next start. A rejected problem loads nothing.
 
