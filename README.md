@@ -27,13 +27,14 @@ input and output filters around a 32-knot complex gain curve) before the DAC.
  APB4 ----> registers, kernel load, status, counters, interrupt    +------------+
 ```
 
-## Release 1.0
+## Release state
 
-This README describes release 1.0 (git tag `v1.0`). Every feature below is
-built and tested at the top level, and every requirement target has a
-measured figure below. The targets it misses, the checks it skips and the
-units without a placed or routed figure are listed under known issues with
-their reasons.
+This build is not yet a release. Every feature below is built and tested at
+the top level and every requirement target has a measured figure, but a
+release also needs a routed layout of every unit with setup and hold met at
+both corners, and only some units have one (see Layout). The targets it
+misses, the checks it skips and the units without a placed or routed figure
+are listed under known issues with their reasons.
 
 ## Features in this build
 
@@ -131,7 +132,7 @@ gate-level run and synthesis are not part of CI either.
 ## Measured results
 
 The figures below were measured by the make target named with each, on the
-release RTL unless the row says otherwise.
+RTL of this build unless the row says otherwise.
 
 | Figure | Make target | Result | Required |
 | --- | --- | --- | --- |
