@@ -41,6 +41,9 @@ package tdv_solver_pkg;
   localparam int DIAG_BASE = LOWER_ENTRIES;  // regularized diagonal after the factor
   localparam int RECIP_BASE = DIAG_BASE + MAX_UNKNOWNS;  // pivot reciprocals
 
+  localparam int LEAD_W = FLOOR_W;  // widest leading-one operand
+  localparam int LEAD_POS_W = $clog2(LEAD_W);
+
   localparam logic signed [EXP_W-1:0] EXP_MIN = -(2 ** (EXP_W - 1));
 
   typedef logic signed [MANT_W-1:0] mant_t;
@@ -187,6 +190,31 @@ package tdv_solver_pkg;
       end
     end
     return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Leading one
+  // ---------------------------------------------------------------------------
+  // Highest set bit, zero for zero. The OR of the higher bits is a prefix of
+  // log2 steps and each position bit a reduction, so the depth stays
+  // logarithmic in the width, where a priority chain missed the clock.
+  function automatic logic [LEAD_POS_W-1:0] leading_one(input logic [LEAD_W-1:0] value);
+    logic [    LEAD_W-1:0] above;
+    logic [    LEAD_W-1:0] highest;
+    logic [    LEAD_W-1:0] mask;
+    logic [LEAD_POS_W-1:0] pos;
+    above = value >> 1;
+    for (int span = 1; span < LEAD_W; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    highest = value & ~above;
+    for (int pos_bit = 0; pos_bit < LEAD_POS_W; pos_bit++) begin
+      for (int bit_index = 0; bit_index < LEAD_W; bit_index++) begin
+        mask[bit_index] = bit_index[pos_bit];
+      end
+      pos[pos_bit] = |(highest & mask);
+    end
+    return pos;
   endfunction
 
 endpackage

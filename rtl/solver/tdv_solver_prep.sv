@@ -21,34 +21,11 @@ module tdv_solver_prep
 );
 
   localparam int PIECE_W = 24;
-  localparam int POS_W = 8;
   localparam int COUNT_W = 6;
   localparam int DIAG_STAGES = 6;
   localparam int BOOST_FRAC = LAMBDA_W;
 
   typedef logic signed [EXP_W-1:0] wide_exp_t;
-
-  // Highest set bit, zero for zero. The OR of the higher bits is a prefix of
-  // log2 steps and each position bit a reduction, so the depth stays
-  // logarithmic in the width, where a priority chain missed the clock.
-  function automatic logic [POS_W-1:0] leading_one(input logic [FLOOR_W-1:0] value);
-    logic [FLOOR_W-1:0] above;
-    logic [FLOOR_W-1:0] highest;
-    logic [FLOOR_W-1:0] mask;
-    logic [  POS_W-1:0] pos;
-    above = value >> 1;
-    for (int span = 1; span < FLOOR_W; span = span * 2) begin
-      above = above | (above >> span);
-    end
-    highest = value & ~above;
-    for (int pos_bit = 0; pos_bit < POS_W; pos_bit++) begin
-      for (int bit_index = 0; bit_index < FLOOR_W; bit_index++) begin
-        mask[bit_index] = bit_index[pos_bit];
-      end
-      pos[pos_bit] = |(highest & mask);
-    end
-    return pos;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Control
@@ -70,7 +47,7 @@ module tdv_solver_prep
   logic        [        SUM_W-1:0]  mplier_r;
   logic        [      FLOOR_W-1:0]  product_r;
   logic        [      FLOOR_W-1:0]  floor_r;
-  logic        [        POS_W-1:0]  floor_pos_r;
+  logic        [   LEAD_POS_W-1:0]  floor_pos_r;
   logic                             floor_zero_r;
 
   logic                             diag_issue;
@@ -265,7 +242,7 @@ module tdv_solver_prep
     wide_exp_t pos_x;
     wide_exp_t pos_f;
     wide_exp_t pos;
-    pos_x = wide_exp_t'(leading_one(FLOOR_W'(xdiag_r))) - wide_exp_t'(BOOST_FRAC);
+    pos_x = wide_exp_t'(leading_one(LEAD_W'(xdiag_r))) - wide_exp_t'(BOOST_FRAC);
     pos_f = wide_exp_t'(floor_pos_r) - wide_exp_t'(FLOOR_FRAC);
     if (xdiag_zero_r) pos = pos_f;
     else if (floor_zero_r) pos = pos_x;

@@ -117,15 +117,6 @@ module tdv_solver_rsqrt
   work_t      m_nxt;
   exp_t       half_nxt;
 
-  function automatic logic [POS_W-1:0] leading_one(input acc_t value);
-    logic [POS_W-1:0] pos;
-    pos = '0;
-    for (int bit_index = 0; bit_index < ACC_W - 1; bit_index++) begin
-      if (value[bit_index]) pos = POS_W'(unsigned'(bit_index));
-    end
-    return pos;
-  endfunction
-
   always_comb begin
     state_nxt = state_r;
     case (state_r)
@@ -186,7 +177,7 @@ module tdv_solver_rsqrt
       value_r <= i_value;
     end
     if (state_r == RS_COUNT) begin
-      pos_r <= leading_one(value_r);
+      pos_r <= POS_W'(leading_one(LEAD_W'({1'b0, value_r[ACC_W-2:0]})));
       bad_r <= value_r[ACC_W-1] || (value_r == '0);
     end
     if (state_r == RS_NORM) begin
