@@ -61,30 +61,10 @@ module tdv_solver_ctrl
   localparam int CHECK_W = 6;
   localparam int GATHER_DELAY = 3;
   localparam int STORE_LATENCY = 2;
-  localparam int SOL_DROP = MANT_W - SOL_MANT_W;
   localparam int SAT_SHIFT = 127;
-  localparam int INIT_SAT_BITS = ACC_FRAC + 1;
-  localparam logic signed [GRAM_W-1:0] GRAM_MIN = -(2 ** (GRAM_W - 1));
-  localparam logic signed [GRAM_W-1:0] GRAM_MAX = 2 ** (GRAM_W - 1) - 1;
-  localparam logic signed [SOL_MANT_W-1:0] SOL_MANT_MIN = -(2 ** (SOL_MANT_W - 1));
-  localparam logic signed [SOL_MANT_W-1:0] SOL_MANT_MAX = 2 ** (SOL_MANT_W - 1) - 1;
 
   typedef logic [UNKNOWN_IDX_W-1:0] index_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
-  typedef logic signed [SOL_MANT_W-1:0] sol_mant_t;
-  typedef logic signed [SOL_EXP_W-1:0] sol_exp_t;
-
-  typedef struct packed {
-    logic       valid;
-    solver_op_e op;
-    index_t     row;
-    index_t     term;
-    logic       first;
-    logic       last;
-    logic       zero;
-  } issue_t;
-
-  localparam rfloat_t UNIT_SCALE = '{exp: '0, mant: RMANT_W'(1) <<< MANT_FRAC};
 
   // ---------------------------------------------------------------------------
   // State
@@ -100,16 +80,6 @@ module tdv_solver_ctrl
   logic        [      CHECK_W-1:0]   check_count_r;
   exp_t                              row_exp_r;
   exp_t                              run_max_r;
-  logic                              commit_read_r;
-  logic                              commit_valid_r;
-  logic                              round_valid_r;
-  logic                              shift_valid_r;
-  index_t                            commit_read_index_r;
-  logic                              commit_read_live_r;
-  index_t                            commit_index_r;
-  logic                              commit_live_r;
-  cfloat_t                           commit_value_r;
-  scale_t                            commit_scale_r;
 
   // ---------------------------------------------------------------------------
   // Working arrays
@@ -118,10 +88,6 @@ module tdv_solver_ctrl
   // store past the strict lower triangle, and only the vector stays in flops.
   scale_t                            scale_r    [MAX_UNKNOWNS];
   cfloat_t                           vec_r      [MAX_UNKNOWNS];
-  logic        [       NORM_W-1:0]   min_norm_r;
-  exp_t                              min_exp_r;
-  logic        [       NORM_W-1:0]   max_norm_r;
-  exp_t                              max_exp_r;
   acc_t                              col_diag_r;
   scale_t                            col_scale_r;
   rfloat_t                           col_recip_r;
@@ -308,6 +274,7 @@ module tdv_solver_ctrl
   // Sequencing
   // ---------------------------------------------------------------------------
   logic   check_reject;
+  logic   commit_busy;
   logic   pipe_empty;
   logic   size_ok;
 
@@ -452,7 +419,7 @@ module tdv_solver_ctrl
           if (row_r == index_t'(MAX_UNKNOWNS - 1)) state_r <= ST_DONE;
         end
         ST_DONE: begin
-          if (pipe_empty && !commit_read_r && !commit_valid_r && !round_valid_r && !shift_valid_r) begin
+          if (pipe_empty && !commit_busy) begin
             state_r <= ST_IDLE;
             done_r  <= 1'b1;
           end
@@ -615,117 +582,34 @@ module tdv_solver_ctrl
   // ---------------------------------------------------------------------------
   // Operand gather, three cycles after issue with the store data
   // ---------------------------------------------------------------------------
-  // m(j, i) as a scaled entry of the lower triangle, saturated at +-2 because
-  // only an indefinite matrix reaches that far
-  function automatic acc_t scale_entry(input logic signed [GRAM_W-1:0] value, input exp_t left);
-    localparam int WIDE_W = GRAM_W + ACC_W + 2;
-    logic signed [WIDE_W-1:0] wide;
-    logic signed [WIDE_W-1:0] limit;
-    limit = WIDE_W'(1) <<< INIT_SAT_BITS;
-    if (value == '0) return '0;
-    if (left > exp_t'(INIT_SAT_BITS)) return value[GRAM_W-1] ? -acc_t'(limit) : acc_t'(limit);
-    wide = WIDE_W'(value) <<< left;
-    if (wide > limit) return acc_t'(limit);
-    if (wide < -limit) return -acc_t'(limit);
-    return acc_t'(wide);
-  endfunction
+  logic row_term_read;
 
-  function automatic acc_t float_init(input mant_t mant, input logic [SHIFT_W-1:0] right);
-    return (acc_t'(mant) <<< (ACC_FRAC - MANT_FRAC)) >>> right;
-  endfunction
+  assign row_term_read = issue_r[GATHER_DELAY-2].valid && issue_r[GATHER_DELAY-2].op == OP_COLUMN;
 
-  // The term index of the gather stage is carried by its one-hot select.
-  /* verilator lint_off UNUSEDSIGNAL */
-  issue_t    gather;
-  /* verilator lint_on UNUSEDSIGNAL */
-  cmant_t    gather_a;
-  cmant_t    gather_b;
-  cacc_t     gather_init;
-  term_tag_t gather_tag;
-
-  assign gather = issue_r[GATHER_DELAY-1];
-
-  // Row j of L, read in the issue cycle of a column term
-  cmant_t l_row_r;
-
-  always_ff @(posedge i_clk) begin
-    if (issue_r[GATHER_DELAY-2].valid && issue_r[GATHER_DELAY-2].op == OP_COLUMN) begin
-      l_row_r <= i_l_rdata;
-    end
-  end
-
-  always_comb begin
-    logic signed [GRAM_W-1:0] conj_q;
-    // Negating the most negative mantissa wraps, so it is held one step in.
-    conj_q                 = (i_m_rd_data.q == GRAM_MIN) ? GRAM_MAX : -i_m_rd_data.q;
-    gather_a               = gather.zero ? '0 : i_l_rdata;
-    gather_b               = '0;
-    gather_init            = '0;
-    gather_tag             = '0;
-    gather_tag.op          = gather.op;
-    gather_tag.row         = gather.row;
-    gather_tag.zero        = gather.zero;
-    gather_tag.first       = gather.first;
-    gather_tag.last        = gather.last;
-    gather_tag.scale       = UNIT_SCALE;
-    case (gather.op)
-      OP_RHS: begin
-        gather_init.i        = acc_t'(i_m_rd_data.i);
-        gather_init.q        = acc_t'(i_m_rd_data.q);
-        gather_tag.exp       = exp_t'(ACC_FRAC);
-        gather_tag.scale.exp = -exp_t'(fetch_scale_r);
-      end
-      OP_DIAG: begin
-        gather_b          = i_l_rdata;
-        gather_tag.conj_b = 1'b1;
-        gather_init.i     = col_diag_r;
-        gather_tag.scale  = UNIT_SCALE;
-      end
-      OP_COLUMN: begin
-        gather_b          = l_row_r;
-        gather_tag.conj_b = 1'b1;
-        gather_init.i     = scale_entry(i_m_rd_data.i, fetch_entry_left_r);
-        gather_init.q     = scale_entry(conj_q, fetch_entry_left_r);
-        gather_tag.scale  = col_recip_r;
-      end
-      default: begin
-        gather_b          = fetch_term_mant_r;
-        gather_tag.conj_a = (gather.op == OP_BACK);
-        gather_tag.shift  = fetch_term_shift_r;
-        gather_init.i     = float_init(row_mant_r.i, fetch_row_shift_r);
-        gather_init.q     = float_init(row_mant_r.q, fetch_row_shift_r);
-        gather_tag.exp    = row_exp_r;
-        gather_tag.scale  = row_recip_r;
-      end
-    endcase
-  end
-
-  logic      mac_valid_r;
-  cmant_t    mac_a_r;
-  cmant_t    mac_b_r;
-  cacc_t     mac_init_r;
-  term_tag_t mac_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      mac_valid_r <= 1'b0;
-    end else begin
-      mac_valid_r <= gather.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    mac_a_r    <= gather_a;
-    mac_b_r    <= gather_b;
-    mac_init_r <= gather_init;
-    mac_tag_r  <= gather_tag;
-  end
-
-  assign o_mac_valid = mac_valid_r;
-  assign o_mac_a     = mac_a_r;
-  assign o_mac_b     = mac_b_r;
-  assign o_mac_init  = mac_init_r;
-  assign o_mac_tag   = mac_tag_r;
+  tdv_solver_gather u_gather (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (i_abort),
+      .i_gather    (issue_r[GATHER_DELAY-1]),
+      .i_row_load  (row_term_read),
+      .i_m_rd_data (i_m_rd_data),
+      .i_l_rdata   (i_l_rdata),
+      .i_rhs_scale (fetch_scale_r),
+      .i_col_diag  (col_diag_r),
+      .i_entry_left(fetch_entry_left_r),
+      .i_col_recip (col_recip_r),
+      .i_term_mant (fetch_term_mant_r),
+      .i_term_shift(fetch_term_shift_r),
+      .i_row_mant  (row_mant_r),
+      .i_row_shift (fetch_row_shift_r),
+      .i_row_exp   (row_exp_r),
+      .i_row_recip (row_recip_r),
+      .o_mac_valid (o_mac_valid),
+      .o_mac_a     (o_mac_a),
+      .o_mac_b     (o_mac_b),
+      .o_mac_init  (o_mac_init),
+      .o_mac_tag   (o_mac_tag)
+  );
 
   // ---------------------------------------------------------------------------
   // Array writes
@@ -740,187 +624,47 @@ module tdv_solver_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Pivot ratio
+  // Pivot ratio and solution commit
   // ---------------------------------------------------------------------------
-  // L_jj^2 of the unscaled system is the pivot times 2^(2 e_j). Reject when
-  // min * 2^32 < PIVOT_MIN * max, so a ratio exactly at the threshold passes.
-  logic signed [MULT_OUT_W-1:0] ratio_rhs;
-  logic signed [MULT_OUT_W-1:0] ratio_lhs;
-  exp_t                         ratio_shift;
+  logic pivot_take;
+  logic first_column;
+  logic check_start;
+  logic commit_read;
+  logic commit_live;
 
-  always_ff @(posedge i_clk) begin
-    exp_t true_exp;
-    true_exp = i_pivot_norm_exp + (exp_t'(col_scale_r) <<< 1);
-    if (state_r == ST_PIVOT && i_pivot_valid && !i_pivot_bad) begin
-      if (col_r == '0 || true_exp < min_exp_r || (true_exp == min_exp_r && i_pivot_norm < min_norm_r)) begin
-        min_exp_r  <= true_exp;
-        min_norm_r <= i_pivot_norm;
-      end
-      if (col_r == '0 || true_exp > max_exp_r || (true_exp == max_exp_r && i_pivot_norm > max_norm_r)) begin
-        max_exp_r  <= true_exp;
-        max_norm_r <= i_pivot_norm;
-      end
-    end
-  end
+  assign pivot_take   = (state_r == ST_PIVOT) && i_pivot_valid && !i_pivot_bad;
+  assign first_column = (col_r == '0);
+  assign check_start  = (state_r == ST_CHECK) && (check_count_r == '0);
+  assign commit_read  = (state_r == ST_COMMIT);
+  assign commit_live  = (row_r <= last_index_r);
 
-  // PIVOT_MIN times the largest pivot, by shift and add over the check wait
-  logic [MULT_OUT_W-1:0] ratio_mcand_r;
-  logic [   PIVOT_W-1:0] ratio_mplier_r;
-  logic [MULT_OUT_W-1:0] ratio_product_r;
-  logic signed [MULT_OUT_W-1:0] ratio_lhs_r;
+  tdv_solver_pivot u_pivot (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_take     (pivot_take),
+      .i_first    (first_column),
+      .i_norm     (i_pivot_norm),
+      .i_norm_exp (i_pivot_norm_exp),
+      .i_scale    (col_scale_r),
+      .i_check    (check_start),
+      .i_pivot_min(i_pivot_min),
+      .o_reject   (check_reject)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_CHECK && check_count_r == '0) begin
-      ratio_mcand_r   <= MULT_OUT_W'(max_norm_r);
-      ratio_mplier_r  <= i_pivot_min;
-      ratio_product_r <= '0;
-    end else begin
-      ratio_mcand_r   <= ratio_mcand_r << 1;
-      ratio_mplier_r  <= ratio_mplier_r >> 1;
-      if (ratio_mplier_r[0]) ratio_product_r <= ratio_product_r + ratio_mcand_r;
-    end
-  end
-
-  assign ratio_rhs = $signed(ratio_product_r);
-
-  always_comb begin
-    ratio_shift = min_exp_r - max_exp_r + exp_t'(PIVOT_W);
-    if (ratio_shift >= 0) begin
-      ratio_lhs = $signed(MULT_OUT_W'(min_norm_r) << ratio_shift);
-    end else if (ratio_shift < -exp_t'(NORM_W)) begin
-      ratio_lhs = '0;
-    end else begin
-      ratio_lhs = $signed(MULT_OUT_W'(min_norm_r) >> (-ratio_shift));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ratio_lhs_r <= ratio_lhs;
-  end
-
-  assign check_reject = (ratio_lhs_r < ratio_rhs);
-
-  // ---------------------------------------------------------------------------
-  // Solution commit
-  // ---------------------------------------------------------------------------
-  // x_j = (i + j q) 2^(exp - 38 - e_j), rounded to the 32-bit mantissas of the
-  // solution format. Unknowns past the problem size are cleared. Element j
-  // comes through the fetch selects one cycle after its commit cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      commit_read_r  <= 1'b0;
-      commit_valid_r <= 1'b0;
-    end else begin
-      commit_read_r  <= (state_r == ST_COMMIT);
-      commit_valid_r <= commit_read_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    commit_read_index_r <= row_r;
-    commit_read_live_r  <= (row_r <= last_index_r);
-    commit_index_r      <= commit_read_index_r;
-    commit_live_r       <= commit_read_live_r;
-    commit_value_r      <= fetch_term_vec;
-    commit_scale_r      <= fetch_scale;
-  end
-
-  typedef logic signed [EXP_W+1:0] wide_exp_t;
-
-  localparam logic signed [MANT_W:0] SOL_LIMIT = (MANT_W + 1)'((64'sd1 <<< (SOL_MANT_W - 1)) - 1);
-
-  typedef logic signed [MANT_W:0] sol_shift_t;
-
-  function automatic sol_mant_t round_solution(input sol_shift_t shifted);
-    sol_shift_t rounded;
-    rounded = (shifted + 1) >>> 1;
-    if (rounded > SOL_LIMIT) return SOL_MANT_W'(SOL_LIMIT);
-    return SOL_MANT_W'(rounded);
-  endfunction
-
-  localparam wide_exp_t SOL_EXP_LOW = wide_exp_t'(-(2 ** (SOL_EXP_W - 1)));
-  localparam wide_exp_t SOL_EXP_HIGH = wide_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
-
-  // Exponent, then shift, then rounding, one stage each
-  index_t             round_index_r;
-  logic               round_live_r;
-  logic               round_high_r;
-  logic               round_flush_r;
-  sol_exp_t           round_exp_r;
-  logic [SHIFT_W-1:0] round_amount_r;
-  cmant_t             round_mant_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      round_valid_r <= 1'b0;
-      shift_valid_r <= 1'b0;
-    end else begin
-      round_valid_r <= commit_valid_r;
-      shift_valid_r <= round_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wide_exp_t out_exp;
-    wide_exp_t right;
-    out_exp = wide_exp_t'(commit_value_r.exp) - wide_exp_t'(MANT_FRAC - SOL_DROP)
-              - wide_exp_t'(commit_scale_r);
-    right   = '0;
-    if (out_exp < SOL_EXP_LOW) begin
-      right   = SOL_EXP_LOW - out_exp;
-      out_exp = SOL_EXP_LOW;
-    end
-    round_index_r  <= commit_index_r;
-    round_live_r   <= commit_live_r;
-    round_high_r   <= (out_exp > SOL_EXP_HIGH);
-    round_flush_r  <= (right > wide_exp_t'(MANT_W));
-    round_exp_r    <= sol_exp_t'(out_exp);
-    round_amount_r <= SHIFT_W'(unsigned'(wide_exp_t'(SOL_DROP - 1) + right));
-    round_mant_r   <= commit_value_r.mant;
-  end
-
-  index_t     shift_index_r;
-  logic       shift_live_r;
-  logic       shift_high_r;
-  sol_exp_t   shift_exp_r;
-  logic       shift_neg_i_r;
-  logic       shift_neg_q_r;
-  sol_shift_t shift_i_r;
-  sol_shift_t shift_q_r;
-
-  always_ff @(posedge i_clk) begin
-    shift_index_r <= round_index_r;
-    shift_live_r  <= round_live_r;
-    shift_high_r  <= round_high_r;
-    shift_exp_r   <= round_exp_r;
-    shift_neg_i_r <= (round_mant_r.i < 0);
-    shift_neg_q_r <= (round_mant_r.q < 0);
-    if (round_flush_r) begin
-      shift_i_r <= '0;
-      shift_q_r <= '0;
-    end else begin
-      shift_i_r <= sol_shift_t'(round_mant_r.i) >>> round_amount_r;
-      shift_q_r <= sol_shift_t'(round_mant_r.q) >>> round_amount_r;
-    end
-  end
-
-  always_comb begin
-    o_sol_wr_data = '0;
-    if (!shift_live_r) begin
-      o_sol_wr_data = '0;
-    end else if (shift_high_r) begin
-      o_sol_wr_data.exp = sol_exp_t'(2 ** (SOL_EXP_W - 1) - 1);
-      o_sol_wr_data.i   = shift_neg_i_r ? SOL_MANT_MIN : SOL_MANT_MAX;
-      o_sol_wr_data.q   = shift_neg_q_r ? SOL_MANT_MIN : SOL_MANT_MAX;
-    end else begin
-      o_sol_wr_data.exp = shift_exp_r;
-      o_sol_wr_data.i   = round_solution(shift_i_r);
-      o_sol_wr_data.q   = round_solution(shift_q_r);
-    end
-  end
-
-  assign o_sol_wr       = shift_valid_r;
-  assign o_sol_wr_index = shift_index_r;
+  tdv_solver_commit u_commit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_read        (commit_read),
+      .i_index       (row_r),
+      .i_live        (commit_live),
+      .i_value       (fetch_term_vec),
+      .i_scale       (fetch_scale),
+      .o_busy        (commit_busy),
+      .o_sol_wr      (o_sol_wr),
+      .o_sol_wr_index(o_sol_wr_index),
+      .o_sol_wr_data (o_sol_wr_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Status

@@ -86,6 +86,17 @@ package tdv_solver_pkg;
     OP_BACK   = 3'd4   // back substitution row i
   } solver_op_e;
 
+  // One product term as issued, followed down to the gather stage
+  typedef struct packed {
+    logic                     valid;
+    solver_op_e               op;
+    logic [UNKNOWN_IDX_W-1:0] row;
+    logic [UNKNOWN_IDX_W-1:0] term;
+    logic                     first;
+    logic                     last;
+    logic                     zero;
+  } issue_t;
+
   // One product term of a dot product and its result routing
   typedef struct packed {
     solver_op_e                 op;
