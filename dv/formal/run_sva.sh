@@ -21,7 +21,7 @@ for entry in "${benches[@]}"; do
   top="tdv_${name}_formal_tb"
   obj="$build/$name"
 
-  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Mdir "$obj" --top-module "$top" -o "$top" \
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Mdir "$obj" --top-module "$top" -o "$top" \
     rtl/common/tdv_pkg.sv $sources "dv/formal/tdv_${name}_formal.sv" "dv/formal/$top.sv" \
     >"$build/$name.build.log" 2>&1; then
     echo "FAIL $name: build failed, see $build/$name.build.log"

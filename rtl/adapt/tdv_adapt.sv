@@ -91,525 +91,138 @@ module tdv_adapt
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  seq_state_e                       state_r;
-  seq_state_e                       state_nxt;
-  problem_e                         problem_r;
-  problem_e                         problem_nxt;
-  logic        [       ITERS_W-1:0] iter_r;
-  logic        [       ITERS_W-1:0] iter_nxt;
-  logic        [      ROUNDS_W-1:0] round_r;
-  logic        [      ROUNDS_W-1:0] round_nxt;
-  logic        [       ITERS_W-1:0] fail_r;
-  logic        [       ITERS_W-1:0] fail_nxt;
-  logic                             unchecked_r;
-  logic                             unchecked_nxt;
-  logic                             prev_bank_r;
-  logic                             prev_bank_nxt;
-  logic                             live_bank_r;
-  logic                             live_bank_nxt;
-  logic                             final_r;
-  logic                             final_nxt;
-  logic                             stop_r;
-  logic                             stop_nxt;
-  logic                             check_failed_r;
-  logic                             check_failed_nxt;
-  logic        [SETTLE_COUNT_W-1:0] settle_r;
-  logic        [SETTLE_COUNT_W-1:0] settle_nxt;
-  logic        [SETTLE_COUNT_W-1:0] settle_total_r;
-  logic                             pending_r;
-  logic                             pending_nxt;
-  logic                             rollback_due_r;
-  logic                             rollback_due_nxt;
-  logic        [ WATCHDOG_BITS-1:0] watchdog_r;
-  logic                             watchdog_expired;
-  logic                             waiting;
+  seq_state_e                      state;
+  problem_e                        problem;
+  logic                            prev_bank;
+  logic                            live_bank;
+  logic                            unchecked;
+  logic                            pending;
+  logic                            stop_r;
 
-  logic        [ UNKNOWN_CNT_W-1:0] size_r;
-  logic        [     NUM_KNOTS-1:0] trained_r;
-  logic signed [     BFP_EXP_W-1:0] col_exp_r             [ MAX_UNKNOWNS];
-  logic signed [     BFP_EXP_W-1:0] rhs_exp_r;
+  logic        [UNKNOWN_CNT_W-1:0] size_r;
+  logic        [    NUM_KNOTS-1:0] trained_r;
+  logic signed [    BFP_EXP_W-1:0] col_exp_r            [ MAX_UNKNOWNS];
+  logic signed [    BFP_EXP_W-1:0] rhs_exp_r;
 
-  logic        [          EP_W-1:0] ep_err_r              [DPD_NUM_BANKS];
-  logic        [          EP_W-1:0] ep_pwr_r              [DPD_NUM_BANKS];
-  logic        [ DPD_NUM_BANKS-1:0] ep_valid_r;
+  logic        [         EP_W-1:0] ep_err_r             [DPD_NUM_BANKS];
+  logic        [         EP_W-1:0] ep_pwr_r             [DPD_NUM_BANKS];
+  logic        [DPD_NUM_BANKS-1:0] ep_valid_r;
 
-  logic                             capture_start_nxt;
-  logic                             capture_start_r;
-  logic                             regress_start_nxt;
-  logic                             regress_start_r;
-  logic                             solver_start_nxt;
-  logic                             solver_start_r;
-  logic                             compare_start_nxt;
-  logic                             compare_start_r;
-  logic                             update_start_nxt;
-  logic                             update_start_r;
-  logic                             damp_start_nxt;
-  logic                             damp_start_r;
-  logic                             write_start_nxt;
-  logic                             write_start_r;
-  logic                             load;
-  logic                             switch_req_nxt;
-  logic                             switch_req_r;
-  logic                             abort_nxt;
-  logic                             abort_r;
+  logic                            capture_start;
+  logic                            regress_start;
+  logic                            solver_start;
+  logic                            compare_start;
+  logic                            update_start;
+  logic                            damp_start;
+  logic                            write_start;
+  logic                            switch_req;
+  logic                            abort;
+  logic                            load;
 
-  logic                             evt_knot_reject_nxt;
-  logic                             evt_solver_reject_nxt;
-  logic                             evt_round_done_nxt;
-  logic                             evt_rollback_nxt;
-  logic                             evt_adapt_done_nxt;
-  logic                             evt_check_failed_nxt;
-  logic                             evt_timeout_nxt;
-  logic                             evt_capture_done_r;
-  logic                             evt_capture_reject_r;
-  logic                             evt_knot_reject_r;
-  logic                             evt_solver_reject_r;
-  logic                             evt_round_done_r;
-  logic                             evt_rollback_r;
-  logic                             evt_adapt_done_r;
-  logic                             evt_check_failed_r;
-  logic                             evt_timeout_r;
+  logic                            evt_capture_done_r;
+  logic                            evt_capture_reject_r;
 
-  logic                             adaptive;
-  logic                             command_capture;
-  logic                             halt;
-  logic                             capture_free;
-  logic                             capture_accepted;
-  logic                             new_bank;
-  logic                             write_target;
-  logic                             write_allow;
-  logic                             own_switch_wait;
-  logic                             coef_done;
-  logic                             compare_done;
-  logic                             compare_worse;
-  logic                             writer_done;
-  logic                             writer_abandoned;
-  logic                             last_round;
-  logic                             fail_limit;
+  logic                            adaptive;
+  logic                            halt;
+  logic                            start_accept;
+  logic                            command_capture;
+  logic                            capture_free;
+  logic                            capture_accepted;
+  logic                            new_bank;
+  logic                            write_target;
+  logic                            write_allow;
+  logic                            coef_done;
+  logic                            compare_done;
+  logic                            compare_worse;
+  logic                            writer_done;
+  logic                            writer_abandoned;
 
   // ---------------------------------------------------------------------------
-  // Conditions
+  // Commands
   // ---------------------------------------------------------------------------
   assign adaptive         = i_mode == DPD_ADAPTIVE;
   assign halt             = stop_r || i_cmd_stop || !adaptive;
+  assign start_accept     = i_cmd_start && adaptive && !i_cmd_stop;
   assign capture_free     = !i_capture_busy && !i_read_active;
   assign capture_accepted = i_capture_result.cause == '0;
-  assign new_bank         = !prev_bank_r;
-  assign write_target     = !live_bank_r;
+  assign new_bank         = !prev_bank;
+  assign write_target     = !live_bank;
   assign write_allow      = adaptive && !stop_r && !i_cmd_stop && !i_bank_locked[write_target];
-  assign own_switch_wait  = state_r == SEQ_SWITCH_WAIT || state_r == SEQ_ROLLBACK_WAIT || pending_r;
-  assign load             = state_r == SEQ_COPY;
-  assign last_round       = round_r + 1'b1 >= i_cfg.rounds;
-  assign fail_limit       = fail_r + 1'b1 >= i_cfg.check_reject_limit;
-  assign waiting          = state_r inside {SEQ_CAP_START, SEQ_CAP_WAIT, SEQ_REGRESS, SEQ_SOLVE};
-  assign watchdog_expired = watchdog_r == '1;
+  assign load             = state == SEQ_COPY;
 
-  // Settling after a switch, summed ahead of use
+  // A STOP or a mode change holds until the round control is idle again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      settle_total_r <= '0;
+      stop_r <= 1'b0;
     end else begin
-      settle_total_r <= SETTLE_COUNT_W'(unsigned'(DPD_LATENCY + NUM_LAGS + FARROW_SPAN)) +
-          SETTLE_COUNT_W'(i_coarse_delay) + SETTLE_COUNT_W'(i_cfg.settle);
+      stop_r <= (state != SEQ_IDLE) && halt;
     end
   end
+
+  // A software capture starts in the cycle its command completes, so a
+  // readback that follows the command already finds the memories busy.
+  assign command_capture = state == SEQ_IDLE && i_cmd_capture && !i_cmd_start && capture_free &&
+      !pending && !abort;
 
   // ---------------------------------------------------------------------------
   // Round control
   // ---------------------------------------------------------------------------
-  always_comb begin
-    state_nxt             = state_r;
-    problem_nxt           = problem_r;
-    iter_nxt              = iter_r;
-    round_nxt             = round_r;
-    fail_nxt              = fail_r;
-    unchecked_nxt         = unchecked_r;
-    prev_bank_nxt         = prev_bank_r;
-    live_bank_nxt         = live_bank_r;
-    final_nxt             = final_r;
-    stop_nxt              = stop_r;
-    check_failed_nxt      = check_failed_r;
-    settle_nxt            = settle_r;
-    pending_nxt           = pending_r;
-    rollback_due_nxt      = rollback_due_r;
-
-    capture_start_nxt     = 1'b0;
-    regress_start_nxt     = 1'b0;
-    solver_start_nxt      = 1'b0;
-    compare_start_nxt     = 1'b0;
-    update_start_nxt      = 1'b0;
-    damp_start_nxt        = 1'b0;
-    write_start_nxt       = 1'b0;
-    switch_req_nxt        = 1'b0;
-    abort_nxt             = 1'b0;
-
-    evt_knot_reject_nxt   = 1'b0;
-    evt_solver_reject_nxt = 1'b0;
-    evt_round_done_nxt    = 1'b0;
-    evt_rollback_nxt      = 1'b0;
-    evt_adapt_done_nxt    = 1'b0;
-    evt_check_failed_nxt  = 1'b0;
-    evt_timeout_nxt       = 1'b0;
-
-    if (state_r != SEQ_IDLE && (i_cmd_stop || !adaptive)) begin
-      stop_nxt = 1'b1;
-    end
-
-    // A switch left outstanding by a halt is finished here when the DPD
-    // answers, so its round is counted or its rollback reported.
-    if (pending_r && i_switch_done) begin
-      pending_nxt = 1'b0;
-      fail_nxt    = '0;
-      if (rollback_due_r) begin
-        unchecked_nxt        = 1'b0;
-        check_failed_nxt     = 1'b0;
-        evt_rollback_nxt     = 1'b1;
-        evt_check_failed_nxt = check_failed_r;
-      end else begin
-        prev_bank_nxt      = live_bank_r;
-        unchecked_nxt      = 1'b1;
-        round_nxt          = round_r + 1'b1;
-        final_nxt          = last_round;
-        evt_round_done_nxt = 1'b1;
-      end
-    end else if (pending_r && i_switch_timeout) begin
-      pending_nxt      = 1'b0;
-      check_failed_nxt = 1'b0;
-    end
-
-    case (state_r)
-      SEQ_IDLE: begin
-        stop_nxt = 1'b0;
-        if (i_cmd_start && adaptive && !i_cmd_stop) begin
-          state_nxt        = SEQ_SETTLE;
-          settle_nxt       = settle_total_r;
-          round_nxt        = '0;
-          fail_nxt         = '0;
-          final_nxt        = 1'b0;
-          check_failed_nxt = pending_r && rollback_due_r && check_failed_r;
-        end
-      end
-
-      // Step 1: settle, capture and align. The settling count starts only
-      // once no switch of the sequencer is outstanding.
-      SEQ_SETTLE: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-        end else if (pending_r) begin
-          settle_nxt = settle_total_r;
-        end else if (settle_r == '0) begin
-          state_nxt = SEQ_CAP_START;
-        end else begin
-          settle_nxt = settle_r - 1'b1;
-        end
-      end
-
-      SEQ_CAP_START: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-        end else if (watchdog_expired) begin
-          state_nxt       = SEQ_IDLE;
-          abort_nxt       = 1'b1;
-          evt_timeout_nxt = 1'b1;
-        end else if (capture_free) begin
-          state_nxt         = SEQ_CAP_WAIT;
-          capture_start_nxt = 1'b1;
-        end
-      end
-
-      SEQ_CAP_WAIT: begin
-        if (i_capture_done) begin
-          if (!unchecked_r && final_r) begin
-            state_nxt          = SEQ_IDLE;
-            evt_adapt_done_nxt = 1'b1;
-          end else if (halt) begin
-            state_nxt = SEQ_IDLE;
-          end else if (capture_accepted) begin
-            state_nxt = unchecked_r ? SEQ_CHECK_START : SEQ_COPY;
-          end else if (!unchecked_r) begin
-            state_nxt  = SEQ_SETTLE;
-            settle_nxt = settle_total_r;
-          end else if (fail_limit) begin
-            state_nxt        = SEQ_ROLLBACK_REQ;
-            check_failed_nxt = 1'b1;
-          end else begin
-            state_nxt  = SEQ_SETTLE;
-            settle_nxt = settle_total_r;
-            fail_nxt   = fail_r + 1'b1;
-          end
-        end else if (halt || watchdog_expired) begin
-          state_nxt       = SEQ_IDLE;
-          abort_nxt       = 1'b1;
-          evt_timeout_nxt = !halt;
-        end
-      end
-
-      // Steps 2 and 3: judge the bank in use against the previous one
-      SEQ_CHECK_START: begin
-        if (!ep_valid_r[new_bank]) begin
-          // The accepted capture carried another bank, so it cannot judge
-          if (fail_limit) begin
-            state_nxt        = SEQ_ROLLBACK_REQ;
-            check_failed_nxt = 1'b1;
-          end else begin
-            state_nxt  = SEQ_SETTLE;
-            settle_nxt = settle_total_r;
-            fail_nxt   = fail_r + 1'b1;
-          end
-        end else begin
-          state_nxt         = SEQ_CHECK_WAIT;
-          compare_start_nxt = 1'b1;
-        end
-      end
-
-      SEQ_CHECK_WAIT: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-          abort_nxt = 1'b1;
-        end else if (compare_done) begin
-          if (compare_worse && ep_valid_r[prev_bank_r]) begin
-            state_nxt = SEQ_ROLLBACK_REQ;
-          end else begin
-            unchecked_nxt = 1'b0;
-            fail_nxt      = '0;
-            if (final_r) begin
-              state_nxt          = SEQ_IDLE;
-              evt_adapt_done_nxt = 1'b1;
-            end else begin
-              state_nxt = SEQ_COPY;
-            end
-          end
-        end
-      end
-
-      SEQ_ROLLBACK_REQ: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-        end else if (!i_bank_locked[!i_active_bank]) begin
-          state_nxt      = SEQ_ROLLBACK_WAIT;
-          switch_req_nxt = 1'b1;
-        end
-      end
-
-      SEQ_ROLLBACK_WAIT: begin
-        if (i_switch_done) begin
-          unchecked_nxt        = 1'b0;
-          fail_nxt             = '0;
-          check_failed_nxt     = 1'b0;
-          evt_rollback_nxt     = 1'b1;
-          evt_check_failed_nxt = check_failed_r;
-          if (final_r) begin
-            state_nxt          = SEQ_IDLE;
-            evt_adapt_done_nxt = 1'b1;
-          end else if (halt) begin
-            state_nxt = SEQ_IDLE;
-          end else begin
-            state_nxt  = SEQ_SETTLE;
-            settle_nxt = settle_total_r;
-          end
-        end else if (i_switch_timeout) begin
-          state_nxt        = SEQ_IDLE;
-          check_failed_nxt = 1'b0;
-        end else if (halt) begin
-          state_nxt        = SEQ_IDLE;
-          pending_nxt      = 1'b1;
-          rollback_due_nxt = 1'b1;
-        end
-      end
-
-      // Step 4: solve the three problems on the working set
-      SEQ_COPY: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-        end else begin
-          state_nxt         = SEQ_REGRESS;
-          live_bank_nxt     = i_active_bank;
-          problem_nxt       = PROB_KNOTS;
-          iter_nxt          = '0;
-          regress_start_nxt = 1'b1;
-        end
-      end
-
-      SEQ_REGRESS: begin
-        if (halt || (watchdog_expired && !i_regress_done)) begin
-          state_nxt       = SEQ_IDLE;
-          abort_nxt       = 1'b1;
-          evt_timeout_nxt = !halt;
-        end else if (i_regress_done) begin
-          if (i_knot_reject) begin
-            evt_knot_reject_nxt = 1'b1;
-            state_nxt           = SEQ_SETTLE;
-            settle_nxt          = settle_total_r;
-          end else begin
-            state_nxt        = SEQ_SOLVE;
-            solver_start_nxt = 1'b1;
-          end
-        end
-      end
-
-      SEQ_SOLVE: begin
-        if (halt || (watchdog_expired && !i_solver_done)) begin
-          state_nxt       = SEQ_IDLE;
-          abort_nxt       = 1'b1;
-          evt_timeout_nxt = !halt;
-        end else if (i_solver_done) begin
-          if (i_solver_reject) begin
-            evt_solver_reject_nxt = 1'b1;
-            state_nxt             = SEQ_SETTLE;
-            settle_nxt            = settle_total_r;
-          end else begin
-            state_nxt        = SEQ_UPDATE;
-            update_start_nxt = 1'b1;
-          end
-        end
-      end
-
-      // The update and damping stop with the sequence, and the working set
-      // is copied again before the next problem.
-      SEQ_UPDATE: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-          abort_nxt = 1'b1;
-        end else if (coef_done) begin
-          if (iter_r + 1'b1 < i_cfg.iters) begin
-            iter_nxt          = iter_r + 1'b1;
-            state_nxt         = SEQ_REGRESS;
-            regress_start_nxt = 1'b1;
-          end else if (problem_r == PROB_HIN) begin
-            state_nxt      = SEQ_DAMP;
-            damp_start_nxt = 1'b1;
-          end else begin
-            iter_nxt          = '0;
-            problem_nxt       = (problem_r == PROB_KNOTS) ? PROB_HOUT : PROB_HIN;
-            state_nxt         = SEQ_REGRESS;
-            regress_start_nxt = 1'b1;
-          end
-        end
-      end
-
-      // Step 5: damp toward the live bank
-      SEQ_DAMP: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-          abort_nxt = 1'b1;
-        end else if (coef_done) begin
-          state_nxt       = SEQ_WRITE;
-          write_start_nxt = 1'b1;
-        end
-      end
-
-      // Step 6: write the shadow bank and switch to it
-      SEQ_WRITE: begin
-        if (writer_abandoned) begin
-          state_nxt = SEQ_IDLE;
-        end else if (writer_done) begin
-          state_nxt = halt ? SEQ_IDLE : SEQ_SWITCH_REQ;
-        end
-      end
-
-      SEQ_SWITCH_REQ: begin
-        if (halt) begin
-          state_nxt = SEQ_IDLE;
-        end else if (!i_bank_locked[write_target]) begin
-          state_nxt      = SEQ_SWITCH_WAIT;
-          switch_req_nxt = 1'b1;
-        end
-      end
-
-      SEQ_SWITCH_WAIT: begin
-        if (i_switch_done) begin
-          prev_bank_nxt      = live_bank_r;
-          unchecked_nxt      = 1'b1;
-          fail_nxt           = '0;
-          round_nxt          = round_r + 1'b1;
-          final_nxt          = last_round;
-          evt_round_done_nxt = 1'b1;
-          state_nxt          = halt ? SEQ_IDLE : SEQ_SETTLE;
-          settle_nxt         = settle_total_r;
-        end else if (i_switch_timeout) begin
-          state_nxt = SEQ_IDLE;
-        end else if (halt) begin
-          state_nxt        = SEQ_IDLE;
-          pending_nxt      = 1'b1;
-          rollback_due_nxt = 1'b0;
-        end
-      end
-
-      default: state_nxt = SEQ_IDLE;
-    endcase
-
-    // A software write to the previous bank or a switch made by software
-    // leaves no known good bank to return to.
-    if (i_sw_wr_en && i_sw_wr_bank == prev_bank_r) begin
-      unchecked_nxt = 1'b0;
-    end
-    if (i_switch_done && !own_switch_wait) begin
-      unchecked_nxt = 1'b0;
-    end
-  end
-
-  // Cycles spent waiting for a neighbouring unit in the present state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      watchdog_r <= '0;
-    end else if (!waiting || state_nxt != state_r) begin
-      watchdog_r <= '0;
-    end else if (!watchdog_expired) begin
-      watchdog_r <= watchdog_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r         <= SEQ_IDLE;
-      problem_r       <= PROB_KNOTS;
-      iter_r          <= '0;
-      round_r         <= '0;
-      fail_r          <= '0;
-      unchecked_r     <= 1'b0;
-      prev_bank_r     <= 1'b0;
-      live_bank_r     <= 1'b0;
-      final_r         <= 1'b0;
-      stop_r          <= 1'b0;
-      check_failed_r  <= 1'b0;
-      settle_r        <= '0;
-      capture_start_r <= 1'b0;
-      regress_start_r <= 1'b0;
-      solver_start_r  <= 1'b0;
-      compare_start_r <= 1'b0;
-      update_start_r  <= 1'b0;
-      damp_start_r    <= 1'b0;
-      write_start_r   <= 1'b0;
-      switch_req_r    <= 1'b0;
-      abort_r         <= 1'b0;
-      pending_r       <= 1'b0;
-      rollback_due_r  <= 1'b0;
-    end else begin
-      state_r         <= state_nxt;
-      problem_r       <= problem_nxt;
-      iter_r          <= iter_nxt;
-      round_r         <= round_nxt;
-      fail_r          <= fail_nxt;
-      unchecked_r     <= unchecked_nxt;
-      prev_bank_r     <= prev_bank_nxt;
-      live_bank_r     <= live_bank_nxt;
-      final_r         <= final_nxt;
-      stop_r          <= stop_nxt;
-      check_failed_r  <= check_failed_nxt;
-      settle_r        <= settle_nxt;
-      capture_start_r <= capture_start_nxt;
-      regress_start_r <= regress_start_nxt;
-      solver_start_r  <= solver_start_nxt;
-      compare_start_r <= compare_start_nxt;
-      update_start_r  <= update_start_nxt;
-      damp_start_r    <= damp_start_nxt;
-      write_start_r   <= write_start_nxt;
-      switch_req_r    <= switch_req_nxt;
-      abort_r         <= abort_nxt;
-      pending_r       <= pending_nxt;
-      rollback_due_r  <= rollback_due_nxt;
-    end
-  end
+  tdv_adapt_round #(
+      .WATCHDOG_BITS(WATCHDOG_BITS)
+  ) u_round (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_rounds            (i_cfg.rounds),
+      .i_iters             (i_cfg.iters),
+      .i_check_reject_limit(i_cfg.check_reject_limit),
+      .i_settle            (i_cfg.settle),
+      .i_coarse_delay      (i_coarse_delay),
+      .i_start             (start_accept),
+      .i_halt              (halt),
+      .i_active_bank       (i_active_bank),
+      .i_bank_locked       (i_bank_locked),
+      .i_switch_done       (i_switch_done),
+      .i_switch_timeout    (i_switch_timeout),
+      .i_sw_wr_en          (i_sw_wr_en),
+      .i_sw_wr_bank        (i_sw_wr_bank),
+      .i_capture_free      (capture_free),
+      .i_capture_done      (i_capture_done),
+      .i_capture_accepted  (capture_accepted),
+      .i_new_ep_valid      (ep_valid_r[new_bank]),
+      .i_prev_ep_valid     (ep_valid_r[prev_bank]),
+      .i_regress_done      (i_regress_done),
+      .i_knot_reject       (i_knot_reject),
+      .i_solver_done       (i_solver_done),
+      .i_solver_reject     (i_solver_reject),
+      .i_compare_done      (compare_done),
+      .i_compare_worse     (compare_worse),
+      .i_coef_done         (coef_done),
+      .i_writer_done       (writer_done),
+      .i_writer_abandoned  (writer_abandoned),
+      .o_state             (state),
+      .o_problem           (problem),
+      .o_round_count       (o_round_count),
+      .o_unchecked         (unchecked),
+      .o_prev_bank         (prev_bank),
+      .o_live_bank         (live_bank),
+      .o_pending           (pending),
+      .o_capture_start     (capture_start),
+      .o_regress_start     (regress_start),
+      .o_solver_start      (solver_start),
+      .o_compare_start     (compare_start),
+      .o_update_start      (update_start),
+      .o_damp_start        (damp_start),
+      .o_write_start       (write_start),
+      .o_switch_req        (switch_req),
+      .o_abort             (abort),
+      .o_evt_knot_reject   (o_evt_knot_reject),
+      .o_evt_solver_reject (o_evt_solver_reject),
+      .o_evt_round_done    (o_evt_round_done),
+      .o_evt_rollback      (o_evt_rollback),
+      .o_evt_adapt_done    (o_evt_adapt_done),
+      .o_evt_check_failed  (o_evt_check_failed),
+      .o_evt_timeout       (o_evt_timeout)
+  );
 
   // ---------------------------------------------------------------------------
   // Regression results
@@ -622,7 +235,7 @@ module tdv_adapt
       for (int j = 0; j < MAX_UNKNOWNS; j++) begin
         col_exp_r[j] <= '0;
       end
-    end else if (state_r == SEQ_REGRESS && i_regress_done) begin
+    end else if (state == SEQ_REGRESS && i_regress_done) begin
       size_r    <= i_regress_size;
       trained_r <= i_trained;
       rhs_exp_r <= i_rhs_exp;
@@ -649,7 +262,7 @@ module tdv_adapt
       if (i_sw_wr_en) begin
         ep_valid_r[i_sw_wr_bank] <= 1'b0;
       end
-      if (write_start_r) begin
+      if (write_start) begin
         ep_valid_r[write_target] <= 1'b0;
       end
     end
@@ -661,12 +274,12 @@ module tdv_adapt
   tdv_adapt_compare u_compare (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_abort   (abort_r),
-      .i_start   (compare_start_r),
+      .i_abort   (abort),
+      .i_start   (compare_start),
       .i_err_new (ep_err_r[new_bank]),
       .i_pwr_new (ep_pwr_r[new_bank]),
-      .i_err_prev(ep_err_r[prev_bank_r]),
-      .i_pwr_prev(ep_pwr_r[prev_bank_r]),
+      .i_err_prev(ep_err_r[prev_bank]),
+      .i_pwr_prev(ep_pwr_r[prev_bank]),
       .i_margin  (i_cfg.nmse_margin),
       .o_done    (compare_done),
       .o_worse   (compare_worse)
@@ -675,19 +288,19 @@ module tdv_adapt
   tdv_adapt_coef u_coef (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_abort       (abort_r),
+      .i_abort       (abort),
       .i_load        (load),
       .i_load_bank   (i_banks[i_active_bank]),
-      .i_update_start(update_start_r),
-      .i_problem     (problem_r),
+      .i_update_start(update_start),
+      .i_problem     (problem),
       .i_trained     (trained_r),
       .i_col_exp     (col_exp_r),
       .i_rhs_exp     (rhs_exp_r),
       .o_sol_idx     (o_sol_idx),
       .i_sol         (i_sol),
-      .i_damp_start  (damp_start_r),
+      .i_damp_start  (damp_start),
       .i_banks       (i_banks),
-      .i_live_bank   (live_bank_r),
+      .i_live_bank   (live_bank),
       .i_damping     (i_cfg.damping),
       .o_done        (coef_done),
       .o_work        (o_work)
@@ -696,7 +309,7 @@ module tdv_adapt
   tdv_adapt_writer u_writer (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (write_start_r),
+      .i_start    (write_start),
       .i_bank     (write_target),
       .i_allow    (write_allow),
       .i_work     (o_work),
@@ -709,29 +322,15 @@ module tdv_adapt
   );
 
   // ---------------------------------------------------------------------------
-  // Events
+  // Capture events
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_capture_done_r   <= 1'b0;
       evt_capture_reject_r <= 1'b0;
-      evt_knot_reject_r    <= 1'b0;
-      evt_solver_reject_r  <= 1'b0;
-      evt_round_done_r     <= 1'b0;
-      evt_rollback_r       <= 1'b0;
-      evt_adapt_done_r     <= 1'b0;
-      evt_check_failed_r   <= 1'b0;
-      evt_timeout_r        <= 1'b0;
     end else begin
       evt_capture_done_r   <= i_capture_done && capture_accepted;
       evt_capture_reject_r <= i_capture_done && !capture_accepted;
-      evt_knot_reject_r    <= evt_knot_reject_nxt;
-      evt_solver_reject_r  <= evt_solver_reject_nxt;
-      evt_round_done_r     <= evt_round_done_nxt;
-      evt_rollback_r       <= evt_rollback_nxt;
-      evt_adapt_done_r     <= evt_adapt_done_nxt;
-      evt_check_failed_r   <= evt_check_failed_nxt;
-      evt_timeout_r        <= evt_timeout_nxt;
     end
   end
 
@@ -739,7 +338,7 @@ module tdv_adapt
   // Outputs
   // ---------------------------------------------------------------------------
   always_comb begin
-    case (state_r)
+    case (state)
       SEQ_IDLE:                            o_step = STEP_IDLE;
       SEQ_SETTLE:                          o_step = STEP_SETTLE;
       SEQ_CAP_START, SEQ_CAP_WAIT:         o_step = STEP_CAPTURE;
@@ -747,7 +346,7 @@ module tdv_adapt
       SEQ_ROLLBACK_REQ, SEQ_ROLLBACK_WAIT: o_step = STEP_ROLLBACK;
       SEQ_COPY:                            o_step = STEP_KNOTS;
       SEQ_REGRESS, SEQ_SOLVE, SEQ_UPDATE: begin
-        case (problem_r)
+        case (problem)
           PROB_KNOTS: o_step = STEP_KNOTS;
           PROB_HOUT:  o_step = STEP_HOUT;
           default:    o_step = STEP_HIN;
@@ -759,30 +358,18 @@ module tdv_adapt
     endcase
   end
 
-  assign o_switch_req = switch_req_r;
-  // A software capture starts in the cycle its command completes, so a
-  // readback that follows the command already finds the memories busy.
-  assign command_capture = state_r == SEQ_IDLE && i_cmd_capture && !i_cmd_start && capture_free &&
-      !pending_r && !abort_r;
-  assign o_capture_start = capture_start_r || command_capture;
-  assign o_regress_start = regress_start_r;
-  assign o_problem = problem_r;
-  assign o_solver_start = solver_start_r;
+  assign o_switch_req = switch_req;
+  assign o_capture_start = capture_start || command_capture;
+  assign o_regress_start = regress_start;
+  assign o_problem = problem;
+  assign o_solver_start = solver_start;
   assign o_solver_size = size_r;
-  assign o_round_count = round_r;
-  assign o_busy = state_r != SEQ_IDLE;
-  assign o_unchecked = unchecked_r;
-  assign o_prev_bank = prev_bank_r;
+  assign o_busy = state != SEQ_IDLE;
+  assign o_unchecked = unchecked;
+  assign o_prev_bank = prev_bank;
   assign o_evt_capture_done = evt_capture_done_r;
   assign o_evt_capture_reject = evt_capture_reject_r;
-  assign o_evt_knot_reject = evt_knot_reject_r;
-  assign o_evt_solver_reject = evt_solver_reject_r;
-  assign o_evt_round_done = evt_round_done_r;
-  assign o_evt_rollback = evt_rollback_r;
-  assign o_evt_adapt_done = evt_adapt_done_r;
-  assign o_evt_check_failed = evt_check_failed_r;
-  assign o_evt_timeout = evt_timeout_r;
-  assign o_abort = abort_r;
+  assign o_abort = abort;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -790,38 +377,15 @@ module tdv_adapt
 `ifndef SYNTHESIS
   // The shadow is never written while the bank in use is unjudged
   a_no_write_unchecked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coef_wr_en |-> !unchecked_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coef_wr_en |-> !unchecked);
   a_write_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_coef_wr_en |-> !i_bank_locked[o_coef_wr_bank] && adaptive);
   a_write_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_coef_wr_en |-> o_coef_wr_bank != i_active_bank);
-  a_switch_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_switch_req |-> !i_bank_locked[!i_active_bank]);
-  a_switch_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_req |=> !o_switch_req);
   a_capture_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture_start |-> !i_capture_busy);
-  a_capture_after_own_switch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_capture_start && o_busy |-> !own_switch_wait);
-  a_rollback_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_ROLLBACK_REQ && switch_req_nxt |-> i_active_bank == new_bank);
-  a_regress_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_regress_start |-> state_r == SEQ_REGRESS);
-  a_events_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_round_done |=> !o_evt_round_done);
-  a_abort_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> !o_abort);
-  a_abort_on_exit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_busy);
-  a_pending_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending_r |-> state_r == SEQ_IDLE || state_r == SEQ_SETTLE);
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_coef_wr_en && !o_switch_req && !o_regress_start && !o_solver_start);

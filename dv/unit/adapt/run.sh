@@ -10,7 +10,7 @@ build=${BUILD:-build}/unit_adapt
 mkdir -p "$build"
 
 # Warnings do not stop the build here, because make lint owns them
-if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 0 \
+if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 2 \
   --x-assign unique --x-initial unique \
   --top-module tdv_adapt_tb --Mdir "$build/obj" -o tdv_adapt_tb \
   rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv -f rtl/adapt/adapt.f \

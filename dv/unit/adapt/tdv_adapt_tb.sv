@@ -1012,7 +1012,7 @@ module tdv_adapt_tb;
     found = 1'b0;
     while (count < limit) begin
       @(negedge clk);
-      if (u_dut.state_r == which && (unit_busy == 0 || (unit_busy == 1 && capture_busy) ||
+      if (u_dut.u_round.state_r == which && (unit_busy == 0 || (unit_busy == 1 && capture_busy) ||
                                      (unit_busy == 2 && regress_busy) ||
                                      (unit_busy == 3 && solver_busy))) begin
         found = 1'b1;
