@@ -135,8 +135,8 @@ The mutants are listed in the following table.
 | M38 | tr | rtl/tr/tdv_tr_peak.sv:165 | datapath | swap > and >= | `assign upper_beats_peak = level3[1].power > peak_r.power;` | `assign upper_beats_peak = level3[1].power >= peak_r.power;` | dv/unit/tr/run.sh | killed by the bit-exact symbol check |
 | M39 | tr | rtl/tr/tdv_tr_peak.sv:95 | datapath | constant off by one | `pair_r[s] <= pair_r[s-1];` | `pair_r[s] <= pair_r[s-0];` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
 | M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
-| M41 | adapt | rtl/adapt/tdv_adapt.sv:489 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
-| M42 | adapt | rtl/adapt/tdv_adapt.sv:337 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
+| M41 | adapt | rtl/adapt/tdv_adapt_round.sv:527 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
+| M42 | adapt | rtl/adapt/tdv_adapt_round.sv:343 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
 | M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
 | M44 | align | rtl/align/tdv_align_stream.sv:425 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
 | M46 | regress | rtl/regress/tdv_regress.sv:426 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
@@ -151,7 +151,7 @@ The mutants are listed in the following table.
 | M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
 | M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
 | M59 | regress | rtl/regress/tdv_regress_columns.sv:147 | datapath | swap + and - | `assign weight_lo = WEIGHT_ONE - i_sample.frac;` | `assign weight_lo = WEIGHT_ONE + i_sample.frac;` | dv/unit/regress/run.sh | killed by `knots_64` (error 49,091 times the bound) |
-| M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
+| M60 | adapt | rtl/adapt/tdv_adapt_round.sv:162 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
 | M63 | top | rtl/top/tdv_top.sv:395 | datapath | stuck bit | `assign capture_bank  = dac_head.bank;` | `assign capture_bank  = (dac_head.bank) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_clip_limit` (bank 1 recorded for a bank 0 capture) |
@@ -245,3 +245,9 @@ mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
 leaves the table, and the unit gets its new rows with `--fill 3 --units UNIT`.
 New rows in a file that is still changing are left out with `--add N --units
 UNIT --exclude` (for example `--units dpd --exclude rtl/dpd/tdv_dpd_gain.sv`).
+
+The round control of the sequencer later moved from `tdv_adapt.sv` into
+`tdv_adapt_round.sv`, and rows M41, M42 and M60 follow their lines there with
+the same text. The operand gather, pivot check and solution commit of the
+solver moved out of `tdv_solver_ctrl.sv` into modules of their own, and the
+lines of M49, M51 and M53 stayed in that file.
