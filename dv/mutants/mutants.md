@@ -136,7 +136,7 @@ The mutants are listed in the following table.
 | M39 | tr | rtl/tr/tdv_tr_peak.sv:95 | datapath | constant off by one | `pair_r[s] <= pair_r[s-1];` | `pair_r[s] <= pair_r[s-0];` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
 | M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
 | M41 | adapt | rtl/adapt/tdv_adapt_round.sv:527 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
-| M42 | adapt | rtl/adapt/tdv_adapt_round.sv:343 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
+| M42 | adapt | rtl/adapt/tdv_adapt_round.sv:343 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by the unchecked flag check (flag left set) |
 | M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
 | M44 | align | rtl/align/tdv_align_stream.sv:425 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
 | M46 | regress | rtl/regress/tdv_regress.sv:426 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
@@ -250,4 +250,7 @@ The round control of the sequencer later moved from `tdv_adapt.sv` into
 `tdv_adapt_round.sv`, and rows M41, M42 and M60 follow their lines there with
 the same text. The operand gather, pivot check and solution commit of the
 solver moved out of `tdv_solver_ctrl.sv` into modules of their own, and the
-lines of M49, M51 and M53 stayed in that file.
+lines of M49, M51 and M53 stayed in that file. The six rows were then run
+with `MUTANT_IDS="M41 M42 M49 M51 M53 M60" MUTANT_JOBS=3
+dv/mutants/run_mutants.sh adapt solver`, and all six were killed (552 s of
+wall time).
