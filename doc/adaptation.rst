@@ -962,6 +962,12 @@ unscaled factor. The smallest and largest pivots are kept. With ``p`` for
 evaluated exactly, so a ratio exactly at ``PIVOT_MIN`` x 2^-32 is accepted. A
 pivot that is zero or negative rejects the problem at once.
 
+The check is made in ``tdv_solver_pivot``, which keeps the two pivots as the
+reciprocal square root returns them and forms ``p max_mant`` by shift and add
+during the wait of the check state. ``tdv_solver_commit`` then rounds each
+unknown of an accepted problem to ``csolution_t`` and writes it to the
+solution port.
+
 4.7 Verification figures
 ------------------------
 
@@ -1459,6 +1465,11 @@ the sequencer never meet. It takes the start, stop and capture commands of
 ``ADAPT_CTRL`` and reports its step, round count, busy and unchecked flags and
 one-cycle events for the status bits of section 7.3 of the interface
 specification.
+
+The steps of section 5.1, the settling count, the outstanding switch of
+section 5.6 and the watchdog are held in ``tdv_adapt_round``. ``tdv_adapt``
+decodes the commands into a start and a halt for it, and keeps the stored E
+and P, the regression results and the step reported in ``ADAPT_STATUS``.
 
 Its ports are listed below. Every start and request output is a one-cycle
 pulse from a register.

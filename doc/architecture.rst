@@ -58,6 +58,47 @@ integer square root ``tdv_isqrt``, the pipelined divider ``tdv_div`` and the
 output buffer ``tdv_skid_fifo``, whose write grant is registered one cycle
 ahead.
 
+A unit whose logic passes about 600 lines is split into modules below its top
+module. The solver and the sequencer are built from the modules in the table
+below.
+
+.. list-table:: Modules of the solver and the sequencer
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Module
+     - Parent
+     - Content
+   * - ``tdv_solver_ctrl``
+     - ``tdv_solver``
+     - Factor and substitution sequencing, store access and operand fetch
+   * - ``tdv_solver_gather``
+     - ``tdv_solver_ctrl``
+     - Operands, initial value and tag of each multiply-accumulate term
+   * - ``tdv_solver_pivot``
+     - ``tdv_solver_ctrl``
+     - Smallest and largest pivot, ratio check against ``PIVOT_MIN``
+   * - ``tdv_solver_commit``
+     - ``tdv_solver_ctrl``
+     - Rounding of the solution to ``csolution_t`` and its write
+   * - ``tdv_adapt_round``
+     - ``tdv_adapt``
+     - Round steps, settling count, outstanding switch, watchdog and events
+   * - ``tdv_adapt_compare``
+     - ``tdv_adapt``
+     - E/P comparison against the rollback margin
+   * - ``tdv_adapt_coef``
+     - ``tdv_adapt``
+     - Working coefficients, update and damping
+   * - ``tdv_adapt_writer``
+     - ``tdv_adapt``
+     - Shadow bank write
+
+``tdv_adapt`` itself takes the commands and keeps the stored E and P and the
+regression results. The leading-one function of the solver, used by the
+Tikhonov preparation and the pivot reciprocal square root, is in
+``tdv_solver_pkg``.
+
 2 Enable
 ========
 

@@ -808,7 +808,7 @@ concurrent SVA in Verilator under random stimulus, for 200,000 cycles on
 intake and the predistorter and 400,000 cycles on the sequencer. ``make
 formal`` runs both.
 
-The sequencer proof takes ``tdv_adapt`` with its writer. Capture, regression,
+The sequencer proof takes ``tdv_adapt`` with its round control and writer. Capture, regression,
 solver and the DPD switch are free inputs, constrained only by the handshakes
 of section 6 of the adaptation specification, and software writes and switch
 requests happen only outside adaptive mode. The E/P comparison and the
