@@ -686,7 +686,8 @@ The last run gave the results below.
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
 ``tdv_regress_columns`` (26 of 32) and ``tdv_align_stream`` (47 of 53). The 12 lines and 6
 branches of ``tdv_adapt`` that no test reaches are listed with the others in
-the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
+the run's ``gaps.txt``. That run was made before the round control moved from
+``tdv_adapt`` into ``tdv_adapt_round``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
 ``c_adapt_watchdog``) included.
