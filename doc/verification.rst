@@ -686,7 +686,8 @@ The last run gave the results below.
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
 ``tdv_regress_columns`` (26 of 32) and ``tdv_align_stream`` (47 of 53). The 12 lines and 6
 branches of ``tdv_adapt`` that no test reaches are listed with the others in
-the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
+the run's ``gaps.txt``. That run was made before the round control moved from
+``tdv_adapt`` into ``tdv_adapt_round``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
 ``c_adapt_watchdog``) included.
@@ -808,7 +809,7 @@ concurrent SVA in Verilator under random stimulus, for 200,000 cycles on
 intake and the predistorter and 400,000 cycles on the sequencer. ``make
 formal`` runs both.
 
-The sequencer proof takes ``tdv_adapt`` with its writer. Capture, regression,
+The sequencer proof takes ``tdv_adapt`` with its round control and writer. Capture, regression,
 solver and the DPD switch are free inputs, constrained only by the handshakes
 of section 6 of the adaptation specification, and software writes and switch
 requests happen only outside adaptive mode. The E/P comparison and the
