@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_coverage.sh : line, branch and cover point coverage of the RTL
+# run_coverage.sh : instrumented unit and top-level runs, coverage
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../.."
@@ -8,7 +8,7 @@ export TMPDIR=/tmp
 
 out=${COVERAGE_BUILD:-build/coverage}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
-sim_timeout=${SIM_TIMEOUT:-1800}
+report=${COVERAGE_REPORT:-1}
 here=dv/coverage
 start_time=$SECONDS
 rm -rf "$out"
@@ -22,12 +22,6 @@ KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 fail() {
   echo "FAIL coverage: $*"
   exit 1
-}
-
-wait_slot() {
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
 }
 
 # Name, reason pairs of a list file into an associative array
@@ -57,10 +51,11 @@ while read -r key value; do
       builds+=("$name")
       entry[$name,top]=$top
       ;;
-    stimulus)
+    stimulus | check)
+      [ -n "$name" ] || fail "entry before the first build in $here/builds.txt: $key $value"
       entry[$name,$key]+="$value"$'\n'
       ;;
-    threads | sources | runs | prepare | arguments | pass | known)
+    threads | sources | runs | prepare | arguments | pass | known | timeout)
       [ -n "$name" ] || fail "entry before the first build in $here/builds.txt: $key $value"
       entry[$name,$key]="${entry[$name,$key]:+${entry[$name,$key]} }$value"
       ;;
@@ -73,67 +68,64 @@ for name in "${builds[@]}"; do
 done
 
 # -----------------------------------------------------------------------------
-# Builds
+# Run lists
 # -----------------------------------------------------------------------------
-build() {
-  local name=$1 dir=$out/$1 threads=${entry[$1,threads]:-2}
-  [ "$threads" = all ] && threads=$jobs
-  mkdir -p "$dir"
-  eval "local sources=(${entry[$name,sources]:-})"
-  if verilator --binary --timing --assert -Wno-fatal -j "$threads" --coverage-line --coverage-user \
-    --top-module "${entry[$name,top]}" -Mdir "$dir/obj" -o sim "${sources[@]}" >"$dir/build.log" 2>&1; then
-    echo "PASS" >"$dir/build_result"
-  else
-    echo "FAIL build: verilator failed (log $dir/build.log)" >"$dir/build_result"
-  fi
-}
-
-for name in "${builds[@]}"; do
-  wait_slot
-  build "$name" &
-done
-wait
-
-build_failures=()
-for name in "${builds[@]}"; do
-  if [ "$(cat "$out/$name/build_result")" != "PASS" ]; then
-    build_failures+=("$name")
-    echo "FAIL $name: $(sed 's/^FAIL //' "$out/$name/build_result")"
-  fi
-done
-
-# -----------------------------------------------------------------------------
-# Stimulus and run lists
-# -----------------------------------------------------------------------------
-# A case named in the skip list is left out here and still runs in the test step
-declare -A skipped known
+# A case named in the skip list runs and is reported, but adds no coverage
+declare -A skipped known items all_runs
 read_list skipped "$here/skipped_cases.txt"
-declare -A items all_runs
-stimulus_ok=1
+lists_ok=1
 for name in "${builds[@]}"; do
+  mkdir -p "$out/$name"
   BUILD=$out/$name
-  log=$BUILD/stimulus.log
-  eval "RUNS=\"${entry[$name,runs]}\"" 2>>"$log" || stimulus_ok=0
-  while IFS= read -r command; do
-    [ -z "$command" ] || (eval "$command") >>"$log" 2>&1 || stimulus_ok=0
-  done <<<"${entry[$name,stimulus]:-}"
+  eval "RUNS=\"${entry[$name,runs]}\"" 2>>"$BUILD/runs.log" || lists_ok=0
+  entry[$name,list]=$RUNS
   for ITEM in $RUNS; do
     all_runs[$(basename "$ITEM" .json)]=1
-    [ -n "${skipped[$(basename "$ITEM" .json)]:-}" ] || items[$name]+="$ITEM "
+    items[$name]+="$ITEM "
   done
+  [ -n "${items[$name]:-}" ] || { lists_ok=0; echo "no runs listed" >>"$BUILD/runs.log"; }
   if [ -n "${entry[$name,known]:-}" ]; then
     eval "read_list known ${entry[$name,known]}"
   fi
 done
-[ $stimulus_ok -eq 1 ] || echo "FAIL stimulus: unit vector generation failed (stimulus.log under $out/unit_*)"
 stale_skips=()
 for name in "${!skipped[@]}"; do
   [ -n "${all_runs[$name]:-}" ] || stale_skips+=("$name")
 done
 
 # -----------------------------------------------------------------------------
-# Runs
+# Jobs
 # -----------------------------------------------------------------------------
+build() {
+  local name=$1 dir=$out/$1 threads=${entry[$1,threads]:-2}
+  [ "$threads" = all ] && threads=$jobs
+  eval "local sources=(${entry[$name,sources]:-})"
+  if verilator --binary --timing --assert -Wno-fatal -j "$threads" --coverage-line --coverage-user \
+    --top-module "${entry[$name,top]}" -Mdir "$dir/obj" -o sim "${sources[@]}" >"$dir/build.log" 2>&1; then
+    echo "PASS" >"$dir/build_result.tmp"
+  else
+    echo "FAIL build: verilator failed (log $dir/build.log)" >"$dir/build_result.tmp"
+  fi
+  mv "$dir/build_result.tmp" "$dir/build_result"
+}
+
+# Stimulus commands, then the checks that print their own PASS and FAIL lines
+stimulus() {
+  local name=$1 BUILD=$out/$1 RUNS=${entry[$1,list]} command status=PASS
+  local log=$BUILD/stimulus.log
+  while IFS= read -r command; do
+    [ -z "$command" ] || (eval "$command") >>"$log" 2>&1 || status=FAIL
+  done <<<"${entry[$name,stimulus]:-}"
+  local number=0
+  while IFS= read -r command; do
+    [ -n "$command" ] || continue
+    number=$((number + 1))
+    (eval "$command") >"$BUILD/check_$number.log" 2>&1
+    echo $? >"$BUILD/check_$number.rc"
+  done <<<"${entry[$name,check]:-}"
+  echo "$status" >"$BUILD/stimulus_result"
+}
+
 # Each run writes its coverage database and a "PASS" or "FAIL reason" result
 run() {
   local name=$1 ITEM=$2
@@ -146,10 +138,16 @@ run() {
     echo "FAIL run preparation (log $DIR/prepare.log)" >"$DIR/result"
     return
   fi
+  local limit=1800
+  [ -z "${entry[$name,timeout]:-}" ] || eval "limit=${entry[$name,timeout]}"
   eval "local arguments=(${entry[$name,arguments]:-})"
-  timeout "$sim_timeout" "$BUILD/obj/sim" "${arguments[@]}" "+verilator+coverage+file+$DIR/coverage.dat" >"$LOG" 2>&1
+  local begin=$SECONDS
+  timeout "$limit" "$BUILD/obj/sim" "${arguments[@]}" "+verilator+coverage+file+$DIR/coverage.dat" >"$LOG" 2>&1
   local RC=$?
-  if [ ! -s "$DIR/coverage.dat" ]; then
+  echo $((SECONDS - begin)) >"$DIR/wall"
+  if [ $RC -eq 124 ]; then
+    echo "FAIL no result within $limit s (log $LOG)"
+  elif [ ! -s "$DIR/coverage.dat" ]; then
     echo "FAIL no coverage database (exit $RC)"
   elif (eval "${entry[$name,pass]}"); then
     echo "PASS"
@@ -158,33 +156,112 @@ run() {
   fi >"$DIR/result"
 }
 
+# -----------------------------------------------------------------------------
+# Schedule
+# -----------------------------------------------------------------------------
+# Builds and stimulus start in file order. The runs of a build join the queue
+# as soon as its build and stimulus are done, ahead of the runs of builds that
+# are still waiting, so the long top-level cases are not held back.
+queue=()
 for name in "${builds[@]}"; do
-  [ "$(cat "$out/$name/build_result")" = "PASS" ] || continue
-  for item in ${items[$name]:-}; do
-    wait_slot
-    run "$name" "$item" &
+  queue+=("build $name" "stimulus $name")
+done
+declare -A queued
+while :; do
+  for name in "${builds[@]}"; do
+    [ -z "${queued[$name]:-}" ] && [ -f "$out/$name/build_result" ] && [ -f "$out/$name/stimulus_result" ] ||
+      continue
+    queued[$name]=1
+    [ "$(cat "$out/$name/build_result")" = PASS ] || continue
+    for item in ${items[$name]:-}; do
+      queue+=("run $name $item")
+    done
   done
+  running=$(jobs -rp | wc -l)
+  if [ ${#queue[@]} -eq 0 ] && [ "$running" -eq 0 ]; then
+    [ ${#queued[@]} -eq ${#builds[@]} ] && break
+    # A job ended without its result file, so nothing more can join
+    for name in "${builds[@]}"; do
+      queued[$name]=1
+    done
+    continue
+  fi
+  if [ ${#queue[@]} -eq 0 ] || [ "$running" -ge "$jobs" ]; then
+    wait -n
+    continue
+  fi
+  read -r task rest <<<"${queue[0]}"
+  queue=("${queue[@]:1}")
+  # shellcheck disable=SC2086
+  $task $rest &
 done
 wait
 
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+build_failures=()
+stimulus_failures=()
+for name in "${builds[@]}"; do
+  result=$(cat "$out/$name/build_result" 2>/dev/null || echo "FAIL build: no result")
+  if [ "$result" != PASS ]; then
+    build_failures+=("$name")
+    echo "FAIL $name: ${result#FAIL }"
+  fi
+  [ "$(cat "$out/$name/stimulus_result" 2>/dev/null)" = PASS ] || stimulus_failures+=("$name")
+  number=0
+  while IFS= read -r command; do
+    [ -n "$command" ] || continue
+    number=$((number + 1))
+    log=$out/$name/check_$number.log
+    grep -E '^(PASS|FAIL) ' "$log" 2>/dev/null
+    rc=$(cat "$out/$name/check_$number.rc" 2>/dev/null || echo none)
+    if [ "$rc" != 0 ] && ! grep -qE '^FAIL ' "$log" 2>/dev/null; then
+      echo "FAIL $name/check_$number: exit $rc (log $log)"
+    elif ! grep -qE '^(PASS|FAIL) ' "$log"; then
+      echo "FAIL $name/check_$number: no result lines (log $log)"
+    fi
+  done <<<"${entry[$name,check]:-}"
+done
+[ ${#stimulus_failures[@]} -eq 0 ] ||
+  echo "FAIL stimulus: vector generation failed for ${stimulus_failures[*]} (stimulus.log under $out)"
+[ $lists_ok -eq 1 ] || echo "FAIL run lists: a run list did not evaluate (runs.log under $out)"
+
 run_failures=()
 databases=()
-for result in "$out"/*/runs/*/result; do
-  [ -f "$result" ] || continue
-  dir=$(dirname "$result")
-  run=${dir#"$out"/}
-  run=${run/\/runs\//\/}
-  if [ "$(cat "$result")" = "PASS" ]; then
-    databases+=("$dir/coverage.dat")
-  elif [ -n "${entry[${run%%/*},known]:-}" ] && [ -n "${known[${run#*/}]:-}" ]; then
-    # A known failing case is reported by the test step and adds no coverage
-    echo "XFAIL $run: $(sed 's/^FAIL //' "$result")"
-  else
-    run_failures+=("$run")
-    echo "FAIL $run: $(sed 's/^FAIL //' "$result")"
-  fi
+passed_runs=0
+for name in "${builds[@]}"; do
+  [ "$(cat "$out/$name/build_result" 2>/dev/null)" = PASS ] || continue
+  for item in ${items[$name]:-}; do
+    RUN=$(basename "$item" .json)
+    dir=$out/$name/runs/$RUN
+    result=$(cat "$dir/result" 2>/dev/null || echo "FAIL no result")
+    listed=
+    [ -n "${entry[$name,known]:-}" ] && listed=${known[$RUN]:-}
+    if [ "$result" = PASS ]; then
+      [ -n "${skipped[$RUN]:-}" ] || databases+=("$dir/coverage.dat")
+      if [ -n "$listed" ]; then
+        echo "XPASS $name/$RUN: listed as known failing"
+        run_failures+=("$name/$RUN")
+      else
+        echo "PASS $name/$RUN"
+        passed_runs=$((passed_runs + 1))
+      fi
+    elif [ -n "$listed" ]; then
+      # A known failing case adds no coverage
+      echo "XFAIL $name/$RUN: ${result#FAIL }"
+    else
+      run_failures+=("$name/$RUN")
+      echo "FAIL $name/$RUN: ${result#FAIL }"
+    fi
+  done
 done
-echo "${#databases[@]} runs passed, ${#run_failures[@]} failed"
+echo "$passed_runs runs passed, ${#run_failures[@]} failed"
+if [ "$report" = 0 ]; then
+  [ ${#run_failures[@]} -eq 0 ] && [ ${#build_failures[@]} -eq 0 ] && [ ${#stimulus_failures[@]} -eq 0 ] &&
+    [ $lists_ok -eq 1 ]
+  exit
+fi
 
 # -----------------------------------------------------------------------------
 # Merge and report
@@ -206,16 +283,19 @@ else
 fi
 [ ${#build_failures[@]} -gt 0 ] && reasons+=("builds failed: ${build_failures[*]}")
 [ ${#run_failures[@]} -gt 0 ] && reasons+=("runs failed: ${run_failures[*]}")
-[ $stimulus_ok -eq 0 ] && reasons+=("unit vector generation failed")
+[ ${#stimulus_failures[@]} -gt 0 ] && reasons+=("unit vector generation failed")
+[ $lists_ok -eq 0 ] && reasons+=("a run list did not evaluate")
 [ ${#stale_skips[@]} -gt 0 ] && reasons+=("skip list names missing cases: ${stale_skips[*]}")
 
+if [ ${#skipped[@]} -gt 0 ]; then
+  echo
+  echo "Runs left out of the coverage merge ($here/skipped_cases.txt):"
+  for name in "${!skipped[@]}"; do
+    printf '  %-24s %s\n' "$name" "${skipped[$name]}"
+  done | sort
+fi
 echo
-echo "Top-level cases left out ($here/skipped_cases.txt):"
-for name in "${!skipped[@]}"; do
-  printf '  %-24s %s\n' "$name" "${skipped[$name]}"
-done | sort
-echo
-echo "Wall time $((SECONDS - start_time)) s, uncovered points in $out/gaps.txt, annotated sources in $out/annotated"
+echo "Wall time $((SECONDS - start_time)) s on $jobs jobs, uncovered points in $out/gaps.txt, annotated sources in $out/annotated"
 if [ ${#reasons[@]} -eq 0 ]; then
   echo "PASS coverage"
   exit 0
