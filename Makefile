@@ -14,7 +14,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-# Lint, elaboration, every test, coverage and formal, with one closing count line
+# Lint, elaboration, every test, coverage and formal side by side, with one closing count line
 ci:
 	@scripts/run_checks.sh lint elab test coverage formal
 

@@ -9,7 +9,7 @@ export TMPDIR=/tmp
 
 table=dv/mutants/mutants.md
 work=build/mutants
-jobs=${MUTANT_JOBS:-6}
+jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
 limit=${MUTANT_TIMEOUT:-1200}
 
 # Copy of the sources without build output or history
