@@ -10,7 +10,6 @@ build=${FORMAL_BUILD:-build/formal}
 case $build in /*) ;; *) build=../../$build ;; esac
 mkdir -p "$build"
 limit=120
-jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 failures=0
 
 # Proof, task, kind and depth (depth is the induction length or the cover bound)
@@ -23,44 +22,25 @@ proofs=(
   "adapt          live  k-induction 4"
 )
 
-# One task, its report line written to a file
-prove() {
-  local proof=$1 task=$2 kind=$3 depth=$4
-  local name="${proof}_${task}"
-  local start=$SECONDS
+for entry in "${proofs[@]}"; do
+  read -r proof task kind depth <<<"$entry"
+  name="${proof}_${task}"
+  start=$SECONDS
   timeout "$limit" sby -f -d "$build/$name" "$proof.sby" "$task" >"$build/$name.log" 2>&1
-  local rc=$?
-  local elapsed=$((SECONDS - start))
-  local status
+  rc=$?
+  elapsed=$((SECONDS - start))
   status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
 
   if [ $rc -eq 124 ]; then
     echo "FAIL $name: timed out after ${limit} s ($kind, depth $depth)"
+    failures=$((failures + 1))
   elif [ $rc -eq 0 ] && [ "$status" = "PASS" ]; then
     echo "PASS $name: $kind, depth $depth, ${elapsed} s"
   else
     reason=$(grep -a -m3 "failed assertion\|unreached cover\|ERROR" "$build/$name.log" | sed 's/.*summary: *//' | tr '\n' ' ')
     echo "FAIL $name: ${status:-no status} ($kind, depth $depth) ${reason}"
-  fi >"$build/$name.result"
-}
-
-# Tasks side by side, reported in list order
-for entry in "${proofs[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  read -r proof task kind depth <<<"$entry"
-  rm -f "$build/${proof}_${task}.result"
-  prove "$proof" "$task" "$kind" "$depth" &
-done
-wait
-
-for entry in "${proofs[@]}"; do
-  read -r proof task _ <<<"$entry"
-  name="${proof}_${task}"
-  result=$(cat "$build/$name.result" 2>/dev/null || echo "FAIL $name: no result")
-  echo "$result"
-  [[ $result == PASS* ]] || failures=$((failures + 1))
+    failures=$((failures + 1))
+  fi
 done
 
 [ $failures -eq 0 ]
