@@ -96,11 +96,13 @@ done
 # -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
+# Builds on a few threads run at a lower priority, so the top-level build
+# that the longest runs wait for gets the cores first
 build() {
-  local name=$1 dir=$out/$1 threads=${entry[$1,threads]:-2}
-  [ "$threads" = all ] && threads=$jobs
+  local name=$1 dir=$out/$1 threads=${entry[$1,threads]:-2} priority=5
+  [ "$threads" = all ] && threads=$jobs && priority=0
   eval "local sources=(${entry[$name,sources]:-})"
-  if verilator --binary --timing --assert -Wno-fatal -j "$threads" --coverage-line --coverage-user \
+  if nice -n "$priority" verilator --binary --timing --assert -Wno-fatal -j "$threads" --coverage-line --coverage-user \
     --top-module "${entry[$name,top]}" -Mdir "$dir/obj" -o sim "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "PASS" >"$dir/build_result.tmp"
   else
