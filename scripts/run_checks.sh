@@ -111,7 +111,7 @@ for script in dv/unit/*/run.sh; do
 done
 
 # Mutant units, every unit of the unit list
-mutant_units=$(awk '!/^#/ && NF >= 3 && $1 != "share" { print $1 }' dv/mutants/units.txt | sort -u)
+mutant_units=$(awk '!/^#/ && NF >= 3 && $1 != "share" && $1 != "default" { print $1 }' dv/mutants/units.txt | sort -u)
 
 # -----------------------------------------------------------------------------
 # Steps
@@ -127,7 +127,7 @@ steps=" $* "
 first=
 if [[ $steps == *" formal "* ]]; then
   first="formal formal_sva"
-  launch formal dv/formal/run.sh env JOBS="$jobs" dv/formal/run.sh
+  launch formal dv/formal/run.sh dv/formal/run.sh
   launch formal_sva dv/formal/run_sva.sh env JOBS="$jobs" dv/formal/run_sva.sh
 fi
 [[ $steps == *" lint "* ]] && launch lint scripts/lint.sh scripts/lint.sh

@@ -126,8 +126,9 @@ tests=$(echo "$rows" | awk '{print $5}' | sort -u)
 # The front-end check only decides a build when the unchanged unit passes it
 make_copy "$work/lint"
 for test in $tests; do
-  build_check "$work/lint" "$test" && : >"$work/results/lint_$(slug "$test")"
+  { build_check "$work/lint" "$test" && : >"$work/results/lint_$(slug "$test")"; } &
 done
+wait
 rm -rf "$work/lint"
 
 # Baselines go first in the queue, so they finish before most mutants
