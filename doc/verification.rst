@@ -634,16 +634,18 @@ up to 0.3 dB at that noise level.
 2.3 Coverage
 ------------
 
-``make coverage`` builds the top-level testbench and every unit testbench,
-``unit_align``, ``unit_regress``, ``unit_solver`` and ``unit_adapt`` included,
-with Verilator line and branch coverage. It runs each test with the pass rule
-of its own run script, merges the passing runs and counts ``rtl/`` only. Every
-top-level case runs except the closed-loop cases named, each with its reason,
-in ``dv/coverage/skipped_cases.txt``. Those cases run real-time paced 16K
-captures for 7 to over 30 minutes each and stay in the test step, while the
-short ``adapt_`` cases and ``unit_adapt`` reach most of the same sequencer
-states. A case in ``dv/tests/known_failing.txt`` adds no coverage and is
-reported as known failing.
+``make coverage`` builds the top-level testbench and every unit testbench
+listed in ``dv/coverage/builds.txt``, ``unit_align``, ``unit_regress``,
+``unit_solver`` and ``unit_adapt`` included, with Verilator line and branch
+coverage. It runs each test with the pass rule of its own run script, merges
+the passing runs and counts ``rtl/`` only. These instrumented runs are also the
+unit and top-level tests of ``make test``, so in ``make ci`` every simulation
+runs once and its result serves both steps. Every top-level case runs, the
+short closed-loop cases included, except the closed-loop cases marked long,
+which CI does not run. A run named with its reason in
+``dv/coverage/skipped_cases.txt`` still runs as a test but adds no coverage,
+and the list is empty. A case in ``dv/tests/known_failing.txt`` adds no
+coverage and is reported as known failing.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each keyed by a marker
 in the source (an assertion block, a synthesis-only branch, a function or a
@@ -911,3 +913,64 @@ states and counters, so a change to the state machine can leave the proof
 undecided, which counts as a failure, even where the properties still hold.
 The comparison and the coefficient arithmetic are checked by ``unit_adapt``,
 not by the proof.
+
+5 Continuous Integration
+========================
+
+CI runs ``.ci/run`` on a clean clone. It installs NumPy and SciPy, fails when
+a tool is missing and then runs ``make ci``, which closes with one line
+``N passed, N failed``. The suites of ``make ci`` run side by side, each with
+its own log in ``build/logs``, and their results are printed in a fixed order
+when the last one ends. Job counts follow the core count (``nproc``), so the
+same run takes longer on a smaller machine instead of failing. ``JOBS``
+overrides the count.
+
+The suites are listed below in the order in which they start.
+
+.. list-table:: CI suites
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Suite
+     - Content
+     - Start and jobs
+   * - ``formal``
+     - SymbiYosys tasks of section 4, one after the other
+     - at once, one job
+   * - ``formal_sva``
+     - The same properties as SVA in Verilator
+     - at once, three harnesses
+   * - ``lint``, ``elab``
+     - Verilator and slang lint, Yosys elaboration
+     - at once, one job each
+   * - ``sim``
+     - Every build and run of ``dv/coverage/builds.txt``, instrumented,
+       reported run by run and merged for coverage (section 2.3)
+     - after the formal suites, ``nproc`` builds and runs at once
+   * - ``model``, ``filters``
+     - Model self-tests and filter checks
+     - at once, one job each
+   * - ``unit_<name>``
+     - The run script of a unit folder that ``builds.txt`` does not list
+     - at once, one job each
+   * - ``tr_review``
+     - Pass counts and budgets of the TR review cases, read from the runs of
+       ``sim``
+     - after ``sim``
+   * - ``mutants``
+     - Every row of the mutant table for every unit of
+       ``dv/mutants/units.txt``
+     - after the formal suites, ``nproc`` rows at once, at most one per
+       3 GiB of free memory
+
+The formal tasks run first, because each has a wall-clock limit of 120 s. The
+top-level build and the closed-loop cases after it set the wall time of the
+run, so that build starts first on every core, the unit builds run at a
+lower priority, and the closed-loop cases start first among the runs. The
+mutants run at a lower priority again (nice 10) and take the cores that the
+simulations leave. A suite that runs past two hours fails.
+
+A new unit folder, top-level case or closed-loop case joins CI without a
+change to the scripts. A case is run unless it is marked long, and a unit
+folder runs through ``builds.txt`` when it has an entry there, or through its
+own ``run.sh`` otherwise.
