@@ -666,7 +666,7 @@ mid-round. A cover point that no test reaches yet is listed with its reason in
 below 90% of lines or of branches, on any other missed cover point, on an
 exclusion that does not resolve, and on a failed build or run.
 
-The last run gave the results below.
+The last run, inside ``make ci`` on a clean clone, gave the results below.
 
 .. list-table:: Coverage results
    :header-rows: 1
@@ -675,18 +675,19 @@ The last run gave the results below.
    * - Measure
      - Result
    * - Lines of ``rtl/``
-     - 5,131 of 5,168 (99.3%)
+     - 5,138 of 5,168 (99.4%)
    * - Branches of ``rtl/``
-     - 1,691 of 1,745 (96.9%)
+     - 1,692 of 1,745 (97.0%)
    * - Cover points
      - 58 of 58
    * - Runs
-     - 82 passed
+     - 87 passed
    * - Wall time
-     - 853 s on 8 cores
+     - 1,221 s on 8 cores, beside the other CI suites on a shared host
+       (load average 24 to 40)
 
 The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
-``tdv_regress_columns`` (26 of 32) and ``tdv_align_stream`` (47 of 53). The 12 lines and 6
+``tdv_regress_columns`` (26 of 32) and ``tdv_align_stream`` (47 of 53). The 5 lines and 5
 branches of ``tdv_adapt`` that no test reaches are listed with the others in
 the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
@@ -974,3 +975,31 @@ A new unit folder, top-level case or closed-loop case joins CI without a
 change to the scripts. A case is run unless it is marked long, and a unit
 folder runs through ``builds.txt`` when it has an entry there, or through its
 own ``run.sh`` otherwise.
+
+The last run of ``.ci/run`` on a clean clone with an empty home folder took
+2,203 s on an 8-core host that other jobs shared at a load average of 16 to
+41, and ended with 210 passed and 0 failed. The wall time of each suite in
+that run is given below.
+
+.. list-table:: CI suite wall times
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Suite
+     - Wall time
+     - Note
+   * - ``formal``, ``formal_sva``
+     - 98 s, 69 s
+     - longest task 63 s against its 120 s limit
+   * - ``lint``, ``elab``
+     - 69 s, 71 s
+     -
+   * - ``sim``
+     - 1,221 s
+     - 11 builds and 87 runs, top-level build 4 minutes
+   * - ``tr_review``
+     - 5 s
+     -
+   * - ``mutants``
+     - 2,101 s
+     - 62 rows on 6 jobs, ends the run

@@ -289,7 +289,7 @@ fi
 [ $lists_ok -eq 0 ] && reasons+=("a run list did not evaluate")
 [ ${#stale_skips[@]} -gt 0 ] && reasons+=("skip list names missing cases: ${stale_skips[*]}")
 
-if [ ${#skipped[@]} -gt 0 ]; then
+if [ -n "${skipped[*]:-}" ]; then
   echo
   echo "Runs left out of the coverage merge ($here/skipped_cases.txt):"
   for name in "${!skipped[@]}"; do
