@@ -996,7 +996,7 @@ that run is given below.
      -
    * - ``sim``
      - 1,221 s
-     - 11 builds and 87 runs, top-level build 4 minutes
+     - 12 builds and 87 runs, top-level build 4 minutes
    * - ``tr_review``
      - 5 s
      -

@@ -18,7 +18,7 @@ mutant_jobs=$jobs
 [ "$mutant_jobs" -ge 1 ] || mutant_jobs=1
 limit=${SUITE_TIMEOUT:-7200}
 mkdir -p "$logs"
-rm -f "$logs"/*.rc
+rm -f "$logs"/*.rc "$logs"/*.wall "$logs"/*.missing
 passed=0
 failed=0
 xfailed=0
