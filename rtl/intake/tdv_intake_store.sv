@@ -60,7 +60,19 @@ module tdv_intake_store
   end
 
   // ---------------------------------------------------------------------------
-  // Row bank requests
+  // TR read select
+  // ---------------------------------------------------------------------------
+  // One decode per buffer and pair parity serves both the bank enables and the
+  // read return.
+  logic [NUM_PAIR_SELS-1:0] tr_sel;
+
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_tr_sel
+    assign tr_sel[2*b]   = i_tr_rd_en && tr_role[b] && !i_tr_rd_pair[0];
+    assign tr_sel[2*b+1] = i_tr_rd_en && tr_role[b] && i_tr_rd_pair[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row banks
   // ---------------------------------------------------------------------------
   logic [ROW_ADDR_W-1:0] tr_rd_row;
   logic [ROW_ADDR_W-1:0] tr_wr_row;
@@ -79,10 +91,9 @@ module tdv_intake_store
   logic [NUM_ROW_BANKS-1:0] tr_wr_hit;
   logic [NUM_ROW_BANKS-1:0] tr_rd_hit;
   logic [NUM_ROW_BANKS-1:0] drain_hit;
-  logic [NUM_ROW_BANKS-1:0] bank_en_nxt;
-  logic [NUM_ROW_BANKS-1:0] bank_wr_nxt;
-  logic [   ROW_ADDR_W-1:0] bank_addr_nxt [NUM_ROW_BANKS];
-  logic [       WORD_W-1:0] bank_wdata_nxt[NUM_ROW_BANKS];
+  logic [NUM_ROW_BANKS-1:0] bank_en;
+  logic [NUM_ROW_BANKS-1:0] bank_wr;
+  logic [       WORD_W-1:0] bank_rdata[NUM_ROW_BANKS];
 
   // Row banks 0 and 1 hold even pairs and banks 2 and 3 odd pairs, and the
   // even bank of each pair carries the low half of the pair.
@@ -91,81 +102,101 @@ module tdv_intake_store
       localparam int K = b * ROW_BANKS + r;
       localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
       localparam logic [BANK_SEL_W-1:0] BANK_ID = BANK_SEL_W'(r);
-      localparam bit PAIR_ODD = r >= 2;
+      localparam int PAIR_ODD = (r >= 2) ? 1 : 0;
       localparam bit UPPER_HALF = (r % 2) == 1;
 
-      assign fill_hit[K]    = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
-      assign tr_wr_hit[K]   = tr_wr_parity[PAIR_ODD] && tr_role[b];
-      assign tr_rd_hit[K]   = i_tr_rd_en && tr_role[b] && (i_tr_rd_pair[0] == PAIR_ODD);
-      assign drain_hit[K]   = i_drain_rd_en && drain_role[b] && (drain_bank == BANK_ID);
-      assign bank_en_nxt[K] = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
-      assign bank_wr_nxt[K] = fill_hit[K] || tr_wr_hit[K];
+      logic                  en_nxt;
+      logic                  wr_nxt;
+      logic [ROW_ADDR_W-1:0] addr_nxt;
+      logic [    WORD_W-1:0] wdata_nxt;
+
+      assign fill_hit[K]  = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
+      assign tr_wr_hit[K] = tr_wr_parity[PAIR_ODD] && tr_role[b];
+      assign tr_rd_hit[K] = tr_sel[2*b+PAIR_ODD];
+      assign drain_hit[K] = i_drain_rd_en && drain_role[b] && (drain_bank == BANK_ID);
+      assign en_nxt       = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
+      assign wr_nxt       = fill_hit[K] || tr_wr_hit[K];
 
       // Row and data follow the buffer role, which comes from registers, and
       // only the TR write or read choice waits for the port. A bank that is
       // not enabled ignores them.
       always_comb begin
         if (fill_role[b]) begin
-          bank_addr_nxt[K] = i_wr_row;
+          addr_nxt = i_wr_row;
         end else if (drain_role[b]) begin
-          bank_addr_nxt[K] = drain_row;
+          addr_nxt = drain_row;
         end else if (tr_wr_parity[PAIR_ODD]) begin
-          bank_addr_nxt[K] = tr_wr_row;
+          addr_nxt = tr_wr_row;
         end else begin
-          bank_addr_nxt[K] = tr_rd_row;
+          addr_nxt = tr_rd_row;
         end
       end
 
       if (UPPER_HALF) begin : g_upper
-        assign bank_wdata_nxt[K] = fill_role[b] ? i_wr_data : i_tr_wr_data[HALF_W+:HALF_W];
+        assign wdata_nxt = fill_role[b] ? i_wr_data : i_tr_wr_data[HALF_W+:HALF_W];
       end else begin : g_lower
-        assign bank_wdata_nxt[K] = fill_role[b] ? i_wr_data : i_tr_wr_data[0+:HALF_W];
+        assign wdata_nxt = fill_role[b] ? i_wr_data : i_tr_wr_data[0+:HALF_W];
+      end
+
+      // Request registers
+      // Every macro pin is driven by a register of its own bank. Banks of one
+      // buffer often decode the same row or data, and keep stops synthesis
+      // from merging those copies into one net across the floorplan. Fill
+      // writes land one cycle after their decode, which is still ahead of the
+      // buffer leaving FILL.
+      (* keep *)logic                  en_r;
+      (* keep *)logic                  wr_r;
+      (* keep *)logic [ROW_ADDR_W-1:0] addr_r;
+      (* keep *)logic [    WORD_W-1:0] wdata_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          en_r <= 1'b0;
+          wr_r <= 1'b0;
+        end else begin
+          en_r <= en_nxt;
+          wr_r <= wr_nxt;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        addr_r  <= addr_nxt;
+        wdata_r <= wdata_nxt;
+      end
+
+      assign bank_en[K] = en_r;
+      assign bank_wr[K] = wr_r;
+
+      // Macros
+      for (genvar c = 0; c < MACROS_PER_ROW; c++) begin : g_macro
+        tdv_ram_1p #(
+            .DEPTH(MACRO_DEPTH),
+            .WIDTH(MACRO_W)
+        ) u_ram (
+            .i_clk  (i_clk),
+            .i_rst_n(i_rst_n),
+            .i_en   (en_r),
+            .i_wr   (wr_r),
+            .i_addr (addr_r),
+            .i_wdata(wdata_r[c*MACRO_W+:MACRO_W]),
+            .i_wmask({MACRO_W{1'b1}}),
+            .o_rdata(bank_rdata[K][c*MACRO_W+:MACRO_W])
+        );
       end
     end
   end
 
-  // Request registers, one set per row bank, so that every macro pin is driven
-  // by a flip-flop of its own bank. Fill writes land one cycle after their
-  // decode, which is still ahead of the buffer leaving FILL.
-  logic [NUM_ROW_BANKS-1:0] bank_en_r;
-  logic [NUM_ROW_BANKS-1:0] bank_wr_r;
-  logic [   ROW_ADDR_W-1:0] bank_addr_r [NUM_ROW_BANKS];
-  logic [       WORD_W-1:0] bank_wdata_r[NUM_ROW_BANKS];
-  logic [       WORD_W-1:0] bank_rdata  [NUM_ROW_BANKS];
+  // ---------------------------------------------------------------------------
+  // Return registers
+  // ---------------------------------------------------------------------------
+  // The output register of each macro wrapper loads only this register, so
+  // placement can keep it beside its macro and the wire to the read muxes gets
+  // a cycle of its own.
+  logic [WORD_W-1:0] bank_rdata_r[NUM_ROW_BANKS];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_en_r <= '0;
-      bank_wr_r <= '0;
-    end else begin
-      bank_en_r <= bank_en_nxt;
-      bank_wr_r <= bank_wr_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    bank_addr_r  <= bank_addr_nxt;
-    bank_wdata_r <= bank_wdata_nxt;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Macros
-  // ---------------------------------------------------------------------------
-  for (genvar k = 0; k < NUM_ROW_BANKS; k++) begin : g_row_bank
-    for (genvar c = 0; c < MACROS_PER_ROW; c++) begin : g_macro
-      tdv_ram_1p #(
-          .DEPTH(MACRO_DEPTH),
-          .WIDTH(MACRO_W)
-      ) u_ram (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en   (bank_en_r[k]),
-          .i_wr   (bank_wr_r[k]),
-          .i_addr (bank_addr_r[k]),
-          .i_wdata(bank_wdata_r[k][c*MACRO_W+:MACRO_W]),
-          .i_wmask({MACRO_W{1'b1}}),
-          .o_rdata(bank_rdata[k][c*MACRO_W+:MACRO_W])
-      );
+    for (int k = 0; k < NUM_ROW_BANKS; k++) begin
+      bank_rdata_r[k] <= bank_rdata[k];
     end
   end
 
@@ -196,12 +227,12 @@ module tdv_intake_store
   always_comb begin
     drain_word = '0;
     for (int k = 0; k < NUM_ROW_BANKS; k++) begin
-      drain_word = drain_word | (bank_rdata[k] & {WORD_W{drain_sel_r[STORE_RD_LATENCY][k]}});
+      drain_word = drain_word | (bank_rdata_r[k] & {WORD_W{drain_sel_r[STORE_RD_LATENCY][k]}});
     end
   end
 
-  // A later TR read of the same macros would change the macro output
-  // register, so the returned word is held here until the next drain read.
+  // A later TR read of the same macros would change the return register, so
+  // the returned word is held here until the next drain read.
   always_ff @(posedge i_clk) begin
     if (drain_valid_r[STORE_RD_LATENCY]) begin
       drain_hold_r <= drain_word;
@@ -213,15 +244,7 @@ module tdv_intake_store
   // ---------------------------------------------------------------------------
   // TR read return
   // ---------------------------------------------------------------------------
-  logic [NUM_PAIR_SELS-1:0] tr_sel;
   logic [NUM_PAIR_SELS-1:0] tr_sel_r[1:STORE_RD_LATENCY];
-
-  always_comb begin
-    for (int b = 0; b < NUM_BUFFERS; b++) begin
-      tr_sel[2*b]   = i_tr_rd_en && tr_role[b] && !i_tr_rd_pair[0];
-      tr_sel[2*b+1] = i_tr_rd_en && tr_role[b] && i_tr_rd_pair[0];
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,7 +263,7 @@ module tdv_intake_store
     o_tr_rd_data = '0;
     for (int s = 0; s < NUM_PAIR_SELS; s++) begin
       o_tr_rd_data = o_tr_rd_data |
-          ({bank_rdata[2*s+1], bank_rdata[2*s]} & {(2 * WORD_W) {tr_sel_r[STORE_RD_LATENCY][s]}});
+          ({bank_rdata_r[2*s+1], bank_rdata_r[2*s]} & {(2 * WORD_W) {tr_sel_r[STORE_RD_LATENCY][s]}});
     end
   end
 
@@ -262,7 +285,7 @@ module tdv_intake_store
     ));
     a_fill_lands_in_fill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fill_hit[k] |=> bank_en_r[k] && bank_wr_r[k] && (i_buf_state[k/ROW_BANKS] == BUF_FILL));
+        fill_hit[k] |=> bank_en[k] && bank_wr[k] && (i_buf_state[k/ROW_BANKS] == BUF_FILL));
   end
 
   a_fill_in_role :

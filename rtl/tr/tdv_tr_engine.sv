@@ -53,6 +53,7 @@ module tdv_tr_engine
   localparam int GROUP_W = KERNEL_ADDR_W - LANE_SEL_W;
   localparam int STEP_SUM_W = STEP_W + 1;
   localparam int RMW_DELAY = 7;  // read to write of one pair, odd
+  localparam int KERNEL_ISSUE_DELAY = 1;
   localparam int KERNEL_RD_LATENCY = 2;
   localparam int KERNEL_SUM_LATENCY = 1;
 
@@ -133,17 +134,32 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Kernel store
   // ---------------------------------------------------------------------------
-  // Kernel and buffer reads are issued together. The kernel returns one cycle
-  // earlier and spends that cycle in the kernel sum of each slot, so the
-  // kernel and the samples of a pair reach the multipliers together.
-  csample_t kernel           [LANES];
-  logic     kernel_read_next;
+  // The kernel read of a pair is issued one cycle after its buffer read, so
+  // the kernel returns one cycle before the samples and spends that cycle in
+  // the kernel sum of each slot. The kernel and the samples of a pair reach
+  // the multipliers together.
+  csample_t               kernel         [LANES];
+  logic                   kernel_sweep_r;
+  logic     [GROUP_W-1:0] kernel_low_r;
+  logic     [GROUP_W-1:0] kernel_high_r;
 
-  if (STORE_RD_LATENCY != KERNEL_RD_LATENCY + KERNEL_SUM_LATENCY) begin : g_latency_check
-    $error("tdv_tr_engine expects the buffer read to take one cycle more than the kernel read");
+  if (STORE_RD_LATENCY != KERNEL_ISSUE_DELAY + KERNEL_RD_LATENCY + KERNEL_SUM_LATENCY)
+  begin : g_latency_check
+    $error("tdv_tr_engine: kernel and buffer reads of a pair must reach the slots together");
   end
 
-  assign kernel_read_next = i_pass_start || (sweep_r && !sweep_last);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kernel_sweep_r <= 1'b0;
+    end else begin
+      kernel_sweep_r <= sweep_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kernel_low_r  <= group_low_r;
+    kernel_high_r <= group_high_r;
+  end
 
   tdv_tr_kernel_store u_kernel_store (
       .i_clk             (i_clk),
@@ -157,11 +173,11 @@ module tdv_tr_engine
       .i_kern_rd_addr    (i_kern_rd_addr),
       .o_kern_rd_valid   (o_kern_rd_valid),
       .o_kern_rd_data    (o_kern_rd_data),
-      .i_rd_next         (kernel_read_next),
-      .i_rd_en           (sweep_r),
+      .i_rd_next         (sweep_r),
+      .i_rd_en           (kernel_sweep_r),
       .i_rd_base         (base_r),
-      .i_rd_group_low    (group_low_r),
-      .i_rd_group_high   (group_high_r),
+      .i_rd_group_low    (kernel_low_r),
+      .i_rd_group_high   (kernel_high_r),
       .i_rd_shift        (shift_r),
       .o_rd_kernel       (kernel)
   );
@@ -248,7 +264,8 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Step control holds the step from the third cycle after the pass start to
   // the end of the sweep. The registered copies below are valid from the
-  // fourth cycle, when the first kernel and samples reach the multipliers.
+  // fourth cycle, ahead of the fifth, when the first kernel and samples reach
+  // the multipliers.
   logic signed [    STEP_W-1:0] step_i_r;
   logic signed [STEP_SUM_W-1:0] step_sum_r;
   logic signed [STEP_SUM_W-1:0] step_diff_r;
@@ -287,20 +304,16 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Write back in lane order
   // ---------------------------------------------------------------------------
-  // The results wait one more cycle so that RMW_DELAY stays odd and a pair is
-  // never written in the row banks that the sweep reads.
-  csample_t written_r   [LANES];
-  csample_t write_data_r[LANES];
+  csample_t written_r[LANES];
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < LANES; b++) begin
-      written_r[b]    <= slot_result[scatter_sel_r[b]];
-      write_data_r[b] <= written_r[b];
+      written_r[b] <= slot_result[scatter_sel_r[b]];
     end
   end
 
   for (genvar b = 0; b < LANES; b++) begin : g_write
-    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = write_data_r[b];
+    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = written_r[b];
   end
 
   assign o_tr_wr_en   = stage_valid_r[RMW_DELAY];
@@ -316,7 +329,7 @@ module tdv_tr_engine
       .i_first (stage_first_r[RMW_DELAY]),
       .i_last  (stage_last_r[RMW_DELAY]),
       .i_pair  (stage_pair_r[RMW_DELAY]),
-      .i_sample(write_data_r),
+      .i_sample(written_r),
       .o_valid (o_peak_valid),
       .o_power (o_peak_power),
       .o_index (o_peak_index),

@@ -491,8 +491,11 @@ module tb_intake;
   // ---------------------------------------------------------------------------
   // TR client
   // ---------------------------------------------------------------------------
-  // Reads pair t while writing pair t - 3 back with every sample changed, so
-  // a read and a write always meet on opposite row-bank pairs.
+  // Reads pair t while writing pair t - TR_RMW back with every sample changed.
+  // TR_RMW is the first odd distance at or past the read latency, so a read
+  // and a write always meet on opposite row-bank pairs.
+  localparam int TR_RMW = STORE_RD_LATENCY | 1;
+
   bit                  tr_active = 1'b0;
   int                  tr_step;
   int                  tr_pairs;
@@ -535,12 +538,12 @@ module tb_intake;
           tr_rd_en   = 1'b1;
           tr_rd_pair = PAIR_ADDR_W'(tr_step);
         end
-        if (tr_step >= 3 && tr_step - 3 < tr_pairs) begin
+        if (tr_step >= TR_RMW && tr_step - TR_RMW < tr_pairs) begin
           tr_wr_en   = 1'b1;
-          tr_wr_pair = PAIR_ADDR_W'(tr_step - 3);
-          tr_wr_data = tr_data[tr_step-3] ^ {(2 * WORD_W / CSAMPLE_W) {TR_PATTERN}};
+          tr_wr_pair = PAIR_ADDR_W'(tr_step - TR_RMW);
+          tr_wr_data = tr_data[tr_step-TR_RMW] ^ {(2 * WORD_W / CSAMPLE_W) {TR_PATTERN}};
         end
-        if (tr_step == tr_pairs + 3) begin
+        if (tr_step == tr_pairs + TR_RMW) begin
           tr_done   = 1'b1;
           tr_active = 1'b0;
         end
