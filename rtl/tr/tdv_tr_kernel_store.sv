@@ -144,46 +144,19 @@ module tdv_tr_kernel_store
   end
 
   // ---------------------------------------------------------------------------
-  // Bank request registers
+  // Bank access
   // ---------------------------------------------------------------------------
-  // One copy per bank, so each macro's enable, row, mask and data pins have a
-  // register of their own.
   kernel_addr_t                 head_addr;
   logic                         read_next;
   logic         [    ROW_W-1:0] access_row;
   logic                         access_half;
   logic         [CSAMPLE_W-1:0] head_data;
-  logic         [    LANES-1:0] bank_write_r;
-  logic         [    LANES-1:0] bank_read_r;
-  logic         [    ROW_W-1:0] bank_row_r   [LANES];
-  logic         [   HALVES-1:0] bank_half_r  [LANES];
-  logic         [CSAMPLE_W-1:0] bank_data_r  [LANES];
 
   assign head_addr   = queue_addr_r[queue_head_r];
   assign head_data   = queue_data_r[queue_head_r];
   assign read_next   = read_pending_r && (read_ahead_r == '0);
   assign access_row  = read_next ? read_addr_r.row : head_addr.row;
   assign access_half = read_next ? read_addr_r.half : head_addr.half;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_write_r <= '0;
-      bank_read_r  <= '0;
-    end else begin
-      for (int j = 0; j < LANES; j++) begin
-        bank_write_r[j] <= queue_pop && (head_addr.bank == LANE_SEL_W'(unsigned'(j)));
-        bank_read_r[j]  <= read_issue && (read_addr_r.bank == LANE_SEL_W'(unsigned'(j)));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < LANES; j++) begin
-      bank_row_r[j]  <= access_row;
-      bank_half_r[j] <= {access_half, !access_half};
-      bank_data_r[j] <= head_data;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Sweep addresses
@@ -202,12 +175,42 @@ module tdv_tr_kernel_store
   // Banks
   // ---------------------------------------------------------------------------
   logic [ LANES-1:0] bank_en;
+  logic [ LANES-1:0] bank_write;
+  logic [ LANES-1:0] bank_read;
   logic [ LANES-1:0] sweep_half;
   logic [BANK_W-1:0] bank_rdata [LANES];
 
   for (genvar j = 0; j < LANES; j++) begin : g_bank
     localparam logic [LANE_SEL_W:0] BANK_ID = (LANE_SEL_W + 1)'(j);
+    localparam logic [LANE_SEL_W-1:0] BANK_SEL = LANE_SEL_W'(j);
 
+    // Request registers
+    // Each macro's enable, row, mask and data pins have registers of their
+    // own. The banks decode the same row, mask and data, and keep stops
+    // synthesis from merging the sixteen copies into one register.
+    (* keep *)logic                 write_r;
+    (* keep *)logic                 read_r;
+    (* keep *)logic [    ROW_W-1:0] row_r;
+    (* keep *)logic [   HALVES-1:0] half_r;
+    (* keep *)logic [CSAMPLE_W-1:0] data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+        read_r  <= 1'b0;
+      end else begin
+        write_r <= queue_pop && (head_addr.bank == BANK_SEL);
+        read_r  <= read_issue && (read_addr_r.bank == BANK_SEL);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      row_r  <= access_row;
+      half_r <= {access_half, !access_half};
+      data_r <= head_data;
+    end
+
+    // Sweep address and macro
     logic               take_high;
     logic [GROUP_W-1:0] local_index;
     logic [  ROW_W-1:0] addr;
@@ -216,9 +219,11 @@ module tdv_tr_kernel_store
     assign take_high     = (BANK_ID + {1'b0, i_rd_shift}) >= (LANE_SEL_W + 1)'(LANES);
     assign local_index   = take_high ? local_high : local_low;
     assign sweep_half[j] = local_index[0];
-    assign bank_en[j]    = i_rd_en || bank_write_r[j] || bank_read_r[j];
-    assign addr          = i_rd_en ? local_index[GROUP_W-1:1] : bank_row_r[j];
-    assign mask          = {{CSAMPLE_W{bank_half_r[j][1]}}, {CSAMPLE_W{bank_half_r[j][0]}}};
+    assign bank_write[j] = write_r;
+    assign bank_read[j]  = read_r;
+    assign bank_en[j]    = i_rd_en || write_r || read_r;
+    assign addr          = i_rd_en ? local_index[GROUP_W-1:1] : row_r;
+    assign mask          = {{CSAMPLE_W{half_r[1]}}, {CSAMPLE_W{half_r[0]}}};
 
     tdv_ram_1p #(
         .DEPTH(BANK_DEPTH),
@@ -227,9 +232,9 @@ module tdv_tr_kernel_store
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (bank_en[j]),
-        .i_wr   (bank_write_r[j]),
+        .i_wr   (write_r),
         .i_addr (addr),
-        .i_wdata({HALVES{bank_data_r[j]}}),
+        .i_wdata({HALVES{data_r}}),
         .i_wmask(mask),
         .o_rdata(bank_rdata[j])
     );
@@ -316,11 +321,11 @@ module tdv_tr_kernel_store
       read_pending_r |-> read_ahead_r <= queue_count_r);
   a_access_free_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|bank_write_r || |bank_read_r) |-> !i_rd_en);
+      (|bank_write || |bank_read) |-> !i_rd_en);
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      bank_write_r | bank_read_r
-  ) && !(|(bank_write_r & bank_read_r)));
+      bank_write | bank_read
+  ) && !(|(bank_write & bank_read)));
   a_read_all_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> &bank_en);
   a_rd_next :
