@@ -15,6 +15,10 @@ export SYNTH_ARGS         = -noabc
 export VERILOG_DEFINES    = -DTDV_SRAM_MACRO
 export SDC_FILE           = $(PROJECT_ROOT)/syn/constraint.sdc
 
+# Registers marked keep in the RTL, such as the per-bank request registers of
+# the symbol and kernel stores, stay separate flip-flops (syn/synth_keep.tcl).
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/synth_keep.tcl
+
 # -----------------------------------------------------------------------------
 # Operator mapping
 # -----------------------------------------------------------------------------

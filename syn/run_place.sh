@@ -39,3 +39,8 @@ reports=$work/reports/ihp-sg13g2/$design/base
 cells=$(grep -m1 '^design cells' "$work/timing_place.txt" | awk '{print $3}')
 slack=$(grep -m1 '^worst slack max' "$work/timing_place.txt" | awk '{print $NF}')
 echo "$design placed cells $cells worst slack $slack ns" | tee "$work/place_summary.txt"
+
+# -----------------------------------------------------------------------------
+# Register copies
+# -----------------------------------------------------------------------------
+syn/check_copies.py "$design" "$work/results/ihp-sg13g2/$design/base/1_2_yosys.v"

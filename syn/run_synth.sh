@@ -112,3 +112,10 @@ else
   area=$(grep -m1 'Chip area' "$reports/synth_stat.txt" | grep -oE '[0-9.]+$')
   echo "$design cells $cells area $area um2 worst slack $slack ns" | tee "$work/summary.txt"
 fi
+
+# -----------------------------------------------------------------------------
+# Register copies
+# -----------------------------------------------------------------------------
+if [ "$design" != tdv_top ]; then
+  syn/check_copies.py "$design" "$results/1_2_yosys.v"
+fi
