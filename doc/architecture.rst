@@ -131,9 +131,9 @@ symbol whose ``tr_en`` is set and whose slot is not valid raises
 ----------------------
 
 The drain port reads one word per request with ``i_drain_rd_en`` and
-``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word three cycles later
+``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word four cycles later
 until the next read returns. The TR port reads a word pair with ``i_tr_rd_en``
-and ``i_tr_rd_pair`` (data three cycles later on ``o_tr_rd_data``, word 2p in
+and ``i_tr_rd_pair`` (data four cycles later on ``o_tr_rd_data``, word 2p in
 the low half) and writes a pair with ``i_tr_wr_en``. The engine never reads and
 writes the same row bank in one cycle. Each port reaches only the buffer in its
 own role.
@@ -142,9 +142,19 @@ Each row bank has its own request registers (enable, write, row and data),
 which drive the pins of its macros. A TR or drain request is decoded into these
 registers in the cycle it is issued, against the roles of that cycle, so a
 client can release its buffer on the edge of its last request. The request
-reaches the macros one cycle later, with the macro output registered behind
-it. The row and write data of a bank follow the role of its buffer, and only
-the choice between the TR read and write rows depends on the request itself.
+reaches the macros one cycle later. The row and write data of a bank follow
+the role of its buffer, and only the choice between the TR read and write rows
+depends on the request itself. Banks of one buffer often decode the same row
+or data, so the request registers carry a keep attribute and synthesis keeps
+one copy per bank (section 10.3).
+
+The read data passes two registers before the read muxes. The output register
+of each macro wrapper loads only the bank's return register, so placement can
+keep it beside its macro and the long clock-to-output of the macro is not
+followed by a long wire. The return register then has a whole cycle to cross
+the floorplan to the drain and TR read muxes. A TR read selects one buffer and one
+pair parity, and that one decode both enables the two row banks and, delayed
+with the request, selects the pair at the return.
 
 Fill writes are decoded in the same way from the write registers of the front
 end, so a word reaches its macros three cycles after the edge that accepts the
@@ -180,20 +190,21 @@ The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
 it writes the pair seven behind (L_RMW = 7, odd), so a read and a write never
 meet in one row bank. The store delays reads and writes alike, so this holds at
-the macros. The results wait one cycle before the write to keep L_RMW odd.
-Samples are rotated onto the kernel banks before the multipliers and rotated
-back before the write, so the multipliers see no rotation mux. The peak of the
-written samples, with its index and value, is found in the same sweep by a
-pipelined sixteen-lane reduction.
+the macros. The four-cycle store read, two cycles of the lane and the
+registered write data make up L_RMW. Samples are rotated onto the kernel banks
+before the multipliers and rotated back before the write, so the multipliers
+see no rotation mux. The peak of the written samples, with its index and
+value, is found in the same sweep by a pipelined sixteen-lane reduction.
 
 Each of the sixteen lanes (``tdv_tr_slot``) forms the complex product of the
 step c = a + jb and the kernel sample p = c' + jd' with three multipliers, as
 ``a(c' + d') - d'(a + b)`` for the real part and ``a(c' + d') + c'(b - a)`` for
 the imaginary part. The result is exactly that of the four-multiplier product.
 The step sums are formed once for all lanes, and the kernel sum in each lane.
-Kernel and buffer reads are issued in the same cycle. The kernel returns one
-cycle before the samples and spends that cycle in the kernel sum. The peak
-search squares I and Q with squarers that form each cross product once.
+The kernel read of a pair is issued one cycle after its buffer read. The kernel
+returns one cycle before the samples and spends that cycle in the kernel sum.
+The peak search squares I and Q with squarers that form each cross product
+once.
 
 The kernel store has sixteen banks of one 2048 x 64 macro each, two samples per
 row, 64K samples in all. Bank j holds the store addresses congruent to j modulo
@@ -207,7 +218,8 @@ The store chooses each queued write or register read one cycle ahead, from the
 engine's next-cycle sweep state, and loads it into request registers that are
 replicated per bank. Every macro's enable, row, mask and data pins are driven
 by that bank's own registers, and only the sweep address is formed in the
-access cycle.
+access cycle. The registers carry a keep attribute, so synthesis keeps all
+sixteen copies (section 10.3).
 
 The register read port takes one request at a time. ``i_kern_rd_en`` is a
 one-cycle request with ``i_kern_rd_addr``, and ``o_kern_rd_valid`` is a
@@ -301,8 +313,13 @@ and are timed only on the synthesized engine. Its three failing paths each
 start at a register that drives several hundred loads without buffers: the
 byte-mask pins of the kernel macros (-2.574 ns, 512 loads), the register read
 return of the kernel store (-1.624 ns) and the rotation selects (-0.340 ns).
-Synthesis merges the per-bank request registers of the kernel store into one,
-so the mask net is buffered only at placement.
+In those runs synthesis merged the per-bank request registers of the kernel
+store into one register per signal. They are now kept per bank (section 10.3),
+so each mask bit drives the 32 mask pins of one half of one macro. With them,
+``make synth DESIGN=tdv_tr_kernel_store`` gives 10,297 cells and
+8,035,558 um2, with a worst slack of +3.999 ns before placement, on a path
+from a macro's read data to its wrapper's output register. The table above and
+the engine's failing paths were measured before that change.
 
 6 Guard Insertion
 =================
@@ -366,7 +383,7 @@ The constants below complete Table 10.2 of the interface specification.
      - 5
      - intake, clock cycles, with the input register
    * - STORE_RD_LATENCY
-     - 3
+     - 4
      - symbol store read, request to data, clock cycles
    * - L
      - 51
@@ -534,6 +551,78 @@ apart from the logic.
 
 The other units and the whole block have not yet been synthesized with this
 mapping, so ``make area`` reports them as missing.
+
+10.3 Register Copies
+--------------------
+
+The request registers of the symbol store and the kernel store are replicated
+per bank, and several banks decode the same row, mask or data. Synthesis
+would merge such registers into one flip-flop per bit that drives the pins of
+every macro sharing it. The registers are therefore declared with a keep
+attribute. The slang front end leaves the attribute on the register's wire,
+where it does not stop the merge, so the configuration adds one command to
+the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL``) that copies keep from
+each wire to the cell that drives it.
+
+``make synth`` and ``make place`` count the flip-flops of each kept register in
+the synthesized netlist with ``syn/check_copies.py`` and fail on any count that
+differs from the table below, which is the bank count times the register
+width.
+
+.. list-table:: Kept request registers
+   :header-rows: 1
+   :widths: 28 18 12 12 14
+
+   * - Module
+     - Register
+     - Banks
+     - Width
+     - Flip-flops
+   * - ``tdv_tr_kernel_store``
+     - ``write_r``
+     - 16
+     - 1
+     - 16
+   * - ``tdv_tr_kernel_store``
+     - ``read_r``
+     - 16
+     - 1
+     - 16
+   * - ``tdv_tr_kernel_store``
+     - ``row_r``
+     - 16
+     - 11
+     - 176
+   * - ``tdv_tr_kernel_store``
+     - ``half_r``
+     - 16
+     - 2
+     - 32
+   * - ``tdv_tr_kernel_store``
+     - ``data_r``
+     - 16
+     - 32
+     - 512
+   * - ``tdv_intake``
+     - ``en_r``
+     - 12
+     - 1
+     - 12
+   * - ``tdv_intake``
+     - ``wr_r``
+     - 12
+     - 1
+     - 12
+   * - ``tdv_intake``
+     - ``addr_r``
+     - 12
+     - 10
+     - 120
+   * - ``tdv_intake``
+     - ``wdata_r``
+     - 12
+     - 256
+     - 3,072
 
 11 Layout
 =========
