@@ -162,6 +162,37 @@ beat completing it. That is still ahead of the buffer leaving FILL. The stream,
 sideband, configuration and slot inputs are registered at the input of intake
 (section 3.1 of the interface specification).
 
+The unit was placed with these registers by ``make place DESIGN=tdv_intake``,
+whose figures are given below. The slow-corner slack is taken after global
+placement and ``repair_design`` with estimated parasitics.
+
+.. list-table:: Placement of the intake
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Make target
+     - Synthesis cells
+     - Placed cells
+     - Worst slack (ns)
+     - TNS (ns)
+     - Worst register to register (ns)
+   * - ``make place DESIGN=tdv_intake``
+     - 39,988
+     - 83,041
+     - -1.983
+     - -30.615
+     - +0.25
+
+No path from a macro to its wrapper's output register is among the 20 worst
+endpoints, which before the return registers were added held the worst path
+(-2.079 ns). Every one of the 20 is a port path. The drain and TR read data
+fail from the select registers through the read muxes to ``o_drain_rd_data``
+and ``o_tr_rd_data`` (-1.983 ns), with the 4.102 ns output delay of the
+constraints. The descriptor registers of ``u_buffers`` and the input
+configuration register fail by up to 1.170 ns on paths that do not start at a
+register, since the worst path between registers in the flow's
+detailed-placement report has +0.25 ns.
+
 3.4 Descriptor
 --------------
 
@@ -623,6 +654,9 @@ width.
      - 12
      - 256
      - 3,072
+
+``make synth DESIGN=tdv_tr_kernel_store`` and ``make place DESIGN=tdv_intake``
+found every count of the table in their netlists.
 
 11 Layout
 =========
