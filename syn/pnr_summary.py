@@ -16,99 +16,94 @@ STAGES = [
     ("final", "6_final.odb"),
 ]
 
-FIGURES = [
-    "setup_wns_slow",
-    "setup_tns_slow",
-    "hold_wns_fast",
-    "hold_tns_fast",
-    "die_um2",
-    "core_um2",
-    "utilization",
-    "cells",
-    "macros",
-    "power_w_slow",
-]
+# Setup and hold are both checked at both corners.
+SLACKS = ["setup_wns_slow", "setup_wns_fast", "hold_wns_slow", "hold_wns_fast"]
+TOTALS = ["setup_tns_slow", "setup_tns_fast", "hold_tns_slow", "hold_tns_fast"]
+FIGURES = SLACKS + TOTALS + ["die_um2", "core_um2", "utilization", "cells", "macros", "power_w_slow"]
 
-NUMBER = r"-?[0-9]+(\.[0-9]+)?(e[-+][0-9]+)?"
+NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:e[-+][0-9]+)?"
+
+HEADER = (
+    f"{'module':<20} {'stage':<6} {'setup ns':>17} {'hold ns':>15} {'tns ns':>9} {'drc':>5}"
+    f" {'die mm2':>8} {'core mm2':>8} {'use %':>5} {'cells':>7} {'mac':>3} {'mW':>7}\n"
+    f"{'':<20} {'':<6} {'slow':>8} {'fast':>8} {'slow':>7} {'fast':>7}"
+)
+
+
+class Missing(Exception):
+    pass
+
+
+def corner_figures(path):
+    if not path.exists():
+        raise Missing(f"no corner report {path}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(rf"(\w+) +({NUMBER})", line.strip())
+        if not match or match.group(1) in figures:
+            raise Missing(f"unparsed line in {path}: {line!r}")
+        figures[match.group(1)] = float(match.group(2))
+    missing = [name for name in FIGURES if name not in figures]
+    if missing:
+        raise Missing(f"{path} lacks {' '.join(missing)}")
+    return figures
+
+
+def drc_count(reports, logs):
+    report = reports / "5_route_drc.rpt"
+    if not report.exists():
+        raise Missing(f"no router DRC report {report}")
+    count = sum(1 for line in report.read_text().splitlines() if line.startswith("violation type"))
+
+    # The router's last count must agree with its report.
+    log = logs / "5_2_route.log"
+    counts = re.findall(r"Number of violations = (\d+)", log.read_text()) if log.exists() else []
+    if not counts or int(counts[-1]) != count:
+        raise Missing(f"router count {counts[-1:] or 'not found'} in {log}, report has {count}")
+    return count
 
 
 def summarize(work):
     design = work.name
-    results = work / "results" / "ihp-sg13g2" / design / "base"
-    reports = work / "reports" / "ihp-sg13g2" / design / "base"
-
+    base = pathlib.Path("ihp-sg13g2") / design / "base"
     stage = "none"
     for name, result in STAGES:
-        if (results / result).exists():
+        if (work / "results" / base / result).exists():
             stage = name
     if stage != "final":
-        return f"{design:<16} stage {stage}", False
+        return f"{design:<20} {stage:<6} not finished", False
 
-    # Flow's corner report, every figure on one line of its own
-    figures = {}
-    corners = reports / "6_corners.rpt"
-    if not corners.exists():
-        return f"{design:<16} stage {stage} no corner report", False
-    for line in corners.read_text().splitlines():
-        match = re.fullmatch(rf"(\w+) +({NUMBER})", line.strip())
-        if not match:
-            return f"{design:<16} unparsed line: {line}", False
-        figures[match.group(1)] = match.group(2)
-    missing = [name for name in FIGURES if name not in figures]
-    if missing:
-        return f"{design:<16} missing: {' '.join(missing)}", False
+    try:
+        figures = corner_figures(work / "reports" / base / "6_corners.rpt")
+        drc = drc_count(work / "reports" / base, work / "logs" / base)
+    except Missing as reason:
+        return f"{design:<20} {stage:<6} FAIL: {reason}", False
 
-    # Router's violation report
-    drc_report = reports / "5_route_drc.rpt"
-    if not drc_report.exists():
-        return f"{design:<16} no router DRC report", False
-    drc = sum(1 for line in drc_report.read_text().splitlines() if line.startswith("violation type"))
-
-    # The router's own count must agree with its report.
-    route_log = work / "logs" / "ihp-sg13g2" / design / "base" / "5_2_route.log"
-    counts = re.findall(r"Number of violations = (\d+)", route_log.read_text()) if route_log.exists() else []
-    if not counts or int(counts[-1]) != drc:
-        return f"{design:<16} router DRC count not found or not {drc} in {route_log}", False
-
+    tns = min(figures[name] for name in TOTALS)
     line = (
-        f"{design:<16} {stage:<6}"
-        f" {float(figures['setup_wns_slow']):8.3f} {float(figures['setup_tns_slow']):9.3f}"
-        f" {float(figures['hold_wns_fast']):8.3f} {float(figures['hold_tns_fast']):9.3f}"
-        f" {drc:5d}"
-        f" {float(figures['die_um2']) / 1e6:8.4f} {float(figures['core_um2']) / 1e6:8.4f}"
-        f" {float(figures['utilization']):5.1f}"
-        f" {int(figures['cells']):7d} {int(figures['macros']):3d}"
-        f" {float(figures['power_w_slow']) * 1e3:8.2f}"
+        f"{design:<20} {stage:<6}"
+        + "".join(f" {figures[name]:8.3f}" for name in SLACKS[:2])
+        + "".join(f" {figures[name]:7.3f}" for name in SLACKS[2:])
+        + f" {tns:9.3f} {drc:5d}"
+        f" {figures['die_um2'] / 1e6:8.4f} {figures['core_um2'] / 1e6:8.4f}"
+        f" {figures['utilization']:5.1f} {int(figures['cells']):7d} {int(figures['macros']):3d}"
+        f" {figures['power_w_slow'] * 1e3:7.2f}"
     )
-    met = (
-        float(figures["setup_wns_slow"]) >= 0
-        and float(figures["hold_wns_fast"]) >= 0
-        and float(figures["setup_tns_slow"]) == 0
-        and float(figures["hold_tns_fast"]) == 0
-        and drc == 0
-    )
+    met = min(figures[name] for name in SLACKS) >= 0 and tns == 0 and drc == 0
     return line, met
 
 
 def main():
     works = [pathlib.Path(arg) for arg in sys.argv[1:]]
     if not works:
-        print("usage: pnr_summary.py WORK...", file=sys.stderr)
+        print("FAIL: no layout folders given", file=sys.stderr)
         return 1
-    print(
-        f"{'module':<16} {'stage':<6} {'setup':>8} {'setup':>9} {'hold':>8} {'hold':>9}"
-        f" {'drc':>5} {'die':>8} {'core':>8} {'util':>5} {'cells':>7} {'mac':>3} {'power':>8}"
-    )
-    print(
-        f"{'':<16} {'':<6} {'wns ns':>8} {'tns ns':>9} {'wns ns':>8} {'tns ns':>9}"
-        f" {'':>5} {'mm2':>8} {'mm2':>8} {'%':>5} {'':>7} {'':>3} {'mW':>8}"
-    )
+    print(HEADER)
     status = 0
     for work in works:
         line, met = summarize(work)
         print(line)
-        if not met:
-            status = 1
+        status |= not met
     return status
 
 
