@@ -66,12 +66,14 @@ def drc_count(reports, logs):
 def summarize(work):
     design = work.name
     base = pathlib.Path("ihp-sg13g2") / design / "base"
+    results = work / "results" / base
     stage = "none"
     for name, result in STAGES:
-        if (work / "results" / base / result).exists():
+        if (results / result).exists():
             stage = name
     if stage != "final":
-        return f"{design:<20} {stage:<6} not finished", False
+        failed = [path.name for path in results.glob("*-failed.odb")]
+        return f"{design:<20} {stage:<6} {'failed ' + failed[0] if failed else 'not finished'}", False
 
     try:
         figures = corner_figures(work / "reports" / base / "6_corners.rpt")
