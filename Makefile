@@ -67,7 +67,7 @@ pnr:
 pnr-report:
 	@syn/pnr_summary.py $(wildcard $(BUILD)/pnr/tdv_*/)
 
-# Unit test and reset check on the routed netlist
+# Unit test and reset check on the routed or synthesized netlist
 gate:
 	@syn/run_gate.sh
 

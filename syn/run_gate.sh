@@ -1,13 +1,22 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_gate.sh : unit test and reset check on a routed netlist
+# run_gate.sh : unit test and reset check on a netlist
 # =============================================================================
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 design=${1:-${DESIGN:-tdv_guard}}
-netlist=${GATE_NETLIST:-${BUILD:-build}/pnr/$design/results/ihp-sg13g2/$design/base/6_final.v}
+# GATE_STAGE=synth takes the netlist of make synth in place of the routed one.
+case ${GATE_STAGE:-route} in
+  route) stage_netlist=pnr/$design/results/ihp-sg13g2/$design/base/6_final.v ;;
+  synth) stage_netlist=syn/$design/results/ihp-sg13g2/$design/base/1_2_yosys.v ;;
+  *)
+    echo "FAIL: GATE_STAGE must be route or synth"
+    exit 1
+    ;;
+esac
+netlist=${GATE_NETLIST:-${BUILD:-build}/$stage_netlist}
 work=${BUILD:-build}/gate/$design
 cells_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 cells=("$cells_dir/sg13g2_udp.v" "$cells_dir/sg13g2_stdcell.v")
@@ -49,7 +58,7 @@ case $design in
 esac
 
 if [ ! -f "$netlist" ]; then
-  echo "FAIL: no routed netlist $netlist, run make pnr DESIGN=$design first"
+  echo "FAIL: no netlist $netlist, run make pnr or make synth DESIGN=$design first"
   exit 1
 fi
 mkdir -p "$work"
