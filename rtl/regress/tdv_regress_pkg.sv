@@ -32,6 +32,29 @@ package tdv_regress_pkg;
   localparam int SEG_W = $clog2(NUM_KNOTS);
 
   // ---------------------------------------------------------------------------
+  // Column records
+  // ---------------------------------------------------------------------------
+  localparam int REC_SLOTS = 16;
+  localparam int HOUT_SLOTS = FIR_TAPS;
+
+  // Cycles per replay sample
+  localparam int T_SCAN = 16;
+  localparam int T_KNOTS = 76;
+  localparam int T_HOUT = 22;
+  localparam int T_HIN = 38;
+
+  typedef struct packed {
+    logic signed [MANT_W-1:0] q;
+    logic signed [MANT_W-1:0] i;
+  } cmant_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [UNKNOWN_IDX_W-1:0] unknown;
+    cmant_t                   mant;
+  } rec_slot_t;
+
+  // ---------------------------------------------------------------------------
   // Pass geometry
   // ---------------------------------------------------------------------------
   localparam int NUM_ACC = 8;  // accumulators, one Gram or cross entry each
@@ -54,11 +77,6 @@ package tdv_regress_pkg;
     logic signed [RAW_W-1:0] q;
     logic signed [RAW_W-1:0] i;
   } craw_t;
-
-  typedef struct packed {
-    logic signed [MANT_W-1:0] q;
-    logic signed [MANT_W-1:0] i;
-  } cmant_t;
 
   typedef struct packed {
     logic signed [DELTA_W-1:0] q;
