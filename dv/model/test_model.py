@@ -8,6 +8,7 @@ import sys
 import numpy as np
 
 import tdv_model as model
+import tdv_regress_model as regress
 
 # =============================================================================
 # Scalar references
@@ -316,6 +317,76 @@ def test_tr_data_carriers():
     fixed_papr = model.papr_at_ccdf([model.to_real(y_i) + 1j * model.to_real(y_q)], 1e-2)
     float_papr = model.papr_at_ccdf([f_i + 1j * f_q], 1e-2)
     assert abs(fixed_papr - float_papr) < 0.1, (fixed_papr, float_papr)
+
+
+# =============================================================================
+# Regression accumulator
+# =============================================================================
+
+def regress_capture(seed, length):
+    rng = np.random.default_rng(seed)
+    z = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) * 0.3
+    z_i = model.sat(np.round(z.real * 2 ** 15).astype(np.int64), 18)
+    z_q = model.sat(np.round(z.imag * 2 ** 15).astype(np.int64), 18)
+    u_i = model.sat(np.round(z.real * 0.9 * 2 ** 15).astype(np.int64), 16)
+    u_q = model.sat(np.round(z.imag * 0.9 * 2 ** 15).astype(np.int64), 16)
+    bank = model.DpdBank.random(rng, range_low=1.2, range_high=1.5)
+    return z_i, z_q, u_i, u_q, bank
+
+
+def test_regress_step_sequence():
+    # A record's steps fill the lane's 2T cycles exactly
+    for problem in (regress.PROB_KNOTS, regress.PROB_HOUT, regress.PROB_HIN):
+        slots = regress.SLOTS[problem]
+        steps = regress.step_sequence(slots)
+        assert len(steps) == slots * (slots + 3) // 2
+        assert len(steps) == 2 * regress.ACCUM_T[problem] * regress.STEPS_PER_CYCLE[problem]
+    gaps = regress.reachable_gaps(regress.PROB_KNOTS, 8, max_delay=0)
+    assert gaps == {2, 5, 6, 7, 8}, gaps
+    assert regress.reachable_gaps(regress.PROB_KNOTS, 8) == set(range(2, 9))
+    assert not regress.reachable_gaps(regress.PROB_HOUT, 8)
+
+
+def test_regress_walk_equals_sums():
+    # Walking the records through both lanes gives the dense sums
+    z_i, z_q, u_i, u_q, bank = regress_capture(31, 300)
+    for problem in (regress.PROB_KNOTS, regress.PROB_HOUT, regress.PROB_HIN):
+        result = regress.regress(problem, z_i, z_q, u_i, u_q, bank, 8, 2)
+        walked = regress.accumulate(result)
+        for (rhs, row, col), value in result.loads().items():
+            key = ("cross", row, 0) if rhs else ("gram", row, col)
+            assert walked.get(key, (0, 0)) == value, (problem, key)
+
+
+def test_regress_knot_records_scalar():
+    # Knot slots and primary columns by a per-sample loop over Python ints
+    z_i, z_q, u_i, u_q, bank = regress_capture(32, 120)
+    result = regress.regress(regress.PROB_KNOTS, z_i, z_q, u_i, u_q, bank, 4, 2)
+    front = result.front
+    shifts = {k: result.col_exp[j] + 34 for j, k in enumerate(result.knots)}
+    for record in regress.records(result):
+        n = record.n
+        columns = {}
+        order = []
+        for t in range(8):
+            s = int(front.seg[n - t])
+            f = int(front.frac[n - t])
+            v_i, v_q = int(front.v_i[n - t]), int(front.v_q[n - t])
+            h_i, h_q = int(bank.h_out[t, 0]), int(bank.h_out[t, 1])
+            for knot, weight in ((s, (1 << 16) - f), (s + 1, f)):
+                a_i = model.rnd(v_i * weight, 13)
+                a_q = model.rnd(v_q * weight, 13)
+                old_i, old_q = columns.get(knot, (0, 0))
+                columns[knot] = (old_i + h_i * a_i - h_q * a_q, old_q + h_i * a_q + h_q * a_i)
+                order.append(knot)
+        for slot, knot in enumerate(order):
+            primary = order.index(knot) == slot and knot in shifts
+            assert record.valid[slot] == primary, (n, slot)
+            if primary:
+                value_i, value_q = columns[knot]
+                assert record.mant_i[slot] == model.sat(model.rnd(value_i, shifts[knot]), 16)
+                assert record.mant_q[slot] == model.sat(model.rnd(value_q, shifts[knot]), 16)
+                assert record.unknown[slot] == result.knots.index(knot)
 
 
 # =============================================================================
