@@ -1,0 +1,479 @@
+// =============================================================================
+// tdv_regress_bounds.sv : scan maxima, knot classing and block exponents
+// =============================================================================
+module tdv_regress_bounds
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+  import tdv_regress_pkg::*;
+#(
+    localparam int LATENCY = 42
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_abort,
+    input  logic                            i_clear,
+    input  logic                            i_scan,
+    input  problem_e                        i_problem,
+    input  ccoef_t      [     FIR_TAPS-1:0] i_h_out,
+    input  logic        [ KNOT_COUNT_W-1:0] i_knot_min_count,
+    input  logic                            i_z_valid,
+    input  zsample_t                        i_z,
+    input  logic                            i_seg_valid,
+    input  logic                            i_seg_sum,
+    input  logic        [        SEG_W-1:0] i_seg,
+    input  logic                            i_a_valid,
+    input  clane_t                          i_a_lo,
+    input  clane_t                          i_a_hi,
+    input  logic                            i_w_valid,
+    input  cint_t                           i_w,
+    input  logic                            i_e_valid,
+    input  logic                            i_e_sum,
+    input  craw_t                           i_e,
+    input  logic                            i_jac_valid,
+    input  ccoef_t                          i_gain,
+    input  cslope_t                         i_slope,
+    input  logic                            i_classify,
+    output logic                            o_busy,
+    output logic                            o_classify_done,
+    output logic        [    NUM_KNOTS-1:0] o_trained,
+    output logic        [UNKNOWN_CNT_W-1:0] o_trained_count,
+    output logic signed [    BFP_EXP_W-1:0] o_col_exp       [MAX_UNKNOWNS],
+    output logic signed [    BFP_EXP_W-1:0] o_rhs_exp,
+    output logic        [      SHIFT_W-1:0] o_knot_shift    [   NUM_KNOTS],
+    output logic        [UNKNOWN_IDX_W-1:0] o_knot_rank     [   NUM_KNOTS],
+    output logic        [      SHIFT_W-1:0] o_tap_shift,
+    output logic        [      SHIFT_W-1:0] o_lane_shift,
+    output logic        [      SHIFT_W-1:0] o_target_shift
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and sweep steps
+  // ---------------------------------------------------------------------------
+  localparam int LEN_W = $clog2(RAW_W + 1);
+  localparam int W_SHIFT = RAW_FRAC - SAMPLE_FRAC;
+  localparam int LEVEL_W = SLOPE_W + 3;
+  localparam int OPERAND_W = LANE_W;
+  localparam int FACTOR_W = 24;
+  localparam int HALF_W = FACTOR_W / 2;
+  localparam int PART_W = OPERAND_W + HALF_W;
+  localparam int LANE_DROP = COEF_FRAC + Z_FRAC - LANE_FRAC;
+  localparam int SWEEP_W = 6;
+  localparam int STEP_LAMBDA = NUM_KNOTS;
+  localparam int STEP_LANE = NUM_KNOTS + 3;
+  localparam int STEP_LAST = STEP_LANE;
+  localparam int BFP_OFFSET = RAW_FRAC;
+
+  localparam logic [OPERAND_W-1:0] LANE_CAP = OPERAND_W'(1) << (LANE_W - 1);
+
+  typedef enum logic [1:0] {
+    CLASS_IDLE  = 2'd0,
+    CLASS_SWEEP = 2'd1,
+    CLASS_DRAIN = 2'd2
+  } class_state_e;
+
+  function automatic logic [LEN_W-1:0] bit_length(input logic [RAW_W-1:0] value);
+    logic [LEN_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < RAW_W; b++) begin
+      if (value[b]) begin
+        length = LEN_W'(unsigned'(b + 1));
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] shift_for(input logic [LEN_W-1:0] length);
+    if (length <= LEN_W'(MANT_W - 1)) begin
+      return '0;
+    end
+    return SHIFT_W'(length - LEN_W'(MANT_W - 1));
+  endfunction
+
+  function automatic logic signed [BFP_EXP_W-1:0] exponent(input logic [SHIFT_W-1:0] shift);
+    return $signed(BFP_EXP_W'(shift)) - BFP_EXP_W'(BFP_OFFSET);
+  endfunction
+
+  function automatic logic [LANE_W-1:0] lane_part_max(input clane_t value);
+    logic [LANE_W-1:0] abs_i;
+    logic [LANE_W-1:0] abs_q;
+    abs_i = value.i[LANE_W-1] ? $unsigned(-value.i) : $unsigned(value.i);
+    abs_q = value.q[LANE_W-1] ? $unsigned(-value.q) : $unsigned(value.q);
+    return (abs_i > abs_q) ? abs_i : abs_q;
+  endfunction
+
+  function automatic logic [RAW_W-1:0] raw_part_max(input craw_t value);
+    logic [RAW_W-1:0] abs_i;
+    logic [RAW_W-1:0] abs_q;
+    abs_i = value.i[RAW_W-1] ? $unsigned(-value.i) : $unsigned(value.i);
+    abs_q = value.q[RAW_W-1] ? $unsigned(-value.q) : $unsigned(value.q);
+    return (abs_i > abs_q) ? abs_i : abs_q;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Knot counts over the summed samples
+  // ---------------------------------------------------------------------------
+  logic [KNOT_COUNT_W-1:0] count_r[NUM_KNOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int k = 0; k < NUM_KNOTS; k++) begin
+        count_r[k] <= '0;
+      end
+    end else if (i_scan && i_seg_valid && i_seg_sum) begin
+      for (int k = 0; k < NUM_KNOTS; k++) begin
+        if (i_seg == SEG_W'(k) || i_seg + SEG_W'(1) == SEG_W'(k)) begin
+          count_r[k] <= count_r[k] + KNOT_COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Largest hat-weighted part per knot
+  // ---------------------------------------------------------------------------
+  logic              peak_valid_r;
+  logic [ SEG_W-1:0] peak_seg_r;
+  logic [LANE_W-1:0] peak_lo_r;
+  logic [LANE_W-1:0] peak_hi_r;
+  logic [LANE_W-1:0] knot_max_r   [NUM_KNOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      peak_valid_r <= 1'b0;
+    end else begin
+      peak_valid_r <= i_scan && i_a_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    peak_seg_r <= i_seg;
+    peak_lo_r  <= lane_part_max(i_a_lo);
+    peak_hi_r  <= lane_part_max(i_a_hi);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int k = 0; k < NUM_KNOTS; k++) begin
+        knot_max_r[k] <= '0;
+      end
+    end else if (peak_valid_r) begin
+      for (int k = 0; k < NUM_KNOTS; k++) begin
+        if (peak_seg_r == SEG_W'(k) && peak_lo_r > knot_max_r[k]) begin
+          knot_max_r[k] <= peak_lo_r;
+        end
+        if (peak_seg_r + SEG_W'(1) == SEG_W'(k) && peak_hi_r > knot_max_r[k]) begin
+          knot_max_r[k] <= peak_hi_r;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Largest w, z, target and Lambda
+  // ---------------------------------------------------------------------------
+  logic [DPD_INT_W-1:0] w_abs;
+  logic [      Z_W-1:0] z_abs;
+  logic [    RAW_W-1:0] e_abs;
+  logic [  LEVEL_W-1:0] lambda;
+  logic [DPD_INT_W-1:0] w_max_r;
+  logic [      Z_W-1:0] z_max_r;
+  logic [    RAW_W-1:0] e_max_r;
+  logic [  LEVEL_W-1:0] lambda_r;
+  logic                 lambda_valid_r;
+  logic [  LEVEL_W-1:0] lambda_max_r;
+
+  always_comb begin
+    logic [DPD_INT_W-1:0] w_i;
+    logic [DPD_INT_W-1:0] w_q;
+    logic [      Z_W-1:0] z_i;
+    logic [      Z_W-1:0] z_q;
+    logic [   COEF_W-1:0] gain_i;
+    logic [   COEF_W-1:0] gain_q;
+    logic [  SLOPE_W-1:0] slope_i;
+    logic [  SLOPE_W-1:0] slope_q;
+    logic [  SLOPE_W-1:0] slope_max;
+    w_i = i_w.i[DPD_INT_W-1] ? $unsigned(-i_w.i) : $unsigned(i_w.i);
+    w_q = i_w.q[DPD_INT_W-1] ? $unsigned(-i_w.q) : $unsigned(i_w.q);
+    w_abs = (w_i > w_q) ? w_i : w_q;
+    z_i = i_z.i[Z_W-1] ? $unsigned(-i_z.i) : $unsigned(i_z.i);
+    z_q = i_z.q[Z_W-1] ? $unsigned(-i_z.q) : $unsigned(i_z.q);
+    z_abs = (z_i > z_q) ? z_i : z_q;
+    e_abs = raw_part_max(i_e);
+    gain_i = i_gain.i[COEF_W-1] ? $unsigned(-i_gain.i) : $unsigned(i_gain.i);
+    gain_q = i_gain.q[COEF_W-1] ? $unsigned(-i_gain.q) : $unsigned(i_gain.q);
+    slope_i = i_slope.i[SLOPE_W-1] ? $unsigned(-i_slope.i) : $unsigned(i_slope.i);
+    slope_q = i_slope.q[SLOPE_W-1] ? $unsigned(-i_slope.q) : $unsigned(i_slope.q);
+    slope_max = (slope_i > slope_q) ? slope_i : slope_q;
+    lambda = LEVEL_W'(gain_i) + LEVEL_W'(gain_q) + (LEVEL_W'(slope_max) << 2)
+        + (LEVEL_W'(slope_max) << 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      lambda_valid_r <= 1'b0;
+    end else begin
+      lambda_valid_r <= i_scan && i_jac_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lambda_r <= lambda;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      w_max_r      <= '0;
+      z_max_r      <= '0;
+      e_max_r      <= '0;
+      lambda_max_r <= '0;
+    end else begin
+      if (i_scan && i_w_valid && w_abs > w_max_r) begin
+        w_max_r <= w_abs;
+      end
+      if (i_scan && i_z_valid && z_abs > z_max_r) begin
+        z_max_r <= z_abs;
+      end
+      if (i_scan && i_e_valid && i_e_sum && e_abs > e_max_r) begin
+        e_max_r <= e_abs;
+      end
+      if (lambda_valid_r && lambda_r > lambda_max_r) begin
+        lambda_max_r <= lambda_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output-filter gain H1
+  // ---------------------------------------------------------------------------
+  logic [H1_W-1:0] h1_half_r[2];
+  logic [H1_W-1:0] h1_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < 2; h++) begin
+      logic [H1_W-1:0] sum;
+      sum = '0;
+      for (int t = FIR_TAPS / 2 * h; t < FIR_TAPS / 2 * (h + 1); t++) begin
+        sum = sum +
+            H1_W'(i_h_out[t].i[COEF_W-1] ? $unsigned(-i_h_out[t].i) : $unsigned(i_h_out[t].i));
+        sum = sum +
+            H1_W'(i_h_out[t].q[COEF_W-1] ? $unsigned(-i_h_out[t].q) : $unsigned(i_h_out[t].q));
+      end
+      h1_half_r[h] <= sum;
+    end
+    h1_r <= h1_half_r[0] + h1_half_r[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Classing sweep
+  // ---------------------------------------------------------------------------
+  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 35 takes
+  // its capped result times H1 once step 32 has left the bound stage.
+  class_state_e                     state_r;
+  logic         [      SWEEP_W-1:0] sweep_r;
+  logic         [        LATENCY:1] done_r;
+  logic         [UNKNOWN_CNT_W-1:0] rank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      state_r <= CLASS_IDLE;
+      sweep_r <= '0;
+      done_r  <= '0;
+      rank_r  <= '0;
+    end else begin
+      done_r <= {done_r[LATENCY-1:1], i_classify};
+      case (state_r)
+        CLASS_IDLE: begin
+          if (i_classify) begin
+            state_r <= CLASS_SWEEP;
+            sweep_r <= '0;
+            rank_r  <= '0;
+          end
+        end
+        CLASS_SWEEP: begin
+          if (sweep_r < SWEEP_W'(NUM_KNOTS) && count_r[sweep_r[SEG_W-1:0]] >= i_knot_min_count) begin
+            rank_r <= rank_r + UNKNOWN_CNT_W'(1);
+          end
+          sweep_r <= sweep_r + SWEEP_W'(1);
+          if (sweep_r == SWEEP_W'(STEP_LAST)) begin
+            state_r <= CLASS_DRAIN;
+          end
+        end
+        CLASS_DRAIN: begin
+          if (done_r[LATENCY]) begin
+            state_r <= CLASS_IDLE;
+          end
+        end
+        default: state_r <= CLASS_IDLE;
+      endcase
+    end
+  end
+
+  // Operand stage
+  logic [    OPERAND_W-1:0] operand;
+  logic [     FACTOR_W-1:0] factor;
+  logic                     op_valid_r;
+  logic [      SWEEP_W-1:0] op_step_r;
+  logic                     op_trained_r;
+  logic [UNKNOWN_IDX_W-1:0] op_rank_r;
+  logic [    OPERAND_W-1:0] op_a_r;
+  logic [     FACTOR_W-1:0] op_b_r;
+  logic [        RAW_W-1:0] bound_r;
+  logic [    OPERAND_W-1:0] lane_level;
+  logic [        RAW_W-1:0] lane_raw;
+
+  assign lane_raw   = (bound_r >> LANE_DROP) + RAW_W'(1);
+  assign lane_level = (lane_raw >= RAW_W'(LANE_CAP)) ? LANE_CAP : OPERAND_W'(lane_raw);
+
+  always_comb begin
+    operand = knot_max_r[sweep_r[SEG_W-1:0]];
+    factor  = FACTOR_W'(h1_r);
+    if (sweep_r == SWEEP_W'(STEP_LAMBDA)) begin
+      operand = OPERAND_W'(z_max_r);
+      factor  = FACTOR_W'(lambda_max_r);
+    end else if (sweep_r == SWEEP_W'(STEP_LANE)) begin
+      operand = lane_level;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      op_valid_r <= 1'b0;
+    end else begin
+      op_valid_r <= state_r == CLASS_SWEEP;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_step_r <= sweep_r;
+    op_trained_r <= sweep_r < SWEEP_W'(NUM_KNOTS) && count_r[sweep_r[SEG_W-1:0]] >= i_knot_min_count;
+    op_rank_r <= rank_r[UNKNOWN_IDX_W-1:0];
+    op_a_r <= operand;
+    op_b_r <= factor;
+  end
+
+  // Bound products, split on the factor
+  logic                     part_valid_r;
+  logic [      SWEEP_W-1:0] part_step_r;
+  logic                     part_trained_r;
+  logic [UNKNOWN_IDX_W-1:0] part_rank_r;
+  logic [       PART_W-1:0] part_lo_r;
+  logic [       PART_W-1:0] part_hi_r;
+  logic                     bound_valid_r;
+  logic [      SWEEP_W-1:0] bound_step_r;
+  logic                     bound_trained_r;
+  logic [UNKNOWN_IDX_W-1:0] bound_rank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      part_valid_r  <= 1'b0;
+      bound_valid_r <= 1'b0;
+    end else begin
+      part_valid_r  <= op_valid_r;
+      bound_valid_r <= part_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_step_r     <= op_step_r;
+    part_trained_r  <= op_trained_r;
+    part_rank_r     <= op_rank_r;
+    part_lo_r       <= PART_W'(op_a_r) * PART_W'(op_b_r[HALF_W-1:0]);
+    part_hi_r       <= PART_W'(op_a_r) * PART_W'(op_b_r[FACTOR_W-1:HALF_W]);
+    bound_step_r    <= part_step_r;
+    bound_trained_r <= part_trained_r;
+    bound_rank_r    <= part_rank_r;
+    bound_r         <= RAW_W'(part_lo_r) + (RAW_W'(part_hi_r) << HALF_W);
+  end
+
+  // Shift stage
+  logic [SHIFT_W-1:0] bound_shift;
+  logic [SHIFT_W-1:0] knot_shift_r[NUM_KNOTS];
+  logic [UNKNOWN_IDX_W-1:0] knot_rank_r[NUM_KNOTS];
+  logic [NUM_KNOTS-1:0] trained_r;
+  logic [UNKNOWN_CNT_W-1:0] trained_count_r;
+  logic [SHIFT_W-1:0] tap_shift_r;
+  logic [SHIFT_W-1:0] lane_shift_r;
+  logic [SHIFT_W-1:0] target_shift_r;
+  logic signed [BFP_EXP_W-1:0] col_exp_r[MAX_UNKNOWNS];
+  logic signed [BFP_EXP_W-1:0] rhs_exp_r;
+  logic [LEN_W-1:0] w_length;
+
+  assign bound_shift = shift_for(bit_length(bound_r));
+  assign w_length    = (w_max_r == '0) ? '0 : bit_length(RAW_W'(w_max_r)) + LEN_W'(W_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trained_r       <= '0;
+      trained_count_r <= '0;
+    end else if (i_clear) begin
+      trained_r       <= '0;
+      trained_count_r <= '0;
+    end else if (bound_valid_r && bound_step_r < SWEEP_W'(NUM_KNOTS)) begin
+      trained_r[bound_step_r[SEG_W-1:0]] <= bound_trained_r;
+      if (bound_trained_r) begin
+        trained_count_r <= UNKNOWN_CNT_W'(bound_rank_r) + UNKNOWN_CNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_classify) begin
+      tap_shift_r    <= shift_for(w_length);
+      target_shift_r <= shift_for(bit_length(e_max_r));
+    end
+    if (bound_valid_r && bound_step_r < SWEEP_W'(NUM_KNOTS)) begin
+      knot_shift_r[bound_step_r[SEG_W-1:0]] <= bound_shift;
+      knot_rank_r[bound_step_r[SEG_W-1:0]]  <= bound_rank_r;
+      if (i_problem == PROB_KNOTS && bound_trained_r) begin
+        col_exp_r[bound_rank_r] <= exponent(bound_shift);
+      end
+    end
+    if (bound_valid_r && bound_step_r == SWEEP_W'(STEP_LANE)) begin
+      lane_shift_r <= bound_shift;
+    end
+    if (done_r[LATENCY-1]) begin
+      rhs_exp_r <= exponent(target_shift_r);
+      for (int j = 0; j < MAX_UNKNOWNS; j++) begin
+        if (i_problem == PROB_HOUT) begin
+          col_exp_r[j] <= exponent(tap_shift_r);
+        end else if (i_problem == PROB_HIN) begin
+          col_exp_r[j] <= exponent(lane_shift_r);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_busy          = state_r != CLASS_IDLE;
+  assign o_classify_done = done_r[LATENCY];
+  assign o_trained       = trained_r;
+  assign o_trained_count = trained_count_r;
+  assign o_col_exp       = col_exp_r;
+  assign o_rhs_exp       = rhs_exp_r;
+  assign o_knot_shift    = knot_shift_r;
+  assign o_knot_rank     = knot_rank_r;
+  assign o_tap_shift     = tap_shift_r;
+  assign o_lane_shift    = lane_shift_r;
+  assign o_target_shift  = target_shift_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (LATENCY > STEP_LAST + 4)
+    else $error("tdv_regress_bounds: LATENCY must pass the last sweep step");
+  end
+
+  a_classify_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      i_classify |-> state_r == CLASS_IDLE);
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trained_count_r <= UNKNOWN_CNT_W'(NUM_KNOTS));
+`endif
+
+endmodule

@@ -1,0 +1,393 @@
+// =============================================================================
+// tdv_regress_jacobian.sv : input-filter derivatives D of one sample
+// =============================================================================
+module tdv_regress_jacobian
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+  import tdv_regress_pkg::*;
+#(
+    localparam int LATENCY = 4 * FIR_TAPS + 11
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_abort,
+    input  logic                        i_clear,
+    input  logic                        i_valid,
+    input  zsample_t                    i_z,
+    input  ccoef_t                      i_gain,
+    input  cnu_t                        i_nu,
+    input  cslope_t                     i_slope,
+    output logic                        o_busy,
+    output logic                        o_d_valid,
+    output logic        [HIN_IDX_W-1:0] o_d_unknown,
+    output logic                        o_d_quad,
+    output logic signed [   LANE_W-1:0] o_d_value,
+    output logic                        o_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  // Unknowns 2t and 2t + 1 take dv = z(m - t) and j z(m - t). G dv and
+  // conj(nu) dv are formed once per tap with three real products each, so
+  // both unknowns share them exactly.
+  localparam int PAIR_W = Z_W + 1;
+  localparam int COEF_PAIR_W = COEF_W + 1;
+  localparam int NU_PAIR_W = NU_W + 1;
+  localparam int MUL_W = COEF_PAIR_W + PAIR_W;
+  localparam int GZ_W = MUL_W + 1;
+  localparam int RHO_SHIFT = NU_FRAC + Z_FRAC - RHO_FRAC;
+  localparam int RHO_LOW_W = RHO_W / 2;
+  localparam int RHO_HIGH_W = RHO_W - RHO_LOW_W;
+  localparam int GR_HIGH_W = SLOPE_W + RHO_HIGH_W;
+  localparam int GR_LOW_W = SLOPE_W + RHO_LOW_W + 1;
+  localparam int GR_W = SLOPE_W + RHO_W;
+  localparam int D_SUM_W = GR_W + 2;
+  localparam int D_SHIFT = COEF_FRAC + Z_FRAC - LANE_FRAC;
+  localparam int PHASES = 4;
+  localparam int SEQ_W = $clog2(PHASES * FIR_TAPS);
+  localparam int TAP_W = $clog2(FIR_TAPS);
+
+  localparam logic signed [GZ_W-1:0] RHO_ROUND = GZ_W'(1) <<< (RHO_SHIFT - 1);
+  localparam logic signed [D_SUM_W-1:0] D_ROUND = D_SUM_W'(1) <<< (D_SHIFT - 1);
+
+  function automatic logic signed [RHO_W-1:0] round_rho(input logic signed [GZ_W-1:0] value);
+    logic signed [GZ_W-1:0] shifted;
+    shifted = (value + RHO_ROUND) >>> RHO_SHIFT;
+    if (shifted > GZ_W'((1 << (RHO_W - 1)) - 1)) begin
+      return RHO_W'((1 << (RHO_W - 1)) - 1);
+    end
+    if (shifted < -GZ_W'(1 << (RHO_W - 1))) begin
+      return RHO_W'(-(1 << (RHO_W - 1)));
+    end
+    return RHO_W'(shifted);
+  endfunction
+
+  function automatic logic signed [LANE_W-1:0] round_lane(input logic signed [D_SUM_W-1:0] value);
+    logic signed [D_SUM_W-1:0] shifted;
+    shifted = (value + D_ROUND) >>> D_SHIFT;
+    if (shifted > D_SUM_W'((1 << (LANE_W - 1)) - 1)) begin
+      return LANE_W'((1 << (LANE_W - 1)) - 1);
+    end
+    if (shifted < -D_SUM_W'(1 << (LANE_W - 1))) begin
+      return LANE_W'(-(1 << (LANE_W - 1)));
+    end
+    return LANE_W'(shifted);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sample values and z history
+  // ---------------------------------------------------------------------------
+  zsample_t                      z_hist_r[FIR_TAPS];
+  logic signed [     COEF_W-1:0] g_c_r;
+  logic signed [COEF_PAIR_W-1:0] g_dc_r;
+  logic signed [COEF_PAIR_W-1:0] g_cd_r;
+  logic signed [       NU_W-1:0] n_c_r;
+  logic signed [  NU_PAIR_W-1:0] n_dc_r;
+  logic signed [  NU_PAIR_W-1:0] n_cd_r;
+  cslope_t                       slope_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      for (int t = 0; t < FIR_TAPS; t++) begin
+        z_hist_r[t] <= '0;
+      end
+    end else if (i_valid) begin
+      z_hist_r[0] <= i_z;
+      for (int t = 1; t < FIR_TAPS; t++) begin
+        z_hist_r[t] <= z_hist_r[t-1];
+      end
+    end
+  end
+
+  // conj(nu) = nu_I - j nu_Q takes the place of h = c + jd
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      g_c_r   <= i_gain.i;
+      g_dc_r  <= COEF_PAIR_W'(i_gain.q) - COEF_PAIR_W'(i_gain.i);
+      g_cd_r  <= COEF_PAIR_W'(i_gain.i) + COEF_PAIR_W'(i_gain.q);
+      n_c_r   <= i_nu.i;
+      n_dc_r  <= -NU_PAIR_W'(i_nu.q) - NU_PAIR_W'(i_nu.i);
+      n_cd_r  <= NU_PAIR_W'(i_nu.i) - NU_PAIR_W'(i_nu.q);
+      slope_r <= i_slope;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step sequence, four cycles a tap
+  // ---------------------------------------------------------------------------
+  logic             run_r;
+  logic [SEQ_W-1:0] step_r;
+  logic             stage_r[1:LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      run_r  <= 1'b0;
+      step_r <= '0;
+    end else if (i_valid) begin
+      run_r  <= 1'b1;
+      step_r <= '0;
+    end else if (run_r) begin
+      step_r <= step_r + SEQ_W'(1);
+      if (step_r == SEQ_W'(PHASES * FIR_TAPS - 1)) begin
+        run_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      for (int k = 1; k <= LATENCY; k++) begin
+        stage_r[k] <= 1'b0;
+      end
+    end else begin
+      stage_r[1] <= i_valid;
+      for (int k = 2; k <= LATENCY; k++) begin
+        stage_r[k] <= stage_r[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    o_busy = run_r;
+    for (int k = 1; k <= LATENCY; k++) begin
+      o_busy = o_busy | stage_r[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // G z and conj(nu) z, three products each
+  // ---------------------------------------------------------------------------
+  logic        [            1:0] phase;
+  logic        [      TAP_W-1:0] tap;
+  zsample_t                      dz;
+  logic                          sel_valid_r;
+  logic        [            1:0] sel_phase_r;
+  logic        [      TAP_W-1:0] sel_tap_r;
+  logic signed [     PAIR_W-1:0] sel_x_r;
+  logic signed [COEF_PAIR_W-1:0] sel_g_r;
+  logic signed [  NU_PAIR_W-1:0] sel_n_r;
+
+  assign phase = step_r[1:0];
+  assign tap   = step_r[SEQ_W-1:2];
+  assign dz    = z_hist_r[tap];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      sel_valid_r <= 1'b0;
+    end else begin
+      sel_valid_r <= run_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sel_phase_r <= phase;
+    sel_tap_r   <= tap;
+    case (phase)
+      2'd0: begin
+        sel_x_r <= PAIR_W'(dz.i) + PAIR_W'(dz.q);
+        sel_g_r <= COEF_PAIR_W'(g_c_r);
+        sel_n_r <= NU_PAIR_W'(n_c_r);
+      end
+      2'd1: begin
+        sel_x_r <= PAIR_W'(dz.i);
+        sel_g_r <= g_dc_r;
+        sel_n_r <= n_dc_r;
+      end
+      default: begin
+        sel_x_r <= PAIR_W'(dz.q);
+        sel_g_r <= g_cd_r;
+        sel_n_r <= n_cd_r;
+      end
+    endcase
+  end
+
+  logic signed [MUL_W-1:0] g_prod_r;
+  logic signed [MUL_W-1:0] n_prod_r;
+  logic        [      1:0] prod_phase_r;
+  logic        [TAP_W-1:0] prod_tap_r;
+  logic                    prod_valid_r;
+  logic signed [MUL_W-1:0] g_k1_r;
+  logic signed [MUL_W-1:0] g_k2_r;
+  logic signed [MUL_W-1:0] n_k1_r;
+  logic signed [MUL_W-1:0] n_k2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      prod_valid_r <= 1'b0;
+    end else begin
+      prod_valid_r <= sel_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_phase_r <= sel_phase_r;
+    prod_tap_r   <= sel_tap_r;
+    g_prod_r     <= MUL_W'(sel_g_r) * MUL_W'(sel_x_r);
+    n_prod_r     <= MUL_W'(sel_n_r) * MUL_W'(sel_x_r);
+    if (prod_valid_r && prod_phase_r == 2'd0) begin
+      g_k1_r <= g_prod_r;
+      n_k1_r <= n_prod_r;
+    end
+    if (prod_valid_r && prod_phase_r == 2'd1) begin
+      g_k2_r <= g_prod_r;
+      n_k2_r <= n_prod_r;
+    end
+  end
+
+  // Products of phase 2 complete a tap
+  logic signed [ GZ_W-1:0] gz_re_r;
+  logic signed [ GZ_W-1:0] gz_im_r;
+  logic        [TAP_W-1:0] gz_tap_r;
+  logic        [TAP_W-1:0] hold_tap_r;
+  logic signed [ GZ_W-1:0] gz_re_hold_r;
+  logic signed [ GZ_W-1:0] gz_im_hold_r;
+  logic signed [RHO_W-1:0] rho_re_r;
+  logic signed [RHO_W-1:0] rho_im_r;
+  logic signed [ GZ_W-1:0] nz_re_r;
+  logic signed [ GZ_W-1:0] nz_im_r;
+  logic                    tap_done_r;
+  logic                    rho_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      tap_done_r  <= 1'b0;
+      rho_valid_r <= 1'b0;
+    end else begin
+      tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;
+      rho_valid_r <= tap_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prod_valid_r && prod_phase_r == 2'd2) begin
+      gz_tap_r <= prod_tap_r;
+      gz_re_r  <= GZ_W'(g_k1_r) - GZ_W'(g_prod_r);
+      gz_im_r  <= GZ_W'(g_k1_r) + GZ_W'(g_k2_r);
+      nz_re_r  <= GZ_W'(n_k1_r) - GZ_W'(n_prod_r);
+      nz_im_r  <= GZ_W'(n_k1_r) + GZ_W'(n_k2_r);
+    end
+    // Re(conj(nu) j z) is -Im(conj(nu) z)
+    if (tap_done_r) begin
+      rho_re_r <= round_rho(nz_re_r);
+      rho_im_r <= round_rho(-nz_im_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // g rho, four split products a tap
+  // ---------------------------------------------------------------------------
+  logic        [          1:0] gr_step_r;
+  logic                        gr_run_r;
+  logic signed [  SLOPE_W-1:0] gr_g_r;
+  logic signed [    RHO_W-1:0] gr_rho_r;
+  logic                        gr_sel_valid_r;
+  logic        [          1:0] gr_sel_step_r;
+  logic signed [GR_HIGH_W-1:0] gr_high_r;
+  logic signed [ GR_LOW_W-1:0] gr_low_r;
+  logic                        gr_prod_valid_r;
+  logic        [          1:0] gr_prod_step_r;
+  logic signed [     GR_W-1:0] gr_part_r;
+  logic                        gr_part_valid_r;
+  logic        [          1:0] gr_part_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      gr_run_r        <= 1'b0;
+      gr_step_r       <= '0;
+      gr_sel_valid_r  <= 1'b0;
+      gr_prod_valid_r <= 1'b0;
+      gr_part_valid_r <= 1'b0;
+    end else begin
+      if (rho_valid_r) begin
+        gr_run_r  <= 1'b1;
+        gr_step_r <= '0;
+      end else if (gr_run_r) begin
+        gr_step_r <= gr_step_r + 2'd1;
+        if (gr_step_r == 2'd3) begin
+          gr_run_r <= 1'b0;
+        end
+      end
+      gr_sel_valid_r  <= rho_valid_r || (gr_run_r && gr_step_r != 2'd3);
+      gr_prod_valid_r <= gr_sel_valid_r;
+      gr_part_valid_r <= gr_prod_valid_r;
+    end
+  end
+
+  // Order: g_I rho_re, g_Q rho_re, g_I rho_im, g_Q rho_im
+  logic [1:0] gr_step;
+
+  assign gr_step = rho_valid_r ? 2'd0 : gr_step_r + 2'd1;
+
+  always_ff @(posedge i_clk) begin
+    gr_sel_step_r  <= gr_step;
+    gr_g_r         <= gr_step[0] ? slope_r.q : slope_r.i;
+    gr_rho_r       <= gr_step[1] ? rho_im_r : rho_re_r;
+    gr_prod_step_r <= gr_sel_step_r;
+    gr_high_r      <= GR_HIGH_W'(gr_g_r) * GR_HIGH_W'($signed(gr_rho_r[RHO_W-1:RHO_LOW_W]));
+    gr_low_r       <= GR_LOW_W'(gr_g_r) * GR_LOW_W'($signed({1'b0, gr_rho_r[RHO_LOW_W-1:0]}));
+    gr_part_step_r <= gr_prod_step_r;
+    gr_part_r      <= (GR_W'(gr_high_r) <<< RHO_LOW_W) + GR_W'(gr_low_r);
+  end
+
+  // G z is held for the four sums of its tap, because the next tap's G z
+  // lands while they are still being formed
+  always_ff @(posedge i_clk) begin
+    if (gr_prod_valid_r && gr_prod_step_r == 2'd0) begin
+      hold_tap_r   <= gz_tap_r;
+      gz_re_hold_r <= gz_re_r;
+      gz_im_hold_r <= gz_im_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // D = sat(rnd(G dv + g rho, 13), 21)
+  // ---------------------------------------------------------------------------
+  logic signed [  D_SUM_W-1:0] d_base;
+  logic                        d_valid_r;
+  logic        [HIN_IDX_W-1:0] d_unknown_r;
+  logic                        d_quad_r;
+  logic signed [   LANE_W-1:0] d_value_r;
+
+  always_comb begin
+    case (gr_part_step_r)
+      2'd0:    d_base = D_SUM_W'(gz_re_hold_r);
+      2'd1:    d_base = D_SUM_W'(gz_im_hold_r);
+      2'd2:    d_base = -D_SUM_W'(gz_im_hold_r);
+      default: d_base = D_SUM_W'(gz_re_hold_r);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= gr_part_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_unknown_r <= {hold_tap_r, gr_part_step_r[1]};
+    d_quad_r    <= gr_part_step_r[0];
+    d_value_r   <= round_lane(d_base + D_SUM_W'(gr_part_r));
+  end
+
+  assign o_d_valid   = d_valid_r;
+  assign o_d_unknown = d_unknown_r;
+  assign o_d_quad    = d_quad_r;
+  assign o_d_value   = d_value_r;
+  assign o_done      = stage_r[LATENCY];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_valid |-> !run_r);
+
+  a_done_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      o_done |-> !d_valid_r && !gr_part_valid_r);
+`endif
+
+endmodule

@@ -1,0 +1,550 @@
+// =============================================================================
+// tdv_regress_post.sv : post-inverse of one replay sample
+// =============================================================================
+module tdv_regress_post
+  import tdv_pkg::*;
+  import tdv_adapt_pkg::*;
+  import tdv_regress_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_abort,
+    input  logic                        i_clear,
+    input  logic                        i_valid,
+    input  zsample_t                    i_z,
+    input  csample_t                    i_u,
+    input  dpd_bank_t                   i_work,
+    output logic                        o_busy,
+    output logic                        o_seg_valid,
+    output logic        [    SEG_W-1:0] o_seg,
+    output logic                        o_a_valid,
+    output clane_t                      o_a_lo,
+    output clane_t                      o_a_hi,
+    output logic                        o_w_valid,
+    output cint_t                       o_w,
+    output logic signed [DPD_INT_W-1:0] o_w_hist_i [FIR_TAPS],
+    output logic signed [DPD_INT_W-1:0] o_w_hist_q [FIR_TAPS],
+    output logic                        o_e_valid,
+    output craw_t                       o_e,
+    output logic                        o_jac_valid,
+    output zsample_t                    o_jac_z,
+    output ccoef_t                      o_jac_gain,
+    output cnu_t                        o_jac_nu,
+    output cslope_t                     o_jac_slope
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and event cycles
+  // ---------------------------------------------------------------------------
+  // Events count cycles from the sample's valid cycle. A value held in a
+  // register is overwritten by the next sample no sooner than T_SCAN cycles
+  // later, so values needed later than that pass through a relay register.
+  localparam int FIR_SUM_W = COEF_W + Z_W + 4;
+  localparam int P_SUM_W = COEF_W + DPD_INT_W + 4;
+  localparam int POS_KEEP_W = MAG_W + KNOT_SCALE_W - SAMPLE_FRAC - KNOT_SCALE_FRAC + WEIGHT_W - 1;
+  localparam int POS_DROP = WEIGHT_W - 1 - POS_FRAC;
+  localparam int POS_FULL_W = POS_KEEP_W - POS_DROP;
+  localparam int DIVIDEND_W = DPD_INT_W + NU_FRAC;
+  localparam int QUOTIENT_W = NU_FRAC + 1;
+  localparam int PNU_PROD_W = POS_W + QUOTIENT_W + 1;
+  localparam int PNU_SHIFT = POS_FRAC + NU_FRAC - PNU_FRAC;
+  localparam int PNU_LOW_W = SLOPE_W / 2;
+  localparam int PNU_HIGH_W = SLOPE_W - PNU_LOW_W;
+  localparam int DG_HIGH_W = DELTA_W + PNU_HIGH_W;
+  localparam int DG_LOW_W = DELTA_W + PNU_LOW_W + 1;
+  localparam int DG_PART_W = DELTA_W + SLOPE_W;
+  localparam int DG_SUM_W = DG_PART_W + 1;
+  localparam int DG_SHIFT = COEF_FRAC + PNU_FRAC - SLOPE_FRAC;
+  localparam int HAT_PROD_W = DPD_INT_W + WEIGHT_W + 1;
+  localparam int HAT_SHIFT = SAMPLE_FRAC + WEIGHT_W - 1 - LANE_FRAC;
+  localparam int E_U_SHIFT = RAW_FRAC - SAMPLE_FRAC;
+  localparam int E_P_SHIFT = RAW_FRAC - COEF_FRAC - SAMPLE_FRAC;
+
+  localparam int SEG_AT = POST_SEG_AT;
+  localparam int A_AT = POST_A_AT;
+  localparam int W_AT = POST_W_AT;
+  localparam int E_AT = POST_E_AT;
+  localparam int JAC_AT = POST_JAC_AT;
+  localparam int V_AT = 11;
+  localparam int ROOT_AT = 33;
+  localparam int POS_AT = 34;
+  localparam int FRAC_AT = 35;
+  localparam int DELTA_AT = 37;
+  localparam int GAIN_AT = 39;
+  localparam int VG_AT = 40;
+  localparam int QUOT_AT = ROOT_AT + 1 + QUOTIENT_W;
+  localparam int PNU_AT = QUOT_AT + 1;
+  localparam int DG_AT = PNU_AT + 2;
+  localparam int SLOPE_AT = DG_AT + 6;
+  localparam int P_AT = W_AT + FIR_TAPS + 3;
+  localparam int LAST_AT = JAC_AT;
+
+  localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1) << (WEIGHT_W - 1);
+  localparam logic [POS_FULL_W-1:0] POS_MAX = POS_FULL_W'((1 << POS_W) - 1);
+  localparam logic signed [FIR_SUM_W-1:0] V_ROUND = FIR_SUM_W'(1) <<< (COEF_FRAC - 1);
+  localparam logic signed [HAT_PROD_W-1:0] HAT_ROUND = HAT_PROD_W'(1) <<< (HAT_SHIFT - 1);
+  localparam logic signed [PNU_PROD_W-1:0] PNU_ROUND = PNU_PROD_W'(1) <<< (PNU_SHIFT - 1);
+  localparam logic signed [DG_SUM_W-1:0] DG_ROUND = DG_SUM_W'(1) <<< (DG_SHIFT - 1);
+
+  function automatic logic signed [DPD_INT_W-1:0] round_v(input logic signed [FIR_SUM_W-1:0] sum);
+    logic signed [FIR_SUM_W-1:0] shifted;
+    shifted = (sum + V_ROUND) >>> COEF_FRAC;
+    if (shifted > FIR_SUM_W'((1 << (DPD_INT_W - 1)) - 1)) begin
+      return DPD_INT_W'((1 << (DPD_INT_W - 1)) - 1);
+    end
+    if (shifted < -FIR_SUM_W'(1 << (DPD_INT_W - 1))) begin
+      return DPD_INT_W'(-(1 << (DPD_INT_W - 1)));
+    end
+    return DPD_INT_W'(shifted);
+  endfunction
+
+  function automatic logic signed [SLOPE_W-1:0] round_slope(input logic signed [DG_SUM_W-1:0] sum);
+    logic signed [DG_SUM_W-1:0] shifted;
+    shifted = (sum + DG_ROUND) >>> DG_SHIFT;
+    if (shifted > DG_SUM_W'((1 << (SLOPE_W - 1)) - 1)) begin
+      return SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
+    end
+    if (shifted < -DG_SUM_W'(1 << (SLOPE_W - 1))) begin
+      return SLOPE_W'(-(1 << (SLOPE_W - 1)));
+    end
+    return SLOPE_W'(shifted);
+  endfunction
+
+  function automatic logic [DPD_INT_W-1:0] magnitude(input logic signed [DPD_INT_W-1:0] value);
+    return value[DPD_INT_W-1] ? $unsigned(-value) : $unsigned(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Event chain
+  // ---------------------------------------------------------------------------
+  logic stage_r[LAST_AT+1];
+
+  assign stage_r[0] = i_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      for (int k = 1; k <= LAST_AT; k++) begin
+        stage_r[k] <= 1'b0;
+      end
+    end else begin
+      for (int k = 1; k <= LAST_AT; k++) begin
+        stage_r[k] <= stage_r[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    o_busy = 1'b0;
+    for (int k = 1; k <= LAST_AT; k++) begin
+      o_busy = o_busy | stage_r[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // z and u relays
+  // ---------------------------------------------------------------------------
+  zsample_t z_relay_r[4];
+  csample_t u_relay_r[4];
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      z_relay_r[0] <= i_z;
+      u_relay_r[0] <= i_u;
+    end
+    for (int k = 1; k < 4; k++) begin
+      if (stage_r[16*k]) begin
+        z_relay_r[k] <= z_relay_r[k-1];
+        u_relay_r[k] <= u_relay_r[k-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input filter
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [      Z_W-1:0] z_hist_i    [FIR_TAPS];
+  logic signed [      Z_W-1:0] z_hist_q    [FIR_TAPS];
+  logic                        v_sum_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [FIR_SUM_W-1:0] v_sum_i;
+  logic signed [FIR_SUM_W-1:0] v_sum_q;
+  cint_t                       v_r;
+  cint_t                       v_relay_r;
+
+  tdv_regress_cfir #(
+      .IN_W(Z_W)
+  ) u_fir_in (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_abort   (i_abort),
+      .i_clear   (i_clear),
+      .i_valid   (i_valid),
+      .i_sample_i(i_z.i),
+      .i_sample_q(i_z.q),
+      .i_taps    (i_work.h_in),
+      .o_hist_i  (z_hist_i),
+      .o_hist_q  (z_hist_q),
+      .o_valid   (v_sum_valid),
+      .o_sum_i   (v_sum_i),
+      .o_sum_q   (v_sum_q)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[V_AT]) begin
+      v_r.i <= round_v(v_sum_i);
+      v_r.q <= round_v(v_sum_q);
+    end
+    if (stage_r[V_AT+16]) begin
+      v_relay_r <= v_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared gain stage
+  // ---------------------------------------------------------------------------
+  // Both banks of the shared stage carry the working bank, so the bank
+  // select is constant and folds away.
+  logic    [     MAG_W-1:0] root;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [POS_KEEP_W-1:0] position;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [     SEG_W-1:0] seg;
+  logic    [  WEIGHT_W-1:0] frac;
+  cdelta_t                  delta;
+  ccoef_t                   gain;
+  cint_t                    w;
+
+  tdv_pwl_gain #(
+      .NUM_BANKS(2)
+  ) u_pwl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (1'b1),
+      .i_v       (v_r),
+      .i_bank    (1'b0),
+      .i_knots   ({i_work.knot, i_work.knot}),
+      .i_scale   ({i_work.knot_scale, i_work.knot_scale}),
+      .o_root    (root),
+      .o_position(position),
+      .o_segment (seg),
+      .o_fraction(frac),
+      .o_delta_i (delta.i),
+      .o_delta_q (delta.q),
+      .o_gain    (gain),
+      .o_w       (w)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Knot values held for the sample
+  // ---------------------------------------------------------------------------
+  logic    [     MAG_W-1:0] root_r;
+  logic    [     POS_W-1:0] pos_r;
+  logic    [     POS_W-1:0] pos_relay_r;
+  logic    [     SEG_W-1:0] seg_r;
+  logic    [  WEIGHT_W-1:0] weight_lo_r;
+  logic    [  WEIGHT_W-1:0] weight_hi_r;
+  cdelta_t                  delta_r;
+  cdelta_t                  delta_relay_r;
+  ccoef_t                   gain_r;
+  ccoef_t                   gain_relay_r;
+  cint_t                    w_r;
+  logic    [POS_FULL_W-1:0] pos_full;
+
+  // The slope term keeps the position unclamped, so it carries the slope of
+  // segment 30 above the last knot. The position saturates at 128 knots.
+  assign pos_full = position[POS_KEEP_W-1:POS_DROP];
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ROOT_AT]) begin
+      root_r <= root;
+    end
+    if (stage_r[POS_AT]) begin
+      pos_r <= (pos_full > POS_MAX) ? POS_W'(POS_MAX) : POS_W'(pos_full);
+    end
+    if (stage_r[QUOT_AT-1]) begin
+      pos_relay_r <= pos_r;
+    end
+    if (stage_r[FRAC_AT]) begin
+      seg_r       <= seg;
+      weight_lo_r <= WEIGHT_ONE - frac;
+      weight_hi_r <= frac;
+    end
+    if (stage_r[DELTA_AT]) begin
+      delta_r <= delta;
+    end
+    if (stage_r[DG_AT-1]) begin
+      delta_relay_r <= delta_r;
+    end
+    if (stage_r[GAIN_AT]) begin
+      gain_r <= gain;
+    end
+    if (stage_r[GAIN_AT+16]) begin
+      gain_relay_r <= gain_r;
+    end
+    if (stage_r[VG_AT]) begin
+      w_r <= w;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hat weights
+  // ---------------------------------------------------------------------------
+  // One multiplier forms v_I and v_Q times the lower and then the upper
+  // weight in four consecutive cycles.
+  logic signed [HAT_PROD_W-1:0] hat_prod_r;
+  logic signed [    LANE_W-1:0] hat_round;
+  clane_t                       a_lo_r;
+  clane_t                       a_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[FRAC_AT+1]) begin
+      hat_prod_r <= HAT_PROD_W'(v_relay_r.i) * HAT_PROD_W'($signed({1'b0, weight_lo_r}));
+    end else if (stage_r[FRAC_AT+2]) begin
+      hat_prod_r <= HAT_PROD_W'(v_relay_r.q) * HAT_PROD_W'($signed({1'b0, weight_lo_r}));
+    end else if (stage_r[FRAC_AT+3]) begin
+      hat_prod_r <= HAT_PROD_W'(v_relay_r.i) * HAT_PROD_W'($signed({1'b0, weight_hi_r}));
+    end else begin
+      hat_prod_r <= HAT_PROD_W'(v_relay_r.q) * HAT_PROD_W'($signed({1'b0, weight_hi_r}));
+    end
+  end
+
+  assign hat_round = LANE_W'((hat_prod_r + HAT_ROUND) >>> HAT_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[FRAC_AT+2]) begin
+      a_lo_r.i <= hat_round;
+    end
+    if (stage_r[FRAC_AT+3]) begin
+      a_lo_r.q <= hat_round;
+    end
+    if (stage_r[FRAC_AT+4]) begin
+      a_hi_r.i <= hat_round;
+    end
+    if (stage_r[FRAC_AT+5]) begin
+      a_hi_r.q <= hat_round;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit phasor nu = v / r
+  // ---------------------------------------------------------------------------
+  // One divider takes v_I and then v_Q. r = 0 only for v = 0, which has no
+  // direction, so nu is zero there.
+  logic                  div_in_valid;
+  logic [DIVIDEND_W-1:0] dividend;
+  logic                  quot_valid;
+  logic [QUOTIENT_W-1:0] quotient;
+  logic                  negative_r   [QUOTIENT_W];
+  cnu_t                  nu_r;
+
+  assign div_in_valid = (stage_r[ROOT_AT+1] || stage_r[ROOT_AT+2]) && root_r != '0;
+  assign dividend = DIVIDEND_W'(magnitude(
+      stage_r[ROOT_AT+1] ? v_relay_r.i : v_relay_r.q
+  )) << NU_FRAC;
+
+  tdv_div #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (MAG_W),
+      .QUOTIENT_W(QUOTIENT_W),
+      .LATENCY   (QUOTIENT_W)
+  ) u_div (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (1'b1),
+      .i_valid   (div_in_valid),
+      .i_dividend(dividend),
+      .i_divisor (root_r),
+      .o_valid   (quot_valid),
+      .o_quotient(quotient)
+  );
+
+  always_ff @(posedge i_clk) begin
+    negative_r[0] <= stage_r[ROOT_AT+1] ? v_relay_r.i[DPD_INT_W-1] : v_relay_r.q[DPD_INT_W-1];
+    for (int k = 1; k < QUOTIENT_W; k++) begin
+      negative_r[k] <= negative_r[k-1];
+    end
+  end
+
+  // Quotients leave at QUOT_AT (I) and QUOT_AT + 1 (Q)
+  logic [QUOTIENT_W-1:0] quotient_kept;
+  logic                  nu_negative;
+
+  assign quotient_kept = quot_valid ? quotient : '0;
+  assign nu_negative   = negative_r[QUOTIENT_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[QUOT_AT]) begin
+      nu_r.i <= nu_negative ? -$signed({1'b0, quotient_kept}) : $signed({1'b0, quotient_kept});
+    end
+    if (stage_r[QUOT_AT+1]) begin
+      nu_r.q <= nu_negative ? -$signed({1'b0, quotient_kept}) : $signed({1'b0, quotient_kept});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // pos nu, rounded to 12 fraction bits
+  // ---------------------------------------------------------------------------
+  logic signed [PNU_PROD_W-1:0] pnu_prod_r;
+  logic                         pnu_negative_r;
+  cslope_t                      pnu_r;
+  logic signed [PNU_PROD_W-1:0] pnu_signed;
+
+  always_ff @(posedge i_clk) begin
+    pnu_prod_r <= PNU_PROD_W'($signed(
+        {1'b0, pos_relay_r}
+    )) * PNU_PROD_W'($signed(
+        {1'b0, quotient_kept}
+    ));
+    pnu_negative_r <= nu_negative;
+  end
+
+  assign pnu_signed = pnu_negative_r ? PNU_ROUND - pnu_prod_r : pnu_prod_r + PNU_ROUND;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[PNU_AT]) begin
+      pnu_r.i <= SLOPE_W'(pnu_signed >>> PNU_SHIFT);
+    end
+    if (stage_r[PNU_AT+1]) begin
+      pnu_r.q <= SLOPE_W'(pnu_signed >>> PNU_SHIFT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain slope g = d pnu
+  // ---------------------------------------------------------------------------
+  // One split multiplier takes d_I pnu_I, d_Q pnu_Q, d_I pnu_Q and d_Q pnu_I
+  // in turn. pnu is split into a signed high and an unsigned low part.
+  logic signed [  DELTA_W-1:0] dg_d_r;
+  logic signed [  SLOPE_W-1:0] dg_p_r;
+  logic signed [DG_HIGH_W-1:0] dg_high_r;
+  logic signed [ DG_LOW_W-1:0] dg_low_r;
+  logic signed [DG_PART_W-1:0] dg_part_r;
+  logic signed [ DG_SUM_W-1:0] dg_re_r;
+  logic signed [ DG_SUM_W-1:0] dg_im_r;
+  cslope_t                     slope_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[DG_AT]) begin
+      dg_d_r <= delta_relay_r.i;
+      dg_p_r <= pnu_r.i;
+    end else if (stage_r[DG_AT+1]) begin
+      dg_d_r <= delta_relay_r.q;
+      dg_p_r <= pnu_r.q;
+    end else if (stage_r[DG_AT+2]) begin
+      dg_d_r <= delta_relay_r.i;
+      dg_p_r <= pnu_r.q;
+    end else begin
+      dg_d_r <= delta_relay_r.q;
+      dg_p_r <= pnu_r.i;
+    end
+    dg_high_r <= DG_HIGH_W'(dg_d_r) * DG_HIGH_W'($signed(dg_p_r[SLOPE_W-1:PNU_LOW_W]));
+    dg_low_r  <= DG_LOW_W'(dg_d_r) * DG_LOW_W'($signed({1'b0, dg_p_r[PNU_LOW_W-1:0]}));
+    dg_part_r <= (DG_PART_W'(dg_high_r) <<< PNU_LOW_W) + DG_PART_W'(dg_low_r);
+  end
+
+  // Parts arrive at DG_AT + 3 to DG_AT + 6 in the order above
+  always_ff @(posedge i_clk) begin
+    if (stage_r[DG_AT+3]) begin
+      dg_re_r <= DG_SUM_W'(dg_part_r);
+    end
+    if (stage_r[DG_AT+4]) begin
+      dg_re_r <= dg_re_r - DG_SUM_W'(dg_part_r);
+    end
+    if (stage_r[DG_AT+5]) begin
+      dg_im_r <= DG_SUM_W'(dg_part_r);
+    end
+    if (stage_r[DG_AT+6]) begin
+      dg_im_r <= dg_im_r + DG_SUM_W'(dg_part_r);
+    end
+    if (stage_r[SLOPE_AT+1]) begin
+      slope_r.i <= round_slope(dg_re_r);
+      slope_r.q <= round_slope(dg_im_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output filter and target e = u - p
+  // ---------------------------------------------------------------------------
+  logic                      p_sum_valid;
+  logic signed [P_SUM_W-1:0] p_sum_i;
+  logic signed [P_SUM_W-1:0] p_sum_q;
+  craw_t                     e_r;
+
+  tdv_regress_cfir #(
+      .IN_W(DPD_INT_W)
+  ) u_fir_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_abort   (i_abort),
+      .i_clear   (i_clear),
+      .i_valid   (stage_r[W_AT]),
+      .i_sample_i(w_r.i),
+      .i_sample_q(w_r.q),
+      .i_taps    (i_work.h_out),
+      .o_hist_i  (o_w_hist_i),
+      .o_hist_q  (o_w_hist_q),
+      .o_valid   (p_sum_valid),
+      .o_sum_i   (p_sum_i),
+      .o_sum_q   (p_sum_q)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[P_AT]) begin
+      e_r.i <= (RAW_W'(u_relay_r[3].i) <<< E_U_SHIFT) - (RAW_W'(p_sum_i) <<< E_P_SHIFT);
+      e_r.q <= (RAW_W'(u_relay_r[3].q) <<< E_U_SHIFT) - (RAW_W'(p_sum_q) <<< E_P_SHIFT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_seg_valid = stage_r[SEG_AT];
+  assign o_seg       = seg_r;
+  assign o_a_valid   = stage_r[A_AT];
+  assign o_a_lo      = a_lo_r;
+  assign o_a_hi      = a_hi_r;
+  assign o_w_valid   = stage_r[W_AT];
+  assign o_w         = w_r;
+  assign o_e_valid   = stage_r[E_AT];
+  assign o_e         = e_r;
+  assign o_jac_valid = stage_r[JAC_AT];
+  assign o_jac_z     = z_relay_r[3];
+  assign o_jac_gain  = gain_relay_r;
+  assign o_jac_nu    = nu_r;
+  assign o_jac_slope = slope_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (SEG_AT == FRAC_AT + 1 && A_AT == FRAC_AT + 7 && W_AT == VG_AT + 1)
+    else $error("tdv_regress_post: output event order");
+    assert (E_AT == P_AT + 1 && JAC_AT == SLOPE_AT + 2 && JAC_AT <= 64)
+    else $error("tdv_regress_post: E_AT %0d JAC_AT %0d", P_AT + 1, SLOPE_AT + 2);
+  end
+
+  a_sum_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      v_sum_valid == stage_r[V_AT] && p_sum_valid == stage_r[P_AT]);
+
+  logic recent;
+
+  always_comb begin
+    recent = 1'b0;
+    for (int k = 1; k < T_SCAN; k++) begin
+      recent = recent | stage_r[k];
+    end
+  end
+
+  a_one_sample_in_scan_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_valid |-> !recent);
+
+  // |nu| is at most one, so a quotient never reaches two
+  a_nu_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      stage_r[QUOT_AT] |-> quotient_kept <= QUOTIENT_W'(1 << NU_FRAC));
+`endif
+
+endmodule
