@@ -454,8 +454,13 @@ scan pass, so that every scaled value fits a signed 16-bit mantissa. The scan
 pass finds a bound B on the I and Q parts of each column and of the target,
 in units of 2^-34. With L the bit length of B, the shift is
 ``sh = max(0, L - 15)``, the mantissa is ``rnd(value, sh)`` clamped to 16
-bits, and the exponent is ``c = sh - 34``. The bounds are listed below, with
-``H1 = sum over t of |h_out,I(t)| + |h_out,Q(t)|`` in units of 2^-16.
+bits, and the exponent is ``c = sh - 34``. A shift of zero takes the value
+unchanged (``rnd(value, 0) = value``), and a bound of zero has L = 0. The
+bounds are listed below, with ``H1 = sum over t of |h_out,I(t)| +
+|h_out,Q(t)|`` in units of 2^-16. Every quantity of a bound is an integer
+in the units of its format (G and g as in section 3.2, z and w with 15
+fraction bits), so ``6 max(|g_I|, |g_Q|)`` and ``floor(Lambda Z 2^-13)`` are
+exact integer operations.
 
 .. list-table:: Column bounds
    :header-rows: 1
