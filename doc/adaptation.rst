@@ -458,8 +458,8 @@ bits, and the exponent is ``c = sh - 34``. A shift of zero takes the value
 unchanged (``rnd(value, 0) = value``), and a bound of zero has L = 0. The
 bounds are listed below, with ``H1 = sum over t of |h_out,I(t)| +
 |h_out,Q(t)|`` in units of 2^-16. Every quantity of a bound is an integer
-in the units of its format (G and g as in section 3.2, z and w with 15
-fraction bits), so ``6 max(|g_I|, |g_Q|)`` and ``floor(Lambda Z 2^-13)`` are
+in the units of its format (G with 16, g with 14, z and w with 15 fraction
+bits), so ``6 max(|g_I|, |g_Q|)`` and ``floor(Lambda Z 2^-13)`` are
 exact integer operations.
 
 .. list-table:: Column bounds
