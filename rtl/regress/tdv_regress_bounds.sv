@@ -151,6 +151,15 @@ module tdv_regress_bounds
     peak_hi_r  <= lane_part_max(i_a_hi);
   end
 
+  // A knot is the lower knot of the sample or the upper one, never both
+  logic [LANE_W-1:0] peak_of[NUM_KNOTS];
+
+  always_comb begin
+    for (int k = 0; k < NUM_KNOTS; k++) begin
+      peak_of[k] = (peak_seg_r == SEG_W'(k)) ? peak_lo_r : peak_hi_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       for (int k = 0; k < NUM_KNOTS; k++) begin
@@ -158,11 +167,10 @@ module tdv_regress_bounds
       end
     end else if (peak_valid_r) begin
       for (int k = 0; k < NUM_KNOTS; k++) begin
-        if (peak_seg_r == SEG_W'(k) && peak_lo_r > knot_max_r[k]) begin
-          knot_max_r[k] <= peak_lo_r;
-        end
-        if (peak_seg_r + SEG_W'(1) == SEG_W'(k) && peak_hi_r > knot_max_r[k]) begin
-          knot_max_r[k] <= peak_hi_r;
+        if (peak_seg_r == SEG_W'(k) || peak_seg_r + SEG_W'(1) == SEG_W'(k)) begin
+          if (peak_of[k] > knot_max_r[k]) begin
+            knot_max_r[k] <= peak_of[k];
+          end
         end
       end
     end

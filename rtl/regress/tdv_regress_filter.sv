@@ -7,12 +7,13 @@ module tdv_regress_filter
   import tdv_regress_pkg::*;
 #(
     localparam int UNITS   = 4,
+    localparam int COLUMNS = HIN_UNKNOWNS / UNITS,
+    localparam int COL_W   = $clog2(COLUMNS),
     localparam int LATENCY = 40
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_abort,
-    input  logic                            i_clear,
     input  problem_e                        i_problem,
     input  ccoef_t      [     FIR_TAPS-1:0] i_h_out,
     input  logic        [    NUM_KNOTS-1:0] i_trained,
@@ -30,7 +31,7 @@ module tdv_regress_filter
     input  logic                            i_start,
     output logic                            o_busy,
     output logic        [        UNITS-1:0] o_wr_valid,
-    output logic        [    HIN_IDX_W-1:0] o_wr_slot   [    UNITS],
+    output logic        [        COL_W-1:0] o_wr_column [    UNITS],
     output rec_slot_t                       o_wr_data   [    UNITS],
     output logic                            o_done
 );
@@ -40,16 +41,14 @@ module tdv_regress_filter
   // ---------------------------------------------------------------------------
   // Unit k forms the columns of slots 4k to 4k + 3, one after the other, each
   // over the eight taps. Step 8c + t takes tap t of column c in every unit.
-  localparam int COLUMNS = HIN_UNKNOWNS / UNITS;
-  localparam int COL_W = $clog2(COLUMNS);
   localparam int STEPS = COLUMNS * FIR_TAPS;
   localparam int SEQ_W = $clog2(STEPS);
-  localparam int TAG_W = 1 + UNKNOWN_IDX_W + HIN_IDX_W;
+  localparam int TAG_W = 1 + UNKNOWN_IDX_W + COL_W;
 
   typedef struct packed {
     logic                     valid;
     logic [UNKNOWN_IDX_W-1:0] unknown;
-    logic [HIN_IDX_W-1:0]     slot;
+    logic [COL_W-1:0]         column;
   } tag_t;
 
   // ---------------------------------------------------------------------------
@@ -77,15 +76,10 @@ module tdv_regress_filter
     end
   end
 
+  // The history is not cleared at a pass start. Records start at n = HISTORY,
+  // so no lag from before the pass ever reaches one.
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      for (int t = 0; t < FIR_TAPS; t++) begin
-        seg_hist_r[t] <= '0;
-        for (int u = 0; u < HIN_UNKNOWNS; u++) begin
-          hist_r[t][u] <= '0;
-        end
-      end
-    end else if (i_start) begin
+    if (i_start) begin
       seg_hist_r[0] <= stage_seg_r;
       hist_r[0]     <= stage_r;
       for (int t = 1; t < FIR_TAPS; t++) begin
@@ -249,7 +243,7 @@ module tdv_regress_filter
     always_ff @(posedge i_clk) begin
       op_x_r[k] <= x;
       op_ab_r[k] <= (LANE_W + 1)'(x.i) + (LANE_W + 1)'(x.q);
-      op_tag_r[k].slot <= slot;
+      op_tag_r[k].column <= lag_column_r;
       if (i_problem == PROB_KNOTS) begin
         op_shift_r[k]       <= i_knot_shift[knot];
         op_tag_r[k].valid   <= primary_r[slot] && i_trained[knot];
@@ -293,7 +287,7 @@ module tdv_regress_filter
     );
 
     assign o_wr_valid[k]        = unit_valid;
-    assign o_wr_slot[k]         = unit_tag.slot;
+    assign o_wr_column[k]       = unit_tag.column;
     assign o_wr_data[k].valid   = unit_tag.valid;
     assign o_wr_data[k].unknown = unit_tag.unknown;
     assign o_wr_data[k].mant    = unit_mant;

@@ -52,6 +52,8 @@ module tdv_regress_front
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int FILTER_UNITS = 4;
+  localparam int COLUMNS = HIN_UNKNOWNS / FILTER_UNITS;
+  localparam int COLUMN_W = $clog2(COLUMNS);
   localparam int AUX_TAG_W = 1 + TAP_IDX_W;
   localparam int W_SHIFT = RAW_FRAC - SAMPLE_FRAC;
 
@@ -186,7 +188,6 @@ module tdv_regress_front
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_abort    (i_abort),
-      .i_clear    (i_pass_start),
       .i_valid    (jac_valid && accumulate && i_problem == PROB_HIN),
       .i_z        (jac_z),
       .i_gain     (jac_gain),
@@ -206,7 +207,7 @@ module tdv_regress_front
   logic                         filter_start;
   logic                         filter_busy;
   logic      [FILTER_UNITS-1:0] filter_wr_valid;
-  logic      [   HIN_IDX_W-1:0] filter_wr_slot  [FILTER_UNITS];
+  logic      [    COLUMN_W-1:0] filter_wr_column[FILTER_UNITS];
   rec_slot_t                    filter_wr_data  [FILTER_UNITS];
   logic                         filter_done;
   logic                         knot_start_r;
@@ -225,7 +226,6 @@ module tdv_regress_front
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_abort     (i_abort),
-      .i_clear     (i_pass_start),
       .i_problem   (i_problem),
       .i_h_out     (i_work.h_out),
       .i_trained   (o_trained),
@@ -243,7 +243,7 @@ module tdv_regress_front
       .i_start     (filter_start),
       .o_busy      (filter_busy),
       .o_wr_valid  (filter_wr_valid),
-      .o_wr_slot   (filter_wr_slot),
+      .o_wr_column (filter_wr_column),
       .o_wr_data   (filter_wr_data),
       .o_done      (filter_done)
   );
@@ -371,7 +371,7 @@ module tdv_regress_front
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < FILTER_UNITS; k++) begin
       if (filter_wr_valid[k]) begin
-        record_r[filter_wr_slot[k]] <= filter_wr_data[k];
+        record_r[COLUMNS*k+int'(filter_wr_column[k])] <= filter_wr_data[k];
       end
     end
     if (aux_valid && !aux_tag[TAP_IDX_W]) begin

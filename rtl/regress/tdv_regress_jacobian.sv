@@ -11,7 +11,6 @@ module tdv_regress_jacobian
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_abort,
-    input  logic                        i_clear,
     input  logic                        i_valid,
     input  zsample_t                    i_z,
     input  ccoef_t                      i_gain,
@@ -87,12 +86,10 @@ module tdv_regress_jacobian
   logic signed [  NU_PAIR_W-1:0] n_cd_r;
   cslope_t                       slope_r;
 
+  // No clear at a pass start: D(m) reaches a record only for m >= 7, where
+  // every z(m - t) is a sample of the pass.
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      for (int t = 0; t < FIR_TAPS; t++) begin
-        z_hist_r[t] <= '0;
-      end
-    end else if (i_valid) begin
+    if (i_valid) begin
       z_hist_r[0] <= i_z;
       for (int t = 1; t < FIR_TAPS; t++) begin
         z_hist_r[t] <= z_hist_r[t-1];
