@@ -1,6 +1,7 @@
 rtl/common/tdv_pkg.sv
 rtl/common/tdv_adapt_pkg.sv
 rtl/common/tdv_ram_1p.sv
+rtl/common/tdv_ram_2p.sv
 rtl/common/tdv_isqrt.sv
 rtl/common/tdv_power.sv
 rtl/common/tdv_div.sv

@@ -8,8 +8,10 @@ cd "$(dirname "$0")/.."
 sram_dir=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 sram_models=("$sram_dir/RM_IHPSG13_1P_1024x64_c2_bm_bist.v"
              "$sram_dir/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
-             "$sram_dir/RM_IHPSG13_1P_core_behavioral_bm_bist.v")
-log=build/logs
+             "$sram_dir/RM_IHPSG13_1P_core_behavioral_bm_bist.v"
+             "$sram_dir/RM_IHPSG13_2P_1024x32_c2_bm_bist.v"
+             "$sram_dir/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")
+log=${BUILD:-build}/logs
 mkdir -p "$log"
 status=0
 

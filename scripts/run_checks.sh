@@ -6,7 +6,7 @@ set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
-build=build
+build=${BUILD:-build}
 mkdir -p "$build/logs"
 passed=0
 failed=0

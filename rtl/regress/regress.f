@@ -1,9 +1,11 @@
 rtl/regress/tdv_regress_pkg.sv
-rtl/regress/tdv_regress_fir.sv
-rtl/regress/tdv_regress_gain.sv
-rtl/regress/tdv_regress_inverse.sv
-rtl/regress/tdv_regress_columns.sv
-rtl/regress/tdv_regress_scan.sv
-rtl/regress/tdv_regress_sched.sv
-rtl/regress/tdv_regress_accum.sv
+rtl/regress/tdv_regress_round.sv
+rtl/regress/tdv_regress_cfir.sv
+rtl/regress/tdv_regress_post.sv
+rtl/regress/tdv_regress_jacobian.sv
+rtl/regress/tdv_regress_bounds.sv
+rtl/regress/tdv_regress_mac.sv
+rtl/regress/tdv_regress_filter.sv
+rtl/regress/tdv_regress_front.sv
+rtl/regress/tdv_regress_lane.sv
 rtl/regress/tdv_regress.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// tdv_regress.sv : regression accumulator for the adaptation problems
+// tdv_regress.sv : regression accumulator, pass control and solver load
 // =============================================================================
 module tdv_regress
   import tdv_pkg::*;
@@ -25,10 +25,7 @@ module tdv_regress
     output logic                            o_replay_start,
     input  logic                            i_replay_valid,
     output logic                            o_replay_ready,
-    // x is not used by the regression, and first only by assertions
-    /* verilator lint_off UNUSEDSIGNAL */
     input  replay_t                         i_replay,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            o_load_en,
     output logic                            o_load_rhs,
     output logic        [UNKNOWN_IDX_W-1:0] o_load_row,
@@ -37,15 +34,16 @@ module tdv_regress
 );
 
   // ---------------------------------------------------------------------------
-  // Latencies and states
+  // Constants and states
   // ---------------------------------------------------------------------------
-  localparam int INVERSE_LAT = 49;
-  localparam int COLUMNS_LAT = 14;
-  localparam int ACCUM_LAT = 3;
-  localparam int DRAIN_CYCLES = 1 + INVERSE_LAT + COLUMNS_LAT + ACCUM_LAT + 1;
-  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int STATE_W = 3;
+  localparam int PACE_W = $clog2(T_KNOTS + 1);
+  localparam int DRAIN_WAIT = 3;
+  localparam int DRAIN_W = $clog2(DRAIN_WAIT + 1);
+  localparam int HIN_SIZE = 2 * FIR_TAPS;
+  localparam int LOAD_STAGES = 3;
   localparam int CAP_MIN = 64;
+  localparam int STATE_W = 3;
+  localparam logic [SLOT_COUNT_W-1:0] REC_COUNT = SLOT_COUNT_W'(unsigned'(REC_SLOTS));
 
   typedef enum logic [STATE_W-1:0] {
     ST_IDLE     = 3'd0,
@@ -53,51 +51,75 @@ module tdv_regress
     ST_RUN      = 3'd2,
     ST_DRAIN    = 3'd3,
     ST_CLASSIFY = 3'd4,
-    ST_SETUP    = 3'd5,
-    ST_UNLOAD   = 3'd6,
+    ST_CLEAR    = 3'd5,
+    ST_LOAD     = 3'd6,
     ST_FINISH   = 3'd7
   } state_e;
 
+  // Load entry in flight
+  typedef struct packed {
+    logic                     valid;
+    logic                     rhs;
+    logic                     field;
+    logic [UNKNOWN_IDX_W-1:0] row;
+    logic [UNKNOWN_IDX_W-1:0] col;
+  } load_tag_t;
+
   // ---------------------------------------------------------------------------
-  // Sequencer
+  // Pass control
   // ---------------------------------------------------------------------------
   state_e                       state_r;
   state_e                       state_nxt;
   problem_e                     problem_r;
   logic     [    CAP_LEN_W-1:0] cap_len_r;
   logic     [    CAP_LEN_W-1:0] index_r;
+  logic     [       PACE_W-1:0] pace_r;
+  logic     [       PACE_W-1:0] period;
   logic     [      DRAIN_W-1:0] drain_r;
   logic                         scan_r;
-  logic                         last_pass_r;
-  logic     [    ACC_IDX_W-1:0] slot_r;
+  logic                         classify_r;
+  logic                         idle_r;
   logic     [UNKNOWN_CNT_W-1:0] size_r;
   logic                         reject_r;
-  logic                         accept;
-  logic                         scan_done;
-  logic                         sched_finished;
-  logic     [UNKNOWN_CNT_W-1:0] trained_count;
-  logic     [UNKNOWN_CNT_W-1:0] size_nxt;
+  logic                         done_r;
   logic                         start_ok;
   logic                         abort_now;
-  logic                         stream_r;
-  logic     [      DRAIN_W-1:0] flush_r;
-  logic                         request_ok;
+  logic                         accept;
+  logic                         pass_last;
+  logic                         load_finished;
+  logic                         clear_done;
+  logic                         classify_done;
+  logic     [UNKNOWN_CNT_W-1:0] trained_count;
+  logic     [UNKNOWN_CNT_W-1:0] size_nxt;
+  logic                         reject_nxt;
 
-  assign accept    = i_replay_valid && o_replay_ready;
   assign start_ok  = i_start && !i_abort;
   assign abort_now = i_abort && state_r != ST_IDLE;
+  assign accept    = i_replay_valid && o_replay_ready && !i_abort;
+  assign pass_last = index_r == cap_len_r - CAP_LEN_W'(1);
 
-  // A new pass is requested only once the stream of an aborted pass has
-  // drained and its samples have left the pipeline.
-  assign request_ok = !stream_r && flush_r == '0;
+  always_comb begin
+    if (scan_r) begin
+      period = PACE_W'(T_SCAN);
+    end else begin
+      case (problem_r)
+        PROB_KNOTS: period = PACE_W'(T_KNOTS);
+        PROB_HOUT:  period = PACE_W'(T_HOUT);
+        default:    period = PACE_W'(T_HIN);
+      endcase
+    end
+  end
 
   always_comb begin
     case (problem_r)
       PROB_KNOTS: size_nxt = trained_count;
       PROB_HOUT:  size_nxt = UNKNOWN_CNT_W'(FIR_TAPS);
-      default:    size_nxt = UNKNOWN_CNT_W'(HIN_UNKNOWNS);
+      default:    size_nxt = UNKNOWN_CNT_W'(HIN_SIZE);
     endcase
   end
+
+  // Every problem is rejected on its trained-knot count
+  assign reject_nxt = trained_count < i_knot_min_occupied;
 
   always_comb begin
     state_nxt = state_r;
@@ -107,38 +129,33 @@ module tdv_regress
           state_nxt = ST_REQUEST;
         end
       end
-      ST_REQUEST: begin
-        if (request_ok) begin
-          state_nxt = ST_RUN;
-        end
-      end
+      ST_REQUEST: state_nxt = ST_RUN;
       ST_RUN: begin
-        if (accept && index_r == cap_len_r - CAP_LEN_W'(1)) begin
+        if (accept && pass_last) begin
           state_nxt = ST_DRAIN;
         end
       end
       ST_DRAIN: begin
-        if (drain_r == '0) begin
-          state_nxt = scan_r ? ST_CLASSIFY : ST_UNLOAD;
+        if (drain_r == '0 && idle_r) begin
+          state_nxt = scan_r ? ST_CLASSIFY : ST_LOAD;
         end
       end
       ST_CLASSIFY: begin
-        if (scan_done) begin
-          state_nxt = (trained_count < i_knot_min_occupied) ? ST_FINISH : ST_SETUP;
+        if (classify_done) begin
+          state_nxt = reject_nxt ? ST_FINISH : ST_CLEAR;
         end
       end
-      ST_SETUP: begin
-        if (slot_r == ACC_IDX_W'(NUM_ACC - 1)) begin
+      ST_CLEAR: begin
+        if (clear_done) begin
           state_nxt = ST_REQUEST;
         end
       end
-      ST_UNLOAD: begin
-        if (slot_r == ACC_IDX_W'(NUM_ACC - 1)) begin
-          state_nxt = last_pass_r ? ST_FINISH : ST_SETUP;
+      ST_LOAD: begin
+        if (load_finished) begin
+          state_nxt = ST_FINISH;
         end
       end
-      ST_FINISH: state_nxt = ST_IDLE;
-      default:   state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
     endcase
     if (abort_now) begin
       state_nxt = ST_IDLE;
@@ -147,51 +164,57 @@ module tdv_regress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      problem_r   <= PROB_KNOTS;
-      cap_len_r   <= '0;
-      index_r     <= '0;
-      drain_r     <= '0;
-      scan_r      <= 1'b0;
-      last_pass_r <= 1'b0;
-      slot_r      <= '0;
-      size_r      <= '0;
-      reject_r    <= 1'b0;
+      state_r    <= ST_IDLE;
+      problem_r  <= PROB_KNOTS;
+      cap_len_r  <= '0;
+      index_r    <= '0;
+      pace_r     <= '0;
+      drain_r    <= '0;
+      scan_r     <= 1'b0;
+      classify_r <= 1'b0;
+      size_r     <= '0;
+      reject_r   <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      state_r    <= state_nxt;
+      classify_r <= 1'b0;
       case (state_r)
         ST_IDLE: begin
           if (start_ok) begin
             problem_r <= i_problem;
             cap_len_r <= i_cap_len;
             scan_r    <= 1'b1;
-            reject_r  <= 1'b0;
             size_r    <= '0;
+            reject_r  <= 1'b0;
           end
         end
-        ST_REQUEST: index_r <= '0;
+        ST_REQUEST: begin
+          index_r <= '0;
+          pace_r  <= '0;
+        end
         ST_RUN: begin
+          // A triple opens the next slot T cycles later, and a gap in the
+          // replay stream moves every later slot.
           if (accept) begin
             index_r <= index_r + CAP_LEN_W'(1);
+            pace_r  <= period - PACE_W'(1);
+          end else if (pace_r != '0) begin
+            pace_r <= pace_r - PACE_W'(1);
           end
-          drain_r <= DRAIN_W'(DRAIN_CYCLES);
+          drain_r <= DRAIN_W'(DRAIN_WAIT);
         end
-        ST_DRAIN: drain_r <= drain_r - DRAIN_W'(1);
+        ST_DRAIN: begin
+          if (drain_r != '0) begin
+            drain_r <= drain_r - DRAIN_W'(1);
+          end
+          classify_r <= scan_r && drain_r == '0 && idle_r && !i_abort;
+        end
         ST_CLASSIFY: begin
-          slot_r <= '0;
-          if (scan_done) begin
+          if (classify_done) begin
             scan_r   <= 1'b0;
             size_r   <= size_nxt;
-            reject_r <= trained_count < i_knot_min_occupied;
+            reject_r <= reject_nxt;
           end
         end
-        ST_SETUP: begin
-          slot_r <= slot_r + ACC_IDX_W'(1);
-          if (slot_r == ACC_IDX_W'(NUM_ACC - 1)) begin
-            last_pass_r <= sched_finished;
-          end
-        end
-        ST_UNLOAD: slot_r <= slot_r + ACC_IDX_W'(1);
         default: ;
       endcase
       if (abort_now) begin
@@ -201,231 +224,233 @@ module tdv_regress
   end
 
   // ---------------------------------------------------------------------------
-  // Stream in flight and flush after an abort
-  // ---------------------------------------------------------------------------
-  // The replay source takes the same abort pulse and sends nothing more, so
-  // an abort also ends the stream. The samples already taken are kept out of
-  // the scan and the accumulators until they have left the pipeline.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stream_r <= 1'b0;
-      flush_r  <= '0;
-    end else begin
-      if (abort_now) begin
-        stream_r <= 1'b0;
-      end else if (o_replay_start) begin
-        stream_r <= 1'b1;
-      end else if (accept && i_replay.last) begin
-        stream_r <= 1'b0;
-      end
-      if (abort_now) begin
-        flush_r <= DRAIN_W'(DRAIN_CYCLES);
-      end else if (flush_r != '0) begin
-        flush_r <= flush_r - DRAIN_W'(1);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Replay intake
   // ---------------------------------------------------------------------------
-  logic     in_valid_r;
-  logic     in_sum_r;
-  zsample_t in_z_r;
-  csample_t in_u_r;
+  // A triple goes to the front one cycle after it is taken, so the replay
+  // port sees no logic behind it.
+  logic                    sample_valid_r;
+  replay_t                 sample_r;
+  logic    [CAP_LEN_W-1:0] sample_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-      in_sum_r   <= 1'b0;
+      sample_valid_r <= 1'b0;
     end else begin
-      in_valid_r <= accept && state_r == ST_RUN && !abort_now;
-      in_sum_r   <= index_r >= CAP_LEN_W'(HISTORY);
+      sample_valid_r <= accept && state_r == ST_RUN;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    in_z_r <= i_replay.z;
-    in_u_r <= i_replay.u;
+    sample_r       <= i_replay;
+    sample_index_r <= index_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Working bank
+  // Front end
   // ---------------------------------------------------------------------------
-  // The bank is held stable while busy. A registered copy keeps the port
-  // delay off the filter taps and the knot fetch.
-  dpd_bank_t work_r;
+  logic      pass_start;
+  logic      front_idle;
+  logic      rec_valid;
+  logic      rec_lane;
+  rec_slot_t rec_slot   [REC_SLOTS];
+  cmant_t    rec_target;
 
-  always_ff @(posedge i_clk) begin
-    work_r <= i_work;
-  end
+  assign pass_start = state_r == ST_REQUEST && !i_abort;
 
-  // ---------------------------------------------------------------------------
-  // Post-inverse, columns, scan and accumulators
-  // ---------------------------------------------------------------------------
-  logic     inv_valid;
-  inverse_t inv_sample;
-
-  tdv_regress_inverse u_inverse (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (in_valid_r),
-      .i_sum   (in_sum_r),
-      .i_z     (in_z_r),
-      .i_u     (in_u_r),
-      .i_h_in  (work_r.h_in),
-      .i_knots (work_r.knot),
-      .i_scale (work_r.knot_scale),
-      .o_valid (inv_valid),
-      .o_sample(inv_sample)
-  );
-
-  slot_t    [  NUM_ACC-1:0] slots;
-  operand_t                 carry;
-  logic     [HIN_IDX_W-1:0] lane_unknown [NUM_LANES];
-  logic                     col_valid;
-  logic                     col_sum;
-  cmant_t                   left         [  NUM_ACC];
-  cmant_t                   right        [  NUM_ACC];
-  logic                     weight_valid;
-  logic     [    SEG_W-1:0] weight_seg;
-  clane_t                   weight_lo;
-  clane_t                   weight_hi;
-  logic                     e_valid;
-  logic                     e_sum;
-  craw_t                    e_value;
-
-  tdv_regress_columns u_columns (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (inv_valid),
-      .i_sample      (inv_sample),
-      .i_h_out       (work_r.h_out),
-      .i_problem     (problem_r),
-      .i_lane_unknown(lane_unknown),
-      .i_slots       (slots),
-      .i_carry       (carry),
-      .o_valid       (col_valid),
-      .o_sum         (col_sum),
-      .o_left        (left),
-      .o_right       (right),
-      .o_weight_valid(weight_valid),
-      .o_weight_seg  (weight_seg),
-      .o_weight_lo   (weight_lo),
-      .o_weight_hi   (weight_hi),
-      .o_e_valid     (e_valid),
-      .o_e_sum       (e_sum),
-      .o_e           (e_value)
-  );
-
-  logic [  SEG_W-1:0] knot_of      [MAX_UNKNOWNS];
-  logic [SHIFT_W-1:0] knot_shift   [   NUM_KNOTS];
-  logic [SHIFT_W-1:0] tap_shift;
-  logic [SHIFT_W-1:0] lane_shift;
-  logic [SHIFT_W-1:0] target_shift;
-  logic               scan_clear;
-
-  assign scan_clear = (state_r == ST_IDLE) && start_ok;
-
-  tdv_regress_scan u_scan (
+  tdv_regress_front u_front (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (scan_clear),
-      .i_abort         (abort_now),
-      .i_enable        (scan_r && flush_r == '0),
-      .i_seg_valid     (inv_valid),
-      .i_seg_sum       (inv_sample.sum),
-      .i_seg           (inv_sample.seg),
-      .i_w             (inv_sample.w),
-      .i_z             (inv_sample.z),
-      .i_gain          (inv_sample.gain),
-      .i_slope         (inv_sample.slope),
-      .i_weight_valid  (weight_valid),
-      .i_weight_seg    (weight_seg),
-      .i_weight_lo     (weight_lo),
-      .i_weight_hi     (weight_hi),
-      .i_e_valid       (e_valid),
-      .i_e_sum         (e_sum),
-      .i_e             (e_value),
-      .i_h_out         (work_r.h_out),
+      .i_abort         (i_abort),
+      .i_pass_start    (pass_start),
+      .i_scan          (scan_r),
+      .i_problem       (problem_r),
+      .i_work          (i_work),
       .i_knot_min_count(i_knot_min_count),
-      .i_start         (state_r == ST_DRAIN && scan_r && drain_r == '0),
-      .o_done          (scan_done),
-      .o_trained       (o_trained),
+      .i_sample_valid  (sample_valid_r && !i_abort),
+      .i_sample        (sample_r),
+      .i_sample_index  (sample_index_r),
+      .i_classify      (classify_r),
+      .o_classify_done (classify_done),
       .o_trained_count (trained_count),
-      .o_knot_of       (knot_of),
-      .o_knot_shift    (knot_shift),
-      .o_tap_shift     (tap_shift),
-      .o_lane_shift    (lane_shift),
-      .o_target_shift  (target_shift)
+      .o_trained       (o_trained),
+      .o_col_exp       (o_col_exp),
+      .o_rhs_exp       (o_rhs_exp),
+      .o_idle          (front_idle),
+      .o_rec_valid     (rec_valid),
+      .o_rec_lane      (rec_lane),
+      .o_rec_slot      (rec_slot),
+      .o_rec_target    (rec_target)
   );
 
-  tdv_regress_sched u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init        (scan_clear),
-      .i_fill        (state_r == ST_SETUP),
-      .i_slot        (slot_r),
-      .i_advance     (state_r == ST_UNLOAD && slot_r == ACC_IDX_W'(NUM_ACC - 1) && !last_pass_r),
-      .i_problem     (problem_r),
-      .i_size        (size_r),
-      .i_knot_of     (knot_of),
-      .i_knot_shift  (knot_shift),
-      .i_tap_shift   (tap_shift),
-      .i_lane_shift  (lane_shift),
-      .i_target_shift(target_shift),
-      .o_slots       (slots),
-      .o_carry       (carry),
-      .o_lane_unknown(lane_unknown),
-      .o_finished    (sched_finished)
-  );
+  // ---------------------------------------------------------------------------
+  // Accumulation lanes
+  // ---------------------------------------------------------------------------
+  // Both copies are cleared from the start of the problem, while the scan
+  // pass runs.
+  logic                       lane_clear;
+  logic                       load_rd;
+  logic    [ENTRY_ADDR_W-1:0] load_addr_r;
+  logic    [   ACC_LANES-1:0] lane_clear_done;
+  logic    [   ACC_LANES-1:0] lane_idle;
+  centry_t                    lane_data       [ACC_LANES];
 
-  logic                     accum_busy;
-  logic signed [GRAM_W-1:0] entry_i    [NUM_ACC];
-  logic signed [GRAM_W-1:0] entry_q    [NUM_ACC];
+  assign lane_clear = state_r == ST_IDLE && start_ok;
 
-  tdv_regress_accum u_accum (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(state_r == ST_REQUEST && request_ok),
-      .i_valid(col_valid && flush_r == '0),
-      .i_sum(col_sum && !scan_r),
-      .i_left(left),
-      .i_right(right),
-      .o_busy(accum_busy),
-      .o_entry_i(entry_i),
-      .o_entry_q(entry_q)
-  );
+  for (genvar l = 0; l < ACC_LANES; l++) begin : g_lane
+    tdv_regress_lane u_lane (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_abort     (i_abort),
+        .i_problem   (problem_r),
+        .i_clear     (lane_clear),
+        .o_clear_done(lane_clear_done[l]),
+        .i_rec_valid (rec_valid && rec_lane == 1'(l)),
+        .i_rec_slot  (rec_slot),
+        .i_rec_target(rec_target),
+        .o_idle      (lane_idle[l]),
+        .i_load_rd   (load_rd),
+        .i_load_addr (load_addr_r),
+        .o_load_data (lane_data[l])
+    );
+  end
+
+  assign clear_done = &lane_clear_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= front_idle && &lane_idle && !sample_valid_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load sequence
+  // ---------------------------------------------------------------------------
+  // Complex problems take the Gram words in order, column by column, then the
+  // n words of m. The input-filter problem follows the step sequence, two
+  // entries to a word.
+  logic                          load_active_r;
+  logic                          load_rhs_r;
+  logic                          load_field_r;
+  logic      [UNKNOWN_IDX_W-1:0] load_row_r;
+  logic      [UNKNOWN_IDX_W-1:0] load_col_r;
+  step_t                         load_step_r;
+  logic                          load_last;
+  logic      [UNKNOWN_IDX_W-1:0] size_last;
+  load_tag_t                     load_tag_r    [LOAD_STAGES];
+  logic                          load_pending;
+  logic                          real_pairs;
+
+  assign real_pairs = problem_r == PROB_HIN;
+  assign size_last = UNKNOWN_IDX_W'(size_r - UNKNOWN_CNT_W'(1));
+  assign load_rd = load_active_r;
+  assign load_last = real_pairs ? last_step(
+      load_step_r.row, load_step_r.rhs, REC_COUNT
+  ) : load_rhs_r && load_row_r == size_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_active_r <= 1'b0;
+      load_rhs_r    <= 1'b0;
+      load_field_r  <= 1'b0;
+      load_row_r    <= '0;
+      load_col_r    <= '0;
+      load_step_r   <= '0;
+      load_addr_r   <= '0;
+    end else if (abort_now) begin
+      load_active_r <= 1'b0;
+    end else if (state_r == ST_DRAIN && state_nxt == ST_LOAD) begin
+      load_active_r <= size_r != '0;
+      load_rhs_r    <= 1'b0;
+      load_field_r  <= 1'b0;
+      load_row_r    <= '0;
+      load_col_r    <= '0;
+      load_step_r   <= '0;
+      load_addr_r   <= '0;
+    end else if (load_active_r) begin
+      load_active_r <= !load_last;
+      if (real_pairs) begin
+        load_step_r  <= next_step(load_step_r, REC_COUNT);
+        load_field_r <= !load_field_r;
+        if (load_field_r) begin
+          load_addr_r <= load_addr_r + ENTRY_ADDR_W'(1);
+        end
+      end else if (!load_rhs_r && load_row_r == load_col_r) begin
+        load_row_r <= '0;
+        if (load_col_r == size_last) begin
+          load_rhs_r  <= 1'b1;
+          load_addr_r <= ENTRY_ADDR_W'(RHS_BASE);
+        end else begin
+          load_col_r  <= load_col_r + UNKNOWN_IDX_W'(1);
+          load_addr_r <= load_addr_r + ENTRY_ADDR_W'(1);
+        end
+      end else begin
+        load_row_r  <= load_row_r + UNKNOWN_IDX_W'(1);
+        load_addr_r <= load_addr_r + ENTRY_ADDR_W'(1);
+      end
+    end
+  end
+
+  // Entry tags follow the two cycles of the store read and the copy sum
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < LOAD_STAGES; s++) begin
+        load_tag_r[s] <= '0;
+      end
+    end else begin
+      load_tag_r[0].valid <= load_active_r && !abort_now;
+      if (real_pairs) begin
+        load_tag_r[0].rhs   <= load_step_r.rhs;
+        load_tag_r[0].field <= load_field_r;
+        load_tag_r[0].row   <= UNKNOWN_IDX_W'(load_step_r.row);
+        load_tag_r[0].col   <= load_step_r.rhs ? '0 : UNKNOWN_IDX_W'(load_step_r.col);
+      end else begin
+        load_tag_r[0].rhs   <= load_rhs_r;
+        load_tag_r[0].field <= 1'b0;
+        load_tag_r[0].row   <= load_row_r;
+        load_tag_r[0].col   <= load_rhs_r ? '0 : load_col_r;
+      end
+      for (int s = 1; s < LOAD_STAGES; s++) begin
+        load_tag_r[s]       <= load_tag_r[s-1];
+        load_tag_r[s].valid <= load_tag_r[s-1].valid && !abort_now;
+      end
+    end
+  end
+
+  assign load_pending  = load_active_r || load_tag_r[0].valid || load_tag_r[1].valid
+      || load_tag_r[2].valid;
+  assign load_finished = !load_pending;
 
   // ---------------------------------------------------------------------------
   // Solver load port
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_load_en <= 1'b0;
-    end else begin
-      o_load_en <= state_r == ST_UNLOAD && slots[slot_r].valid && !i_abort;
-    end
-  end
-
+  centry_t                  copy_sum;
   logic signed [GRAM_W-1:0] load_i_r;
   logic signed [GRAM_W-1:0] load_q_r;
 
+  assign copy_sum.i = lane_data[0].i + lane_data[1].i;
+  assign copy_sum.q = lane_data[0].q + lane_data[1].q;
+
   always_ff @(posedge i_clk) begin
-    o_load_rhs <= slots[slot_r].rhs;
-    o_load_row <= slots[slot_r].row;
-    o_load_col <= slots[slot_r].col;
-    load_i_r   <= entry_i[slot_r];
-    load_q_r   <= (problem_r == PROB_HIN) ? GRAM_W'(0) : entry_q[slot_r];
+    if (real_pairs) begin
+      load_i_r <= load_tag_r[1].field ? copy_sum.q : copy_sum.i;
+      load_q_r <= '0;
+    end else begin
+      load_i_r <= copy_sum.i;
+      load_q_r <= copy_sum.q;
+    end
   end
 
+  assign o_load_en   = load_tag_r[2].valid;
+  assign o_load_rhs  = load_tag_r[2].rhs;
+  assign o_load_row  = load_tag_r[2].row;
+  assign o_load_col  = load_tag_r[2].col;
   assign o_load_data = {load_q_r, load_i_r};
 
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  logic done_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r <= 1'b0;
@@ -434,28 +459,13 @@ module tdv_regress
     end
   end
 
-  for (genvar j = 0; j < MAX_UNKNOWNS; j++) begin : g_exp
-    logic [SHIFT_W-1:0] shift;
-
-    always_comb begin
-      case (problem_r)
-        PROB_KNOTS: shift = knot_shift[knot_of[j]];
-        PROB_HOUT:  shift = tap_shift;
-        default:    shift = lane_shift;
-      endcase
-    end
-
-    assign o_col_exp[j] = $signed(BFP_EXP_W'(shift)) - BFP_EXP_W'(RAW_FRAC);
-  end
-
-  assign o_rhs_exp      = $signed(BFP_EXP_W'(target_shift)) - BFP_EXP_W'(RAW_FRAC);
   assign o_done         = done_r;
   assign o_knot_reject  = reject_r;
   assign o_size         = size_r;
   assign o_busy         = state_r != ST_IDLE || done_r;
-  assign o_replay_start = state_r == ST_REQUEST && request_ok && !i_abort;
+  assign o_replay_start = state_r == ST_REQUEST && !i_abort;
   // Ready is gated by reset, so no triple is taken while the state is unknown
-  assign o_replay_ready = i_rst_n && (state_r == ST_RUN || stream_r);
+  assign o_replay_ready = i_rst_n && state_r == ST_RUN && pace_r == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -471,29 +481,33 @@ module tdv_regress
 
   a_last_marks_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && state_r == ST_RUN |-> i_replay.last == (index_r == cap_len_r - CAP_LEN_W'(1)));
+      accept && state_r == ST_RUN |-> i_replay.last == pass_last);
 
   // Within one cycle of an abort the unit is idle and issues nothing
   a_abort_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort |=> state_r == ST_IDLE && !o_busy && !o_done && !o_load_en);
-
-  a_request_after_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_replay_start |-> !stream_r && flush_r == '0);
-
-  a_flush_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flush_r != '0 |-> state_r == ST_IDLE || state_r == ST_REQUEST);
+      i_abort |=> state_r == ST_IDLE && !o_busy && !o_done && !o_load_en
+      && !o_replay_ready && !o_replay_start);
 
   a_cap_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> i_cap_len >= CAP_LEN_W'(CAP_MIN)
-      && i_cap_len <= CAP_LEN_W'(CAP_MAX));
+      i_start |-> i_cap_len >= CAP_LEN_W'(CAP_MIN) && i_cap_len <= CAP_LEN_W'(CAP_MAX));
 
-  a_drained :
+  // One slot in T: a taken triple closes ready for T - 1 cycles
+  a_replay_pace :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_UNLOAD |-> !accum_busy && !col_valid && !inv_valid);
+      accept && !pass_last |=> !o_replay_ready && pace_r == period - PACE_W'(1));
+
+  a_records_in_accumulation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid |-> !scan_r);
+
+  a_accumulation_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_start && !scan_r |-> clear_done);
+
+  a_load_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_active_r |-> &lane_idle && front_idle);
 
   a_reject_loads_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_en |-> !reject_r);
@@ -503,10 +517,14 @@ module tdv_regress
       o_load_en && !o_load_rhs |-> o_load_row <= o_load_col
       && UNKNOWN_CNT_W'(o_load_col) < size_r);
 
+  a_load_rhs_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_load_en && o_load_rhs |-> UNKNOWN_CNT_W'(o_load_row) < size_r && o_load_col == '0);
+
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 
-  a_start_pulse :
+  a_replay_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_replay_start |=> !o_replay_start);
 
   a_work_stable :

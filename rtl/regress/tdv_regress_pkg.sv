@@ -27,8 +27,6 @@ package tdv_regress_pkg;
   localparam int RHO_FRAC = 17;
   localparam int DELTA_W = COEF_W + 1;
   localparam int H1_W = COEF_W + 4;  // sum of |h_i| + |h_q| over the taps
-  localparam int BOUND_W = H1_W + LANE_W;
-  localparam int MAX_W = LANE_W;  // largest part of a or w
   localparam int SEG_W = $clog2(NUM_KNOTS);
 
   // ---------------------------------------------------------------------------
@@ -62,15 +60,8 @@ package tdv_regress_pkg;
   } rec_slot_t;
 
   // ---------------------------------------------------------------------------
-  // Pass geometry
+  // Unknowns and column types
   // ---------------------------------------------------------------------------
-  localparam int NUM_ACC = 8;  // accumulators, one Gram or cross entry each
-  localparam int ACC_IDX_W = $clog2(NUM_ACC);
-  localparam int NUM_UNITS = NUM_ACC + 1;  // operand units, the last for the carried row
-  localparam int UNIT_IDX_W = $clog2(NUM_UNITS);
-  localparam int UNIT_CARRY = NUM_ACC;
-  localparam int NUM_LANES = 2;
-  localparam int LANE_IDX_W = $clog2(NUM_LANES);
   localparam int TAP_IDX_W = $clog2(FIR_TAPS);
   localparam int HIN_UNKNOWNS = 2 * FIR_TAPS;
   localparam int HIN_IDX_W = $clog2(HIN_UNKNOWNS);
@@ -100,43 +91,68 @@ package tdv_regress_pkg;
     logic signed [SLOPE_W-1:0] i;
   } cslope_t;
 
-  // Where an operand of an accumulator comes from
-  typedef enum logic [1:0] {
-    SRC_KNOT   = 2'd0,
-    SRC_TAP    = 2'd1,
-    SRC_LANE   = 2'd2,
-    SRC_TARGET = 2'd3
-  } source_e;
+  // ---------------------------------------------------------------------------
+  // Accumulation lanes
+  // ---------------------------------------------------------------------------
+  localparam int ACC_LANES = 2;
+  localparam int RMW_DEPTH = 4;  // read to write of one step, inclusive
+  localparam int ENTRY_WORDS = 560;  // 528 Gram entries, then 32 of m
+  localparam int RHS_BASE = 528;
+  localparam int ENTRY_DEPTH = 1024;
+  localparam int ENTRY_ADDR_W = $clog2(ENTRY_DEPTH);
+  localparam int PRODUCT_W = 2 * MANT_W;
+  localparam int PAIR_SUM_W = PRODUCT_W + 1;
+  localparam int REC_IDX_W = $clog2(REC_SLOTS);
 
+  // One word of the entry store: a complex entry, or two real input-filter
+  // entries (the first in i, the second in q)
   typedef struct packed {
-    source_e            source;
-    logic [SEG_W-1:0]   index;   // knot, w tap or lane
-    logic [SHIFT_W-1:0] shift;
-  } operand_t;
+    logic signed [GRAM_W-1:0] q;
+    logic signed [GRAM_W-1:0] i;
+  } centry_t;
 
-  // One accumulator's entry for a pass. The left operand is conjugated and is
-  // taken from the operand unit named by left_unit.
-  typedef struct packed {
-    logic                     valid;
-    logic                     rhs;
-    logic [UNKNOWN_IDX_W-1:0] row;
-    logic [UNKNOWN_IDX_W-1:0] col;
-    logic [UNIT_IDX_W-1:0]    left_unit;
-    operand_t                 right;
-  } slot_t;
+  localparam int ENTRY_W = $bits(centry_t);
 
-  // Per-sample values of the post-inverse, all for one sample n
+  // Word of the Gram entry (r, c), r <= c, is TRIANGLE[c] + r
+  typedef logic [ENTRY_ADDR_W-1:0] triangle_t[MAX_UNKNOWNS];
+
+  function automatic triangle_t triangle_table();
+    triangle_t table_out;
+    for (int c = 0; c < MAX_UNKNOWNS; c++) begin
+      table_out[c] = ENTRY_ADDR_W'(unsigned'(c * (c + 1) / 2));
+    end
+    return table_out;
+  endfunction
+
+  localparam triangle_t TRIANGLE = triangle_table();
+
+  // Position in the step sequence: the Gram pair (row, col), or the cross
+  // entry of row when rhs is set
   typedef struct packed {
-    logic                sum;    // n is at or past HISTORY
-    zsample_t            z;
-    cint_t               v;
-    logic [SEG_W-1:0]    seg;
-    logic [WEIGHT_W-1:0] frac;
-    ccoef_t              gain;
-    cslope_t             slope;
-    cnu_t                nu;
-    cint_t               w;
-    csample_t            u;
-  } inverse_t;
+    logic [REC_IDX_W-1:0] row;
+    logic [REC_IDX_W-1:0] col;
+    logic                 rhs;
+  } step_t;
+
+  localparam int SLOT_COUNT_W = REC_IDX_W + 1;
+
+  function automatic step_t next_step(step_t step, logic [SLOT_COUNT_W-1:0] slots);
+    step_t next = step;
+    if (step.rhs) begin
+      next.row = step.row + REC_IDX_W'(1);
+      next.col = step.row + REC_IDX_W'(1);
+      next.rhs = 1'b0;
+    end else if (SLOT_COUNT_W'(step.col) == slots - SLOT_COUNT_W'(1)) begin
+      next.rhs = 1'b1;
+    end else begin
+      next.col = step.col + REC_IDX_W'(1);
+    end
+    return next;
+  endfunction
+
+  function automatic logic last_step(logic [REC_IDX_W-1:0] row, logic rhs,
+                                     logic [SLOT_COUNT_W-1:0] slots);
+    return rhs && SLOT_COUNT_W'(row) == slots - SLOT_COUNT_W'(1);
+  endfunction
 
 endpackage

@@ -59,6 +59,11 @@ line is gone: it inverted the cross-entry test of the pending-entry function
 of the input-filter schedule, which the schedule by pairs of unknowns
 replaced.
 
+Rows M46, M48 and M59 left the table because their lines are gone. The
+regression accumulator was rebuilt around a front end and two accumulation
+lanes, which replaced the old unit top, the shared gain stage and the column
+builder in which they were drawn.
+
 Rows M54 to M58 bring TR step control, the kernel store and the shared
 modules to at least three rows each. They were drawn with these commands, in
 this order:
@@ -139,8 +144,6 @@ The mutants are listed in the following table.
 | M42 | adapt | rtl/adapt/tdv_adapt.sv:337 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by `final_rollback` |
 | M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
 | M44 | align | rtl/align/tdv_align_stream.sv:425 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
-| M46 | regress | rtl/regress/tdv_regress.sv:426 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
-| M48 | regress | rtl/regress/tdv_regress_gain.sv:219 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh | killed by `hin_64` (error 424 times the bound) |
 | M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
 | M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (delta, through the trial gains) |
@@ -150,7 +153,6 @@ The mutants are listed in the following table.
 | M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
 | M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
-| M59 | regress | rtl/regress/tdv_regress_columns.sv:147 | datapath | swap + and - | `assign weight_lo = WEIGHT_ONE - i_sample.frac;` | `assign weight_lo = WEIGHT_ONE + i_sample.frac;` | dv/unit/regress/run.sh | killed by `knots_64` (error 49,091 times the bound) |
 | M60 | adapt | rtl/adapt/tdv_adapt.sv:209 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
@@ -182,7 +184,7 @@ whose line is unchanged since the draw and that are killed or not yet run, as
 | regs | 6 | 6 | 0 | 4 |
 | common | 5 | 4 | 1 | 4 |
 | align | 3 | 3 | 0 | 3 |
-| regress | 3 | 3 | 0 | 3 |
+| regress | 0 | 0 | 0 | 0 |
 | solver | 3 | 3 | 0 | 3 |
 | adapt | 3 | 3 | 0 | 3 |
 | top | 3 | 3 | 0 | 3 |
