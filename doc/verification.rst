@@ -77,9 +77,10 @@ below with the make target that runs them.
        correlation ties, replay under random back-pressure, reset in mid-capture
      - ``make test``
    * - ``unit_regress``
-     - Gram matrix and cross vector of each problem against a double-precision
-       reference, knot classing with empty top knots and with extension,
-       constant-envelope rejection, 64 to 16384 samples, reset in mid-pass
+     - Loaded Gram and cross entries, block exponents, size, trained mask and
+       knot rejection of each problem bit-exact against the fixed-point model
+       and within the accuracy bound, 64 to 16384 samples, directed knot
+       sequences, replay gaps, reset and abort, cycle counts (section 2.5)
      - ``make test``
    * - ``unit_solver``
      - 240 Hermitian matrices of 1 to 32 unknowns up to condition 1e4 against
@@ -683,10 +684,11 @@ The last run gave the results below.
    * - Wall time
      - 853 s on 8 cores
 
-The lowest branch figures are in ``tdv_regress_inverse`` (4 of 6),
-``tdv_regress_columns`` (26 of 32) and ``tdv_align_stream`` (47 of 53). The 12 lines and 6
-branches of ``tdv_adapt`` that no test reaches are listed with the others in
-the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
+These figures were measured before the regression accumulator was rebuilt
+for sample-major accumulation, and have not been measured on the new unit.
+Apart from the replaced regression parts, the lowest branch figure was in
+``tdv_align_stream`` (47 of 53). The 12 lines and 6 branches of ``tdv_adapt``
+that no test reaches are listed with the others in the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
 ``c_adapt_watchdog``) included.
@@ -773,6 +775,90 @@ finds sequencer switches in the DAC stream. The bank of the second round must be
 the final check must roll back. ``gen_loop_cases.py margin`` in the case folder
 writes the case for the reset value of ``NMSE_MARGIN`` in the register header
 or for a value given.
+
+2.5 Regression accumulator cases
+--------------------------------
+
+The regression has a fixed-point model of its own
+(``dv/model/tdv_regress_model.py``), written from sections 3.1 to 3.5 of the
+adaptation specification on top of the datapath functions of the project
+model. It gives the knot counts, the trained mask and the rejection, the
+block exponents, the column record of every summed sample, the integer sums M
+and m, and the step sequence of each lane. ``regress_ref.py records CASE``
+writes the records, exponents and sums of a case as text, and with
+``--steps`` every entry update of each lane cycle by cycle.
+
+``unit_regress`` plays each case into ``tdv_regress`` from random initial
+state, RAM contents included. The replay source offers the first triple of a
+pass 17 cycles after the request, as the replay of section 2.5 of the
+adaptation specification does. Every case is checked as follows:
+
+* every loaded entry of M and m equal to the model, each loaded once, and
+  nothing loaded after a rejection
+* the column and target exponents, ``o_size``, ``o_trained`` and
+  ``o_knot_reject`` equal to the model
+* every loaded entry within the accuracy bound of section 3.6 of that
+  specification against a double-precision evaluation
+* two replay passes, or one for a rejected problem
+* within a pass, each triple taken T cycles after the one before plus the
+  cycles in which ready was high without valid
+* no replay request before the last triple of the pass before, no ready in
+  reset or outside a pass, and busy held from start to done
+
+The cases are listed below.
+
+.. list-table:: Regression accumulator cases
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Content
+   * - ``knots_16k``, ``hout_16k``, ``hin_16k``
+     - each problem at 16384 samples with no replay gap, timed against the
+       cycle formula
+   * - ``knots_64``, ``hout_64``, ``hin_64``
+     - each problem at the minimum capture length with no replay gap, timed
+       against the cycle formula
+   * - ``knots_2k``, ``hout_2k``, ``hin_2k``
+     - each problem at 2048 samples with replay valid low on 20% of cycles
+   * - ``knots_limiter``, ``knots_extrap``
+     - limited drive with empty top knots, and six isolated peaks above the
+       limit
+   * - ``hin_clamp``
+     - input-filter problem with magnitudes beyond the knot range
+   * - ``knots_reset_ram``
+     - a knot problem with sparse knots straight after reset, RAM holding
+       random values
+   * - ``knots_abort``
+     - aborts in the scan pass, the accumulation pass and the load, an abort
+       while idle and one that meets a start, each restart bit-exact
+   * - ``hout_reset_pass``
+     - reset in the accumulation pass and a start in the first cycle after it
+   * - ``knots_six_sparse``
+     - six knots with 340 samples each under a count minimum of 512, rejected
+   * - ``const_envelope``, ``const_env_hin``
+     - constant-envelope captures, rejected at the knot and input-filter
+       problems
+   * - ``knots_recurrence``
+     - a directed knot sequence with directed replay gaps that makes one
+       entry recur in a lane after every gap from 2 to 8 cycles
+   * - ``knots_window16``
+     - segments 0, 2, 4 and so on to 30 in turn, so every record names 16
+       distinct trained knots
+
+The cycle counts of the timed cases give O of the cycle formula of section
+3.5 of the adaptation specification, as the cycles from the start to done
+less (16 + T) ``CAP_LEN``. The test fails when O differs between the two
+lengths of a problem or from the specification's table.
+
+In ``knots_recurrence`` the testbench records the cycle of every transfer of
+the accumulation pass. The model places each record's steps from its
+transfer cycle, finds the cycles between successive updates of each entry in
+each lane and prints how often each gap occurred. The step sequence allows
+every gap from 2 cycles up, the gap of 2 being entry (k, k) at the last
+Gram step of one record and the first of the lane's next. Gaps of 3 and 4
+need a replay gap between the two records. The test fails when any gap from 2
+to 8 is missing.
 
 3 Correctness Properties
 ========================

@@ -8,6 +8,9 @@ module tb_tdv_regress;
   localparam int MAX_SAMPLES = CAP_MAX;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int RESET_CYCLES = 3;
+  localparam int FIRST_OFFER = 17;
+  localparam int ABORT_DRAIN = 100;
+  localparam int GAP_MAX = 24;
 
   // ---------------------------------------------------------------------------
   // Clock and cycle count
@@ -98,6 +101,7 @@ module tb_tdv_regress;
   int    x_q              [MAX_SAMPLES];
   int    u_i              [MAX_SAMPLES];
   int    u_q              [MAX_SAMPLES];
+  int    delay            [MAX_SAMPLES];
   int    bank_words       [ BANK_WORDS];
   int    errors;
 
@@ -129,8 +133,10 @@ module tb_tdv_regress;
     handle = $fopen({base, ".replay"}, "r");
     if (handle == 0) $fatal(1, "FAIL tb_tdv_regress: cannot open %s.replay", base);
     for (int n = 0; n < cfg_cap_len; n++) begin
-      count = $fscanf(handle, "%d %d %d %d %d %d", z_i[n], z_q[n], x_i[n], x_q[n], u_i[n], u_q[n]);
-      if (count != 6) $fatal(1, "FAIL tb_tdv_regress: short replay file");
+      count = $fscanf(
+          handle, "%d %d %d %d %d %d %d", z_i[n], z_q[n], x_i[n], x_q[n], u_i[n], u_q[n], delay[n]
+      );
+      if (count != 7) $fatal(1, "FAIL tb_tdv_regress: short replay file");
     end
     $fclose(handle);
 
@@ -162,10 +168,19 @@ module tb_tdv_regress;
   // ---------------------------------------------------------------------------
   // Replay source
   // ---------------------------------------------------------------------------
-  // Valid drops at random, and the stalled beat holds its data until taken.
-  logic pass_active;
-  int   pass_index;
-  int   passes;
+  // The first triple of a pass is offered FIRST_OFFER cycles after the
+  // request. Triple n is then offered once ready has been high without valid
+  // for delay[n] cycles, plus 1 to GAP_MAX cycles on cfg_gap percent of the
+  // triples, so that the gaps meet the unit's ready slots. A stalled triple
+  // holds its data until taken.
+  logic   pass_active;
+  int     pass_index;
+  int     passes;
+  longint request_cycle;
+  longint abort_cycle;
+  int     lost;
+  int     wanted;
+  string  xfers         [$];
 
   function automatic replay_t beat(input int n);
     replay_t result;
@@ -180,33 +195,54 @@ module tb_tdv_regress;
     return result;
   endfunction
 
+  function automatic int gap_before(input int n);
+    int gap;
+    gap = n < cfg_cap_len ? delay[n] : 0;
+    if ($urandom_range(99) < cfg_gap) gap += $urandom_range(GAP_MAX, 1);
+    return gap;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_active = 1'b0;
       passes      = 0;
+      lost        = 0;
       replay_valid <= 1'b0;
       replay       <= replay_t'({$urandom, $urandom, $urandom});
       if (replay_ready) fail("replay ready in reset");
     end else begin
       if (replay_valid && replay_ready) begin
+        xfers.push_back($sformatf("xfer %0d %0d %0d %0d", passes, pass_index, cycle, lost));
         pass_index++;
+        lost   = 0;
+        wanted = gap_before(pass_index);
         if (pass_index == cfg_cap_len) begin
           pass_active = 1'b0;
+        end
+      end else if (replay_ready) begin
+        lost++;
+        if (!pass_active && !replay_start && cycle > abort_cycle + ABORT_DRAIN) begin
+          fail("replay ready outside a pass");
         end
       end
       // The replay source takes the abort too
       if (abort) begin
         pass_active = 1'b0;
+        abort_cycle = cycle;
       end
       if (replay_start) begin
         if (pass_active) fail("new replay pass requested before the last triple");
-        pass_active = 1'b1;
-        pass_index  = 0;
+        pass_active   = 1'b1;
+        pass_index    = 0;
+        lost          = 0;
+        wanted        = gap_before(0);
+        request_cycle = cycle;
         passes++;
       end
-      if (pass_active && (replay_valid && !replay_ready)) begin
+      if (pass_active && replay_valid && !replay_ready) begin
         replay_valid <= 1'b1;
-      end else if (pass_active && $urandom_range(99) >= cfg_gap) begin
+      end else if (pass_active && cycle >= request_cycle + FIRST_OFFER - 1 &&
+                   lost >= wanted) begin
         replay_valid <= 1'b1;
         replay       <= beat(pass_index);
       end else begin
@@ -231,6 +267,16 @@ module tb_tdv_regress;
       loads.push_back($sformatf(
                       "load %0d %0d %0d %0d %0d", load_rhs, load_row, load_col, load_i, load_q));
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle count
+  // ---------------------------------------------------------------------------
+  longint start_cycle;
+  longint done_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && start && !abort && !busy) start_cycle = cycle;
   end
 
   // ---------------------------------------------------------------------------
@@ -269,6 +315,7 @@ module tb_tdv_regress;
       end
     end
     loads.delete();
+    xfers.delete();
     passes  = 0;
     aborted = 1'b0;
     start   = 1'b1;
@@ -288,7 +335,7 @@ module tb_tdv_regress;
     end
   endtask
 
-  // Abort in the scan pass, in an accumulation pass and in the load, each
+  // Abort in the scan pass, in the accumulation pass and in the load, each
   // followed by a start in the first cycle after busy falls. Before the last
   // start an abort while idle and an abort that meets a start are checked.
   task automatic abort_sequence();
@@ -296,7 +343,7 @@ module tb_tdv_regress;
     pulse_abort();
     restart_after_abort();
 
-    wait_pass(3, cfg_cap_len / 3);
+    wait_pass(2, cfg_cap_len / 3);
     pulse_abort();
     restart_after_abort();
 
@@ -334,20 +381,25 @@ module tb_tdv_regress;
   task automatic write_result();
     int handle;
     handle = $fopen({base, ".result"}, "w");
-    $fdisplay(handle, "done %0d %0d %08x %0d %0d", knot_reject, size, trained, rhs_exp, passes);
+    $fdisplay(handle, "done %0d %0d %08x %0d %0d %0d", knot_reject, size, trained, rhs_exp, passes,
+              done_cycle - start_cycle);
     for (int j = 0; j < MAX_UNKNOWNS; j++) begin
       $fdisplay(handle, "exp %0d %0d", j, col_exp[j]);
     end
     foreach (loads[k]) begin
       $fdisplay(handle, "%s", loads[k]);
     end
+    foreach (xfers[k]) begin
+      $fdisplay(handle, "%s", xfers[k]);
+    end
     $fclose(handle);
   endtask
 
   initial begin
-    errors = 0;
-    cycle  = 0;
-    passes = 0;
+    errors      = 0;
+    cycle       = 0;
+    passes      = 0;
+    abort_cycle = -ABORT_DRAIN - 1;
     if (!$value$plusargs("case=%s", base)) $fatal(1, "FAIL tb_tdv_regress: no +case");
     read_case();
     void'($urandom(cfg_seed));
@@ -367,14 +419,13 @@ module tb_tdv_regress;
     @(posedge clk);
     start <= 1'b0;
 
-    // Reset in the middle of a pass, then start in the first cycle after it
+    // Reset in the accumulation pass, then start in the first cycle after it
     if (cfg_reset_at > 0) begin
-      wait (cycle >= longint'(cfg_reset_at));
-      @(posedge clk);
-      if (!replay_ready) fail("reset point is not inside a replay pass");
+      wait_pass(2, cfg_reset_at);
       rst_n <= 1'b0;
       repeat (RESET_CYCLES) @(posedge clk);
       loads.delete();
+      xfers.delete();
       rst_n <= 1'b1;
       start <= 1'b1;
       @(posedge clk);
@@ -400,6 +451,7 @@ module tb_tdv_regress;
         $finish;
       end
     end
+    done_cycle = cycle;
     write_result();
     @(posedge clk);
     #1;
