@@ -1,5 +1,6 @@
 rtl/regress/tdv_regress_pkg.sv
 rtl/regress/tdv_regress_round.sv
+rtl/regress/tdv_regress_pwl.sv
 rtl/regress/tdv_regress_cfir.sv
 rtl/regress/tdv_regress_post.sv
 rtl/regress/tdv_regress_jacobian.sv

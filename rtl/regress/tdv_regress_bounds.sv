@@ -224,8 +224,32 @@ module tdv_regress_bounds
     end
   end
 
+  // Part maxima are registered ahead of the running compares, because the
+  // 45-bit target takes two carry chains before its own compare
+  logic                 w_abs_valid_r;
+  logic                 z_abs_valid_r;
+  logic                 e_abs_valid_r;
+  logic [DPD_INT_W-1:0] w_abs_r;
+  logic [      Z_W-1:0] z_abs_r;
+  logic [    RAW_W-1:0] e_abs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      w_abs_valid_r <= 1'b0;
+      z_abs_valid_r <= 1'b0;
+      e_abs_valid_r <= 1'b0;
+    end else begin
+      w_abs_valid_r <= i_scan && i_w_valid;
+      z_abs_valid_r <= i_scan && i_z_valid;
+      e_abs_valid_r <= i_scan && i_e_valid && i_e_sum;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     lambda_r <= lambda;
+    w_abs_r  <= w_abs;
+    z_abs_r  <= z_abs;
+    e_abs_r  <= e_abs;
   end
 
   always_ff @(posedge i_clk) begin
@@ -235,14 +259,14 @@ module tdv_regress_bounds
       e_max_r      <= '0;
       lambda_max_r <= '0;
     end else begin
-      if (i_scan && i_w_valid && w_abs > w_max_r) begin
-        w_max_r <= w_abs;
+      if (w_abs_valid_r && w_abs_r > w_max_r) begin
+        w_max_r <= w_abs_r;
       end
-      if (i_scan && i_z_valid && z_abs > z_max_r) begin
-        z_max_r <= z_abs;
+      if (z_abs_valid_r && z_abs_r > z_max_r) begin
+        z_max_r <= z_abs_r;
       end
-      if (i_scan && i_e_valid && i_e_sum && e_abs > e_max_r) begin
-        e_max_r <= e_abs;
+      if (e_abs_valid_r && e_abs_r > e_max_r) begin
+        e_max_r <= e_abs_r;
       end
       if (lambda_valid_r && lambda_r > lambda_max_r) begin
         lambda_max_r <= lambda_r;
@@ -425,7 +449,7 @@ module tdv_regress_bounds
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_classify) begin
+    if (done_r[1]) begin
       tap_shift_r    <= shift_for(w_length);
       target_shift_r <= shift_for(bit_length(e_max_r));
     end
@@ -454,17 +478,18 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_busy          = state_r != CLASS_IDLE;
+  assign o_busy          = state_r != CLASS_IDLE || peak_valid_r || lambda_valid_r || w_abs_valid_r
+      || z_abs_valid_r || e_abs_valid_r;
   assign o_classify_done = done_r[LATENCY];
-  assign o_trained       = trained_r;
+  assign o_trained = trained_r;
   assign o_trained_count = trained_count_r;
-  assign o_col_exp       = col_exp_r;
-  assign o_rhs_exp       = rhs_exp_r;
-  assign o_knot_shift    = knot_shift_r;
-  assign o_knot_rank     = knot_rank_r;
-  assign o_tap_shift     = tap_shift_r;
-  assign o_lane_shift    = lane_shift_r;
-  assign o_target_shift  = target_shift_r;
+  assign o_col_exp = col_exp_r;
+  assign o_rhs_exp = rhs_exp_r;
+  assign o_knot_shift = knot_shift_r;
+  assign o_knot_rank = knot_rank_r;
+  assign o_tap_shift = tap_shift_r;
+  assign o_lane_shift = lane_shift_r;
+  assign o_target_shift = target_shift_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -43,7 +43,7 @@ module tdv_regress_front
   localparam int A_AT = POST_A_AT;
   localparam int E_AT = POST_E_AT;
   localparam int JAC_AT = POST_JAC_AT;
-  localparam int JAC_LATENCY = 4 * FIR_TAPS + 11;
+  localparam int JAC_LATENCY = 4 * FIR_TAPS + 12;
   localparam int FILTER_LATENCY = 40;
   localparam int TARGET_AT = E_AT + 2;
   localparam int REC_HOUT = E_AT + FIR_TAPS + 3;
@@ -402,7 +402,7 @@ module tdv_regress_front
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (REC_HOUT == 64 && REC_KNOTS == 83 && REC_HIN == 145)
+    assert (REC_HOUT == 73 && REC_KNOTS == 87 && REC_HIN == 146)
     else $error("tdv_regress_front: record latencies %0d %0d %0d", REC_HOUT, REC_KNOTS, REC_HIN);
   end
 

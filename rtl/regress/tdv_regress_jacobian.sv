@@ -6,7 +6,7 @@ module tdv_regress_jacobian
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
 #(
-    localparam int LATENCY = 4 * FIR_TAPS + 11
+    localparam int LATENCY = 4 * FIR_TAPS + 12
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -341,6 +341,10 @@ module tdv_regress_jacobian
   // D = sat(rnd(G dv + g rho, 13), 21)
   // ---------------------------------------------------------------------------
   logic signed [  D_SUM_W-1:0] d_base;
+  logic                        sum_valid_r;
+  logic        [HIN_IDX_W-1:0] sum_unknown_r;
+  logic                        sum_quad_r;
+  logic signed [  D_SUM_W-1:0] sum_r;
   logic                        d_valid_r;
   logic        [HIN_IDX_W-1:0] d_unknown_r;
   logic                        d_quad_r;
@@ -357,16 +361,21 @@ module tdv_regress_jacobian
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      d_valid_r <= 1'b0;
+      sum_valid_r <= 1'b0;
+      d_valid_r   <= 1'b0;
     end else begin
-      d_valid_r <= gr_part_valid_r;
+      sum_valid_r <= gr_part_valid_r;
+      d_valid_r   <= sum_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    d_unknown_r <= {hold_tap_r, gr_part_step_r[1]};
-    d_quad_r    <= gr_part_step_r[0];
-    d_value_r   <= round_lane(d_base + D_SUM_W'(gr_part_r));
+    sum_unknown_r <= {hold_tap_r, gr_part_step_r[1]};
+    sum_quad_r    <= gr_part_step_r[0];
+    sum_r         <= d_base + D_SUM_W'(gr_part_r);
+    d_unknown_r   <= sum_unknown_r;
+    d_quad_r      <= sum_quad_r;
+    d_value_r     <= round_lane(sum_r);
   end
 
   assign o_d_valid   = d_valid_r;
@@ -384,7 +393,7 @@ module tdv_regress_jacobian
 
   a_done_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_done |-> !d_valid_r && !gr_part_valid_r);
+      o_done |-> !d_valid_r && !sum_valid_r && !gr_part_valid_r);
 `endif
 
 endmodule

@@ -42,10 +42,10 @@ package tdv_regress_pkg;
   localparam int T_HIN = 38;
 
   // Post-inverse events, in cycles after the sample's valid cycle
-  localparam int POST_SEG_AT = 36;
-  localparam int POST_W_AT = 41;
-  localparam int POST_A_AT = 42;
-  localparam int POST_E_AT = 53;
+  localparam int POST_SEG_AT = 37;
+  localparam int POST_W_AT = 50;
+  localparam int POST_A_AT = 46;
+  localparam int POST_E_AT = 62;
   localparam int POST_JAC_AT = 62;
 
   typedef struct packed {

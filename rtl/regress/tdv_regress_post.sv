@@ -41,22 +41,13 @@ module tdv_regress_post
   // later, so values needed later than that pass through a relay register.
   localparam int FIR_SUM_W = COEF_W + Z_W + 4;
   localparam int P_SUM_W = COEF_W + DPD_INT_W + 4;
-  localparam int POS_KEEP_W = MAG_W + KNOT_SCALE_W - SAMPLE_FRAC - KNOT_SCALE_FRAC + WEIGHT_W - 1;
-  localparam int POS_DROP = WEIGHT_W - 1 - POS_FRAC;
-  localparam int POS_FULL_W = POS_KEEP_W - POS_DROP;
   localparam int DIVIDEND_W = DPD_INT_W + NU_FRAC;
   localparam int QUOTIENT_W = NU_FRAC + 1;
-  localparam int PNU_PROD_W = POS_W + QUOTIENT_W + 1;
   localparam int PNU_SHIFT = POS_FRAC + NU_FRAC - PNU_FRAC;
-  localparam int PNU_LOW_W = SLOPE_W / 2;
-  localparam int PNU_HIGH_W = SLOPE_W - PNU_LOW_W;
-  localparam int DG_HIGH_W = DELTA_W + PNU_HIGH_W;
-  localparam int DG_LOW_W = DELTA_W + PNU_LOW_W + 1;
-  localparam int DG_PART_W = DELTA_W + SLOPE_W;
-  localparam int DG_SUM_W = DG_PART_W + 1;
+  localparam int SLOPE_A_W = DELTA_W;
+  localparam int SLOPE_B_W = SLOPE_W + 1;
+  localparam int SLOPE_P_W = SLOPE_A_W + SLOPE_B_W;
   localparam int DG_SHIFT = COEF_FRAC + PNU_FRAC - SLOPE_FRAC;
-  localparam int HAT_PROD_W = DPD_INT_W + WEIGHT_W + 1;
-  localparam int HAT_SHIFT = SAMPLE_FRAC + WEIGHT_W - 1 - LANE_FRAC;
   localparam int E_U_SHIFT = RAW_FRAC - SAMPLE_FRAC;
   localparam int E_P_SHIFT = RAW_FRAC - COEF_FRAC - SAMPLE_FRAC;
 
@@ -67,24 +58,17 @@ module tdv_regress_post
   localparam int JAC_AT = POST_JAC_AT;
   localparam int V_AT = 11;
   localparam int ROOT_AT = 33;
-  localparam int POS_AT = 34;
-  localparam int FRAC_AT = 35;
-  localparam int DELTA_AT = 37;
-  localparam int GAIN_AT = 39;
-  localparam int VG_AT = 40;
+  localparam int GAIN_AT = 56;
   localparam int QUOT_AT = ROOT_AT + 1 + QUOTIENT_W;
-  localparam int PNU_AT = QUOT_AT + 1;
-  localparam int DG_AT = PNU_AT + 2;
+  localparam int PNU_AT = QUOT_AT;
+  localparam int DG_AT = PNU_AT + 3;
   localparam int SLOPE_AT = DG_AT + 6;
   localparam int P_AT = W_AT + FIR_TAPS + 3;
   localparam int LAST_AT = JAC_AT;
 
-  localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1) << (WEIGHT_W - 1);
-  localparam logic [POS_FULL_W-1:0] POS_MAX = POS_FULL_W'((1 << POS_W) - 1);
   localparam logic signed [FIR_SUM_W-1:0] V_ROUND = FIR_SUM_W'(1) <<< (COEF_FRAC - 1);
-  localparam logic signed [HAT_PROD_W-1:0] HAT_ROUND = HAT_PROD_W'(1) <<< (HAT_SHIFT - 1);
-  localparam logic signed [PNU_PROD_W-1:0] PNU_ROUND = PNU_PROD_W'(1) <<< (PNU_SHIFT - 1);
-  localparam logic signed [DG_SUM_W-1:0] DG_ROUND = DG_SUM_W'(1) <<< (DG_SHIFT - 1);
+  localparam logic signed [SLOPE_P_W-1:0] PNU_ROUND = SLOPE_P_W'(1) <<< (PNU_SHIFT - 1);
+  localparam logic signed [SLOPE_P_W-1:0] DG_ROUND = SLOPE_P_W'(1) <<< (DG_SHIFT - 1);
 
   function automatic logic signed [DPD_INT_W-1:0] round_v(input logic signed [FIR_SUM_W-1:0] sum);
     logic signed [FIR_SUM_W-1:0] shifted;
@@ -98,13 +82,13 @@ module tdv_regress_post
     return DPD_INT_W'(shifted);
   endfunction
 
-  function automatic logic signed [SLOPE_W-1:0] round_slope(input logic signed [DG_SUM_W-1:0] sum);
-    logic signed [DG_SUM_W-1:0] shifted;
+  function automatic logic signed [SLOPE_W-1:0] round_slope(input logic signed [SLOPE_P_W-1:0] sum);
+    logic signed [SLOPE_P_W-1:0] shifted;
     shifted = (sum + DG_ROUND) >>> DG_SHIFT;
-    if (shifted > DG_SUM_W'((1 << (SLOPE_W - 1)) - 1)) begin
+    if (shifted > SLOPE_P_W'((1 << (SLOPE_W - 1)) - 1)) begin
       return SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
     end
-    if (shifted < -DG_SUM_W'(1 << (SLOPE_W - 1))) begin
+    if (shifted < -SLOPE_P_W'(1 << (SLOPE_W - 1))) begin
       return SLOPE_W'(-(1 << (SLOPE_W - 1)));
     end
     return SLOPE_W'(shifted);
@@ -201,128 +185,47 @@ module tdv_regress_post
   end
 
   // ---------------------------------------------------------------------------
-  // Shared gain stage
+  // Knot gain, hat weights and w
   // ---------------------------------------------------------------------------
-  // Both banks of the shared stage carry the working bank, so the bank
-  // select is constant and folds away.
-  logic    [     MAG_W-1:0] root;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [POS_KEEP_W-1:0] position;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    [     SEG_W-1:0] seg;
-  logic    [  WEIGHT_W-1:0] frac;
-  cdelta_t                  delta;
-  ccoef_t                   gain;
-  cint_t                    w;
+  logic    [MAG_W-1:0] root_r;
+  logic    [POS_W-1:0] pos_r;
+  logic    [POS_W-1:0] pos_relay_r;
+  logic    [SEG_W-1:0] seg_r;
+  cdelta_t             delta_r;
+  cdelta_t             delta_relay_r;
+  ccoef_t              gain_r;
+  ccoef_t              gain_relay_r;
+  clane_t              a_lo_r;
+  clane_t              a_hi_r;
+  cint_t               w_r;
 
-  tdv_pwl_gain #(
-      .NUM_BANKS(2)
-  ) u_pwl (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_enable  (1'b1),
-      .i_v       (v_r),
-      .i_bank    (1'b0),
-      .i_knots   ({i_work.knot, i_work.knot}),
-      .i_scale   ({i_work.knot_scale, i_work.knot_scale}),
-      .o_root    (root),
-      .o_position(position),
-      .o_segment (seg),
-      .o_fraction(frac),
-      .o_delta_i (delta.i),
-      .o_delta_q (delta.q),
-      .o_gain    (gain),
-      .o_w       (w)
+  tdv_regress_pwl u_pwl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_abort(i_abort),
+      .i_valid(stage_r[V_AT+1]),
+      .i_v    (v_r),
+      .i_knots(i_work.knot),
+      .i_scale(i_work.knot_scale),
+      .o_root (root_r),
+      .o_pos  (pos_r),
+      .o_seg  (seg_r),
+      .o_delta(delta_r),
+      .o_gain (gain_r),
+      .o_a_lo (a_lo_r),
+      .o_a_hi (a_hi_r),
+      .o_w    (w_r)
   );
 
-  // ---------------------------------------------------------------------------
-  // Knot values held for the sample
-  // ---------------------------------------------------------------------------
-  logic    [     MAG_W-1:0] root_r;
-  logic    [     POS_W-1:0] pos_r;
-  logic    [     POS_W-1:0] pos_relay_r;
-  logic    [     SEG_W-1:0] seg_r;
-  logic    [  WEIGHT_W-1:0] weight_lo_r;
-  logic    [  WEIGHT_W-1:0] weight_hi_r;
-  cdelta_t                  delta_r;
-  cdelta_t                  delta_relay_r;
-  ccoef_t                   gain_r;
-  ccoef_t                   gain_relay_r;
-  cint_t                    w_r;
-  logic    [POS_FULL_W-1:0] pos_full;
-
-  // The slope term keeps the position unclamped, so it carries the slope of
-  // segment 30 above the last knot. The position saturates at 128 knots.
-  assign pos_full = position[POS_KEEP_W-1:POS_DROP];
-
   always_ff @(posedge i_clk) begin
-    if (stage_r[ROOT_AT]) begin
-      root_r <= root;
-    end
-    if (stage_r[POS_AT]) begin
-      pos_r <= (pos_full > POS_MAX) ? POS_W'(POS_MAX) : POS_W'(pos_full);
-    end
     if (stage_r[QUOT_AT-1]) begin
       pos_relay_r <= pos_r;
-    end
-    if (stage_r[FRAC_AT]) begin
-      seg_r       <= seg;
-      weight_lo_r <= WEIGHT_ONE - frac;
-      weight_hi_r <= frac;
-    end
-    if (stage_r[DELTA_AT]) begin
-      delta_r <= delta;
     end
     if (stage_r[DG_AT-1]) begin
       delta_relay_r <= delta_r;
     end
     if (stage_r[GAIN_AT]) begin
-      gain_r <= gain;
-    end
-    if (stage_r[GAIN_AT+16]) begin
       gain_relay_r <= gain_r;
-    end
-    if (stage_r[VG_AT]) begin
-      w_r <= w;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Hat weights
-  // ---------------------------------------------------------------------------
-  // One multiplier forms v_I and v_Q times the lower and then the upper
-  // weight in four consecutive cycles.
-  logic signed [HAT_PROD_W-1:0] hat_prod_r;
-  logic signed [    LANE_W-1:0] hat_round;
-  clane_t                       a_lo_r;
-  clane_t                       a_hi_r;
-
-  always_ff @(posedge i_clk) begin
-    if (stage_r[FRAC_AT+1]) begin
-      hat_prod_r <= HAT_PROD_W'(v_relay_r.i) * HAT_PROD_W'($signed({1'b0, weight_lo_r}));
-    end else if (stage_r[FRAC_AT+2]) begin
-      hat_prod_r <= HAT_PROD_W'(v_relay_r.q) * HAT_PROD_W'($signed({1'b0, weight_lo_r}));
-    end else if (stage_r[FRAC_AT+3]) begin
-      hat_prod_r <= HAT_PROD_W'(v_relay_r.i) * HAT_PROD_W'($signed({1'b0, weight_hi_r}));
-    end else begin
-      hat_prod_r <= HAT_PROD_W'(v_relay_r.q) * HAT_PROD_W'($signed({1'b0, weight_hi_r}));
-    end
-  end
-
-  assign hat_round = LANE_W'((hat_prod_r + HAT_ROUND) >>> HAT_SHIFT);
-
-  always_ff @(posedge i_clk) begin
-    if (stage_r[FRAC_AT+2]) begin
-      a_lo_r.i <= hat_round;
-    end
-    if (stage_r[FRAC_AT+3]) begin
-      a_lo_r.q <= hat_round;
-    end
-    if (stage_r[FRAC_AT+4]) begin
-      a_hi_r.i <= hat_round;
-    end
-    if (stage_r[FRAC_AT+5]) begin
-      a_hi_r.q <= hat_round;
     end
   end
 
@@ -383,81 +286,69 @@ module tdv_regress_post
   end
 
   // ---------------------------------------------------------------------------
-  // pos nu, rounded to 12 fraction bits
+  // Gain slope g = d rnd(pos nu, 15)
   // ---------------------------------------------------------------------------
-  logic signed [PNU_PROD_W-1:0] pnu_prod_r;
-  logic                         pnu_negative_r;
-  cslope_t                      pnu_r;
-  logic signed [PNU_PROD_W-1:0] pnu_signed;
-
-  always_ff @(posedge i_clk) begin
-    pnu_prod_r <= PNU_PROD_W'($signed(
-        {1'b0, pos_relay_r}
-    )) * PNU_PROD_W'($signed(
-        {1'b0, quotient_kept}
-    ));
-    pnu_negative_r <= nu_negative;
-  end
-
-  assign pnu_signed = pnu_negative_r ? PNU_ROUND - pnu_prod_r : pnu_prod_r + PNU_ROUND;
-
-  always_ff @(posedge i_clk) begin
-    if (stage_r[PNU_AT]) begin
-      pnu_r.i <= SLOPE_W'(pnu_signed >>> PNU_SHIFT);
-    end
-    if (stage_r[PNU_AT+1]) begin
-      pnu_r.q <= SLOPE_W'(pnu_signed >>> PNU_SHIFT);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Gain slope g = d pnu
-  // ---------------------------------------------------------------------------
-  // One split multiplier takes d_I pnu_I, d_Q pnu_Q, d_I pnu_Q and d_Q pnu_I
-  // in turn. pnu is split into a signed high and an unsigned low part.
-  logic signed [  DELTA_W-1:0] dg_d_r;
-  logic signed [  SLOPE_W-1:0] dg_p_r;
-  logic signed [DG_HIGH_W-1:0] dg_high_r;
-  logic signed [ DG_LOW_W-1:0] dg_low_r;
-  logic signed [DG_PART_W-1:0] dg_part_r;
-  logic signed [ DG_SUM_W-1:0] dg_re_r;
-  logic signed [ DG_SUM_W-1:0] dg_im_r;
+  // One multiplier takes pos nu_I and pos nu_Q as the quotients leave the
+  // divider, then d_I pnu_I, d_Q pnu_Q, d_I pnu_Q and d_Q pnu_I.
+  logic signed [SLOPE_A_W-1:0] slope_a_r;
+  logic signed [SLOPE_B_W-1:0] slope_b_r;
+  logic signed [SLOPE_P_W-1:0] slope_prod_r;
+  logic signed [SLOPE_P_W-1:0] pnu_signed;
+  cslope_t                     pnu_r;
+  logic signed [SLOPE_P_W-1:0] dg_re_r;
+  logic signed [SLOPE_P_W-1:0] dg_im_r;
   cslope_t                     slope_r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[DG_AT]) begin
-      dg_d_r <= delta_relay_r.i;
-      dg_p_r <= pnu_r.i;
-    end else if (stage_r[DG_AT+1]) begin
-      dg_d_r <= delta_relay_r.q;
-      dg_p_r <= pnu_r.q;
-    end else if (stage_r[DG_AT+2]) begin
-      dg_d_r <= delta_relay_r.i;
-      dg_p_r <= pnu_r.q;
-    end else begin
-      dg_d_r <= delta_relay_r.q;
-      dg_p_r <= pnu_r.i;
+    slope_a_r <= delta_relay_r.q;
+    slope_b_r <= SLOPE_B_W'(pnu_r.i);
+    if (stage_r[PNU_AT] || stage_r[PNU_AT+1]) begin
+      slope_a_r <= $signed({1'b0, pos_relay_r});
+      slope_b_r <= SLOPE_B_W'($signed({1'b0, quotient_kept}));
     end
-    dg_high_r <= DG_HIGH_W'(dg_d_r) * DG_HIGH_W'($signed(dg_p_r[SLOPE_W-1:PNU_LOW_W]));
-    dg_low_r  <= DG_LOW_W'(dg_d_r) * DG_LOW_W'($signed({1'b0, dg_p_r[PNU_LOW_W-1:0]}));
-    dg_part_r <= (DG_PART_W'(dg_high_r) <<< PNU_LOW_W) + DG_PART_W'(dg_low_r);
+    if (stage_r[DG_AT]) begin
+      slope_a_r <= delta_relay_r.i;
+      slope_b_r <= SLOPE_B_W'(pnu_r.i);
+    end
+    if (stage_r[DG_AT+1]) begin
+      slope_a_r <= delta_relay_r.q;
+      slope_b_r <= SLOPE_B_W'(pnu_r.q);
+    end
+    if (stage_r[DG_AT+2]) begin
+      slope_a_r <= delta_relay_r.i;
+      slope_b_r <= SLOPE_B_W'(pnu_r.q);
+    end
+    slope_prod_r <= SLOPE_P_W'(slope_a_r) * SLOPE_P_W'(slope_b_r);
   end
 
-  // Parts arrive at DG_AT + 3 to DG_AT + 6 in the order above
+  // The sign of nu is applied to the exact product, before the rounding
+  always_comb begin
+    pnu_signed = slope_prod_r + PNU_ROUND;
+    if (stage_r[PNU_AT+2] ? nu_r.i[NU_W-1] : nu_r.q[NU_W-1]) begin
+      pnu_signed = PNU_ROUND - slope_prod_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
+    if (stage_r[PNU_AT+2]) begin
+      pnu_r.i <= SLOPE_W'(pnu_signed >>> PNU_SHIFT);
+    end
+    if (stage_r[PNU_AT+3]) begin
+      pnu_r.q <= SLOPE_W'(pnu_signed >>> PNU_SHIFT);
+    end
+    if (stage_r[DG_AT+2]) begin
+      dg_re_r <= slope_prod_r;
+    end
     if (stage_r[DG_AT+3]) begin
-      dg_re_r <= DG_SUM_W'(dg_part_r);
+      dg_re_r <= dg_re_r - slope_prod_r;
     end
     if (stage_r[DG_AT+4]) begin
-      dg_re_r <= dg_re_r - DG_SUM_W'(dg_part_r);
+      dg_im_r <= slope_prod_r;
     end
     if (stage_r[DG_AT+5]) begin
-      dg_im_r <= DG_SUM_W'(dg_part_r);
+      dg_im_r <= dg_im_r + slope_prod_r;
     end
-    if (stage_r[DG_AT+6]) begin
-      dg_im_r <= dg_im_r + DG_SUM_W'(dg_part_r);
-    end
-    if (stage_r[SLOPE_AT+1]) begin
+    if (stage_r[SLOPE_AT]) begin
       slope_r.i <= round_slope(dg_re_r);
       slope_r.q <= round_slope(dg_im_r);
     end
@@ -519,7 +410,7 @@ module tdv_regress_post
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (SEG_AT == FRAC_AT + 1 && A_AT == FRAC_AT + 7 && W_AT == VG_AT + 1)
+    assert (SEG_AT == V_AT + 26 && A_AT == V_AT + 35 && W_AT == V_AT + 39)
     else $error("tdv_regress_post: output event order");
     assert (E_AT == P_AT + 1 && JAC_AT == SLOPE_AT + 2 && JAC_AT <= 64)
     else $error("tdv_regress_post: E_AT %0d JAC_AT %0d", P_AT + 1, SLOPE_AT + 2);
