@@ -494,7 +494,10 @@ the mantissa system is turned back into coefficient units by
 ----------
 
 Accumulation is sample-major. A problem takes two replay passes, a scan pass
-and one accumulation pass. The post-inverse of section 3.1 is evaluated once
+and one accumulation pass. A problem that its classing rejects (section 3.3)
+ends after the scan pass. It asks for no accumulation pass and loads nothing,
+and ``o_size`` then holds the n that the problem would have had (the trained
+count for ``PROB_KNOTS``, 8 for ``PROB_HOUT`` and 16 for ``PROB_HIN``). The post-inverse of section 3.1 is evaluated once
 per sample in each pass on time-shared multipliers, and the unit takes one
 replay triple every T cycles, where T is fixed by the problem and the pass and
 never by the data. ``o_replay_ready`` is high for one cycle in every T while
@@ -566,11 +569,16 @@ r <= c, is word ``c (c + 1) / 2 + r``, and entry r of m is word 528 + r. For
 in the I field and the second in the Q field.
 
 One port of each copy reads and the other writes. A step's read, its addition
-and its write take ``RMW_DEPTH`` cycles from the read to the write inclusive.
-Where a step reads an entry that an earlier step of the same lane is still
+and its write take ``RMW_DEPTH`` = 4 cycles from the read to the write
+inclusive. The read is issued in cycle r, the macro's data is registered at
+the end of cycle r + 1, the sum is formed in cycle r + 2 and written in
+cycle r + 3. Where a step reads an entry that an earlier step of the same lane is still
 updating (that step is anywhere from its read to its write cycle), the lane
 takes the entry from that step's sum instead of the macro's read data, the
-newest one where there are several. No read and write of one address reach
+newest one where there are several. An entry that recurs one to three cycles
+after an earlier step of the lane is therefore forwarded, and one that recurs
+four or more cycles later is read from the macro after its write. A step that
+forwards does not read the macro, so no read and write of one address reach
 one macro in the same cycle, and an assertion in the wrapper checks it. In
 the knot problem the same entry recurs in a lane after as few as two cycles,
 for entry (k, k) at step (S - 1, S - 1) of one record and step (0, 0) of the
@@ -590,8 +598,13 @@ order, so the loaded values are exactly the sums of section 3.4 over n = 14 to
 A problem takes ``16 CAP_LEN + T CAP_LEN + O`` cycles, with T the problem's
 accumulation T above and O a fixed overhead of request, drain, classing and
 load that the table below gives, when the replay source offers a triple in
-every slot. The replay of section 2.5 offers its first triple 17 cycles after
-each request, which is part of O.
+every slot. The count runs from the cycle in which ``i_start`` is taken to the
+cycle in which ``o_done`` is high. The replay of section 2.5 offers its first
+triple 17 cycles after each request, which is part of O. The load takes one
+cycle per entry, n (n + 3) / 2 cycles, so a knot problem of n trained knots
+has ``O = 306 + n (n + 3) / 2``. The figures below were measured by the unit
+test (``dv/unit/regress/run.sh``) at ``CAP_LEN`` 64 and 16384, which give the
+same O.
 
 .. list-table:: Cycles per problem
    :header-rows: 1
@@ -604,18 +617,19 @@ each request, which is part of O.
    * - ``PROB_KNOTS``, 32 knots
      - 76
      - 1,507,328 + O
-     - to be measured
+     - 866
    * - ``PROB_HOUT``
      - 22
      - 622,592 + O
-     - to be measured
+     - 282
    * - ``PROB_HIN``
      - 38
      - 884,736 + O
-     - to be measured
+     - 479
 
-One round with one inner iteration of each problem takes 3,014,656 cycles plus
-the three overheads at ``CAP_LEN`` 16384.
+One round with one inner iteration of each problem takes 3,016,283 cycles
+(41.2 ms) at ``CAP_LEN`` 16384. A rejected problem takes
+``16 CAP_LEN + 113`` cycles.
 
 3.6 Accuracy
 ------------
@@ -628,8 +642,8 @@ section 3.2 without further rounding (``nu = v / |v|``),
 * ``|M(i, j) 2^(c_i + c_j) - A(i, j)| <= 2^-12 sqrt(A(i, i) A(j, j))``
 * ``|m(i) 2^(c_i + c_t) - b(i)| <= 2^-12 sqrt(A(i, i) E)``
 
-Over the cases of the unit test the largest error is 0.264 of this bound,
-on a knot problem.
+Over the cases of the unit test the largest error is 0.580 of this bound,
+on a knot problem with few samples per knot (``knots_recurrence``).
 
 3.7 Abort
 ---------
@@ -641,60 +655,73 @@ cycle the unit is idle with ``o_busy`` low, and it issues no ``o_done``,
 next done. An abort while idle does nothing. An abort in the same cycle as a
 start wins, and the start is ignored.
 
-The replay source is aborted by the same pulse and sends no further triple,
-so ``o_replay_ready`` falls with the abort and a replay pass in flight ends
-there. A start in the first cycle after ``o_busy`` falls is taken. The first
-replay request of the new problem then waits until the samples already taken
-have left the pipeline, which is 68 cycles after the abort.
+The front end and both lanes drop every sample, record and step in flight at
+the pulse, so no write of an aborted step reaches the entry store after the
+cycle of the pulse. The contents of the store are then undefined, and the
+next problem clears them in its scan pass (section 3.5). An abort during the
+load ends ``o_load_en`` in the next cycle, and the entries already loaded stay
+in the solver until the next load overwrites them.
+
+The replay source is aborted by the same pulse and sends no further triple.
+``o_replay_ready`` is low from the cycle after the pulse, and a triple offered
+in the cycle of the pulse is not taken. A start in the first cycle after
+``o_busy`` falls is taken, and the first replay request of the new problem
+follows in the next cycle, two cycles after the abort.
 
 3.8 Multipliers
 ---------------
 
-The unit holds 224 multipliers, each with a registered output. Every complex
-tap product of the four filters (the input filter, the two lane filters and
-the output filter for p) takes three real products. With x = a + jb and
-h = c + jd, the products ``k1 = c (a + b)``, ``k2 = a (d - c)`` and
-``k3 = b (c + d)`` give ``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The sum
-a + b is shifted along with the sample history, and c + d and d - c are
-registered from the working bank, which is held while the unit is busy. The
-21-bit lane inputs are split into a signed high part and an unsigned 3-bit low
-part, and the two partial products meet a stage later. The unit phasor takes
-two 17-step restoring dividers and no multiplier.
+The unit holds 47 multipliers, each with a registered output, and no stage
+holds both a multiply and an add. Every complex tap product of the filters
+(the input filter, the output filter for p and the four column units) takes
+three real products. With x = a + jb and h = c + jd, the products
+``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` give
+``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The 21-bit lane values of the
+column units are split into a signed high part and an unsigned 3-bit low
+part, and the two partial products meet a stage later. The magnitude takes
+the pipelined integer square root, and the unit phasor one 17-step restoring
+divider, shared by v_I and v_Q, with no multiplier.
+
+Each accumulation lane has four 16 x 16 multipliers. A complex step takes the
+four products of ``conj(mant_i) mant_k``, and a ``PROB_HIN`` word takes two
+products for the real part of each of its two steps. The pair sums are
+registered one stage after the products, and the addition into the entry one
+stage later. The multipliers are listed below by group.
 
 .. list-table:: Regression multipliers
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 34 10 56
 
    * - Group
      - Count
      - Operand widths
-   * - Input filter
-     - 24
+   * - Input filter, one complex tap product a cycle
+     - 3
      - 18 x 19
-   * - Shared gain stage
-     - 9
-     - those of the DPD gain stage
-   * - Gain slope
-     - 10
-     - 19 x 18 for pos nu, 19 x 10 and 19 x 11 for d pos nu
-   * - Hat weights
-     - 4
+   * - Magnitude, v_I^2 and then v_Q^2
+     - 1
      - 18 x 18
-   * - Input-filter Jacobian, two lanes
-     - 20
-     - 18 x 19 for G dv and nu dv, 20 x 10 and 20 x 11 for g rho
-   * - Lane filters, two lanes
-     - 96
-     - 48 high parts of 18 x 19, 48 low parts of 4 x 18 and 4 x 19
-   * - Output filter for p
-     - 24
+   * - Knot gain: r S, the four hat products, d f and v G in turn
+     - 1
+     - 19 x 21
+   * - Gain slope: pos nu and then d pnu in turn
+     - 1
+     - 19 x 21
+   * - Output filter for p, one complex tap product a cycle
+     - 3
      - 18 x 19
-   * - Accumulators
-     - 32
+   * - Input-filter derivatives: G z and conj(nu) z in turn, and g rho
+     - 4
+     - 19 x 19 twice, 20 x 10 and 20 x 11
+   * - Column units, four, one complex tap product a cycle each
+     - 24
+     - 12 high parts of 18 x 19 or 19 x 18, 12 low parts of 19 x 4
+   * - Scan bounds: knot maxima times H1, Lambda Z, capped level times H1
+     - 2
+     - 21 x 12
+   * - Accumulation lanes, two
+     - 8
      - 16 x 16
-   * - Scan bounds
-     - 5
-     - 21 x 11 and 29 x 11 for the column bounds, 23 x 18 for Lambda Z
 
 3.9 Cells and timing
 --------------------
@@ -1348,10 +1375,11 @@ replay pulse after a rejected capture, or before any capture, is ignored.
 
 ``tdv_regress`` takes a start pulse while idle, with the problem and the
 working coefficients, which hold from the start until done. It requests its
-own replay passes, the scan pass and then the passes of section 3.5, and asks
-for a pass only after the last triple of the one before. ``o_replay_ready`` is
-high only inside a pass and while an aborted pass drains (section 3.7), and is
-low in reset. After the accumulation pass the entries of M (row at most
+own replay passes, the scan pass and then the accumulation pass of section
+3.5, and asks for a pass only after the last triple of the one before.
+``o_replay_ready`` is high only inside a pass, for one cycle in every T while
+the pass waits for a triple (section 3.5), and is low in reset and from the
+cycle after an abort (section 3.7). After the accumulation pass the entries of M (row at most
 column) and of m (``o_load_rhs`` set) are written into the solver through the
 solver's load port, one entry a cycle, and the solver accepts them in any
 order. Done then pulses with the number of unknowns,

@@ -41,7 +41,7 @@ below give the rules that the units meet on.
      - Capture RAMs, delay and gain estimation, replay
    * - Regression accumulator
      - ``tdv_regress``
-     - Basis columns, Gram matrix and cross vector
+     - Post-inverse, column records, two accumulation lanes, solver load
    * - Solver
      - ``tdv_solver``
      - Complex Cholesky with Tikhonov term and pivot check
@@ -53,10 +53,12 @@ below give the rules that the units meet on.
      - APB4 register file, kernel load path, status, counters, interrupt
 
 The common blocks are the one-port RAM wrapper ``tdv_ram_1p`` (read data two
-cycles after the request, registered straight out of the macro), the pipelined
-integer square root ``tdv_isqrt``, the pipelined divider ``tdv_div`` and the
-output buffer ``tdv_skid_fifo``, whose write grant is registered one cycle
-ahead.
+cycles after the request, registered straight out of the macro), the two-port
+RAM wrapper ``tdv_ram_2p`` (one read port and one write port, read data
+registered in the same way, and never a read and a write of one address in
+one cycle), the pipelined integer square root ``tdv_isqrt``, the pipelined
+divider ``tdv_div`` and the output buffer ``tdv_skid_fifo``, whose write grant
+is registered one cycle ahead.
 
 2 Enable
 ========
@@ -554,7 +556,8 @@ report, a negative slack or a router DRC violation.
    * - Setting
      - Value
    * - Platform
-     - IHP SG13G2, ``sg13g2_stdcell`` and ``RM_IHPSG13_1P`` SRAM macros
+     - IHP SG13G2, ``sg13g2_stdcell``, ``RM_IHPSG13_1P`` and ``RM_IHPSG13_2P``
+       SRAM macros
    * - Clock
      - ``i_clk``, 13.672 ns, uncertainty 0.3 ns
    * - Port delays

@@ -165,3 +165,67 @@ A4 is built in the predistorter, and the others in the adaptation units.
      - ``unit_adapt`` case ``rollback_per_bank`` (two rounds, a late marker,
        a capture monitor for switch-done plus settling). Closed-loop case
        ``loop_rollback_32k`` (guard 1/128, markers far apart).
+
+4 Sample-Major Regression Findings
+==================================
+
+The regression accumulator was redesigned from output-stationary passes to
+sample-major accumulation with the Gram entries in two-port SRAM, and the new
+plan was reviewed in the same way. The findings are listed below.
+
+.. list-table:: Sample-major regression findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R9
+     - First knot problem after reset, with random RAM contents. Sparse knot
+       updates touch only some entries, each starting from what the RAM held,
+       so the solver loads stale values. The same follows an abort in
+       mid-pass, and at a short capture lane 1 may receive no sample at all.
+     - medium
+     - Both copies are cleared through their write ports during the scan
+       pass, the accumulation pass waits for the clear, and an abort drops
+       the writes in flight.
+     - ``unit_regress`` cases ``knots_reset_ram`` (random RAM contents from
+       the simulation seed), ``knots_abort`` (aborts in the scan pass, the
+       accumulation pass and the load, then a restart) and ``knots_64``,
+       ``hout_64`` and ``hin_64`` (the minimum capture), all bit-exact.
+   * - R10
+     - Round 1 from identity against a compressing amplifier. The top knots
+       see no samples and stay at 1.0 while the highest trained knot solves
+       to about 1.2, so the gain falls within one segment at the largest
+       inputs and the drive never reaches those knots.
+     - medium
+     - A sparse knot above the highest trained knot takes that knot's solved
+       gain, and one below it is held.
+     - ``unit_adapt`` case ``knot_extension``. Closed-loop case
+       ``loop_knot_gap``, whose loop check of the held and extended knots
+       passes (the case is listed as known failing on its alignment bound).
+   * - R11
+     - 2K capture, count minimum 512, about 340 samples on each of six knots.
+       Six knots are occupied, so the capture passes, yet none is trained and
+       the knot problem has no unknowns.
+     - low
+     - A capture with fewer trained knots than the second minimum (at least
+       1) is rejected after the scan pass, and the rejection ends the round
+       with no bank write.
+     - ``unit_regress`` cases ``knots_six_sparse``, ``const_envelope`` and
+       ``const_env_hin`` (one pass, no load). Closed-loop case
+       ``loop_constant_envelope`` (live bank unchanged).
+   * - R12
+     - In the knot problem an entry recurs within a lane after a gap as short
+       as two cycles, (k, k) at the end of one sample and at the first slot
+       of the next. If the gap equals the read-to-write latency, the macro
+       sees a read and a write of one address in one cycle.
+     - low
+     - The forwarding window covers every stage from the read through the
+       write cycle, a forwarding step does not read the macro, and an
+       assertion in the two-port wrapper checks that no such pair reaches it.
+     - ``unit_regress`` cases ``knots_recurrence`` (directed knots and replay
+       gaps that reach every gap from 2 to 8) and ``knots_window16`` (16
+       distinct trained knots in every record), bit-exact.
