@@ -59,7 +59,10 @@ module tdv_regress_post
   localparam int V_AT = 11;
   localparam int ROOT_AT = 33;
   localparam int GAIN_AT = 56;
-  localparam int QUOT_AT = ROOT_AT + 1 + QUOTIENT_W;
+  localparam int DIV_DIGITS = 2;
+  localparam int DIV_W = QUOTIENT_W + 1;
+  localparam int DIV_CYCLES = DIV_W / DIV_DIGITS;
+  localparam int QUOT_AT = ROOT_AT + T_SCAN;
   localparam int PNU_AT = QUOT_AT;
   localparam int DG_AT = PNU_AT + 3;
   localparam int SLOPE_AT = DG_AT + 6;
@@ -232,56 +235,88 @@ module tdv_regress_post
   // ---------------------------------------------------------------------------
   // Unit phasor nu = v / r
   // ---------------------------------------------------------------------------
-  // One divider takes v_I and then v_Q. r = 0 only for v = 0, which has no
-  // direction, so nu is zero there.
-  logic                  div_in_valid;
-  logic [DIVIDEND_W-1:0] dividend;
-  logic                  quot_valid;
-  logic [QUOTIENT_W-1:0] quotient;
-  logic                  negative_r   [QUOTIENT_W];
+  // Two restoring dividers, for v_I and v_Q, take two quotient bits a cycle
+  // over nine cycles. The quotient has one bit more than it needs, so the
+  // nine cycles come out even, and its top bit is always zero. r = 0 only for
+  // v = 0, which has no direction, so nu is zero there.
+  logic                  div_start;
+  logic                  div_run;
+  logic [     MAG_W-1:0] divisor_r;
+  logic                  root_zero_r;
+  logic                  negative_r  [2];
+  logic [QUOTIENT_W-1:0] quotient    [2];
   cnu_t                  nu_r;
 
-  assign div_in_valid = (stage_r[ROOT_AT+1] || stage_r[ROOT_AT+2]) && root_r != '0;
-  assign dividend = DIVIDEND_W'(magnitude(
-      stage_r[ROOT_AT+1] ? v_relay_r.i : v_relay_r.q
-  )) << NU_FRAC;
+  assign div_start = stage_r[ROOT_AT+1];
 
-  tdv_div #(
-      .DIVIDEND_W(DIVIDEND_W),
-      .DIVISOR_W (MAG_W),
-      .QUOTIENT_W(QUOTIENT_W),
-      .LATENCY   (QUOTIENT_W)
-  ) u_div (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_enable  (1'b1),
-      .i_valid   (div_in_valid),
-      .i_dividend(dividend),
-      .i_divisor (root_r),
-      .o_valid   (quot_valid),
-      .o_quotient(quotient)
-  );
-
-  always_ff @(posedge i_clk) begin
-    negative_r[0] <= stage_r[ROOT_AT+1] ? v_relay_r.i[DPD_INT_W-1] : v_relay_r.q[DPD_INT_W-1];
-    for (int k = 1; k < QUOTIENT_W; k++) begin
-      negative_r[k] <= negative_r[k-1];
+  always_comb begin
+    div_run = 1'b0;
+    for (int k = ROOT_AT + 1; k <= ROOT_AT + DIV_CYCLES; k++) begin
+      div_run = div_run | stage_r[k];
     end
   end
 
-  // Quotients leave at QUOT_AT (I) and QUOT_AT + 1 (Q)
-  logic [QUOTIENT_W-1:0] quotient_kept;
-  logic                  nu_negative;
+  always_ff @(posedge i_clk) begin
+    if (div_start) begin
+      divisor_r     <= root_r;
+      root_zero_r   <= root_r == '0;
+      negative_r[0] <= v_relay_r.i[DPD_INT_W-1];
+      negative_r[1] <= v_relay_r.q[DPD_INT_W-1];
+    end
+  end
 
-  assign quotient_kept = quot_valid ? quotient : '0;
-  assign nu_negative   = negative_r[QUOTIENT_W-1];
+  for (genvar p = 0; p < 2; p++) begin : g_div
+    logic [     MAG_W-1:0] rem_r;
+    logic [     DIV_W-1:0] low_r;
+    logic [     DIV_W-1:0] quot_r;
+    logic [     MAG_W-1:0] rem_nxt;
+    logic [     DIV_W-1:0] low_nxt;
+    logic [     DIV_W-1:0] quot_nxt;
+    logic [     MAG_W-1:0] divisor;
+    logic [DIVIDEND_W-1:0] dividend;
 
+    assign dividend = DIVIDEND_W'(magnitude((p == 0) ? v_relay_r.i : v_relay_r.q)) << NU_FRAC;
+    assign divisor  = div_start ? root_r : divisor_r;
+
+    always_comb begin
+      rem_nxt  = rem_r;
+      low_nxt  = low_r;
+      quot_nxt = quot_r;
+      if (div_start) begin
+        rem_nxt  = MAG_W'(dividend[DIVIDEND_W-1:DIV_W]);
+        low_nxt  = dividend[DIV_W-1:0];
+        quot_nxt = '0;
+      end
+      for (int d = 0; d < DIV_DIGITS; d++) begin
+        logic [MAG_W:0] shifted;
+        shifted = {rem_nxt, low_nxt[DIV_W-1]};
+        low_nxt = low_nxt << 1;
+        if (shifted >= {1'b0, divisor}) begin
+          rem_nxt  = MAG_W'(shifted - {1'b0, divisor});
+          quot_nxt = {quot_nxt[DIV_W-2:0], 1'b1};
+        end else begin
+          rem_nxt  = shifted[MAG_W-1:0];
+          quot_nxt = {quot_nxt[DIV_W-2:0], 1'b0};
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (div_run) begin
+        rem_r  <= rem_nxt;
+        low_r  <= low_nxt;
+        quot_r <= quot_nxt;
+      end
+    end
+
+    assign quotient[p] = root_zero_r ? '0 : quot_r[QUOTIENT_W-1:0];
+  end
+
+  // Quotients hold from ROOT_AT + DIV_CYCLES + 1 to QUOT_AT + 1
   always_ff @(posedge i_clk) begin
     if (stage_r[QUOT_AT]) begin
-      nu_r.i <= nu_negative ? -$signed({1'b0, quotient_kept}) : $signed({1'b0, quotient_kept});
-    end
-    if (stage_r[QUOT_AT+1]) begin
-      nu_r.q <= nu_negative ? -$signed({1'b0, quotient_kept}) : $signed({1'b0, quotient_kept});
+      nu_r.i <= negative_r[0] ? -$signed({1'b0, quotient[0]}) : $signed({1'b0, quotient[0]});
+      nu_r.q <= negative_r[1] ? -$signed({1'b0, quotient[1]}) : $signed({1'b0, quotient[1]});
     end
   end
 
@@ -304,7 +339,7 @@ module tdv_regress_post
     slope_b_r <= SLOPE_B_W'(pnu_r.i);
     if (stage_r[PNU_AT] || stage_r[PNU_AT+1]) begin
       slope_a_r <= $signed({1'b0, pos_relay_r});
-      slope_b_r <= SLOPE_B_W'($signed({1'b0, quotient_kept}));
+      slope_b_r <= SLOPE_B_W'($signed({1'b0, stage_r[PNU_AT] ? quotient[0] : quotient[1]}));
     end
     if (stage_r[DG_AT]) begin
       slope_a_r <= delta_relay_r.i;
@@ -412,7 +447,7 @@ module tdv_regress_post
   initial begin
     assert (SEG_AT == V_AT + 26 && A_AT == V_AT + 35 && W_AT == V_AT + 39)
     else $error("tdv_regress_post: output event order");
-    assert (E_AT == P_AT + 1 && JAC_AT == SLOPE_AT + 2 && JAC_AT <= 64)
+    assert (E_AT == P_AT + 1 && JAC_AT > SLOPE_AT && JAC_AT <= SLOPE_AT + T_SCAN && JAC_AT <= 64)
     else $error("tdv_regress_post: E_AT %0d JAC_AT %0d", P_AT + 1, SLOPE_AT + 2);
   end
 
@@ -435,7 +470,8 @@ module tdv_regress_post
   // |nu| is at most one, so a quotient never reaches two
   a_nu_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      stage_r[QUOT_AT] |-> quotient_kept <= QUOTIENT_W'(1 << NU_FRAC));
+      stage_r[QUOT_AT] |-> quotient[0] <= QUOTIENT_W'(1 << NU_FRAC)
+      && quotient[1] <= QUOTIENT_W'(1 << NU_FRAC));
 `endif
 
 endmodule

@@ -42,10 +42,13 @@ module tdv_regress_pwl
   localparam int STEPS = 38;
 
   localparam int STEP_SQUARE = 0;
-  localparam int STEP_ROOT = 21;
+  localparam int STEP_POWER = 3;
+  localparam int ROOT_DIGITS = 2;
+  localparam int ROOT_REM_W = MAG_W + 2;
+  localparam int STEP_ROOT = STEP_POWER + MAG_W / ROOT_DIGITS;
   localparam int STEP_HOLD = 15;
   localparam int STEP_RELAY = 24;
-  localparam int ISSUE_POS = STEP_ROOT + 1;
+  localparam int ISSUE_POS = 22;
   localparam int ISSUE_LO = ISSUE_POS + 3;
   localparam int ISSUE_STEP = ISSUE_LO + 2;
   localparam int ISSUE_HI = ISSUE_STEP + 2;
@@ -94,7 +97,6 @@ module tdv_regress_pwl
   logic signed [POWER_W-1:0] square_r;
   logic        [POWER_W-1:0] square_i_r;
   logic        [POWER_W-1:0] power_r;
-  logic        [  MAG_W-1:0] root;
   logic        [  MAG_W-1:0] root_r;
 
   always_ff @(posedge i_clk) begin
@@ -107,21 +109,52 @@ module tdv_regress_pwl
     power_r    <= square_i_r + $unsigned(square_r);
   end
 
-  tdv_isqrt #(
-      .VALUE_W(POWER_W),
-      .ROOT_W (MAG_W),
-      .LATENCY(MAG_W)
-  ) u_isqrt (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_enable(1'b1),
-      .i_value (power_r),
-      .o_root  (root)
-  );
+  // Two root digits a cycle over nine cycles, one sample at a time
+  logic [   POWER_W-1:0] sqrt_value_r;
+  logic [ROOT_REM_W-1:0] sqrt_rem_r;
+  logic [     MAG_W-1:0] sqrt_root_r;
+  logic [   POWER_W-1:0] sqrt_value_nxt;
+  logic [ROOT_REM_W-1:0] sqrt_rem_nxt;
+  logic [     MAG_W-1:0] sqrt_root_nxt;
+  logic                  sqrt_run;
+
+  always_comb begin
+    sqrt_run = 1'b0;
+    for (int k = STEP_POWER; k < STEP_ROOT; k++) begin
+      sqrt_run = sqrt_run | step_r[k];
+    end
+    sqrt_value_nxt = sqrt_value_r;
+    sqrt_rem_nxt   = sqrt_rem_r;
+    sqrt_root_nxt  = sqrt_root_r;
+    if (step_r[STEP_POWER]) begin
+      sqrt_value_nxt = power_r;
+      sqrt_rem_nxt   = '0;
+      sqrt_root_nxt  = '0;
+    end
+    for (int d = 0; d < ROOT_DIGITS; d++) begin
+      logic [ROOT_REM_W-1:0] shifted;
+      logic [ROOT_REM_W-1:0] trial;
+      shifted = {sqrt_rem_nxt[ROOT_REM_W-3:0], sqrt_value_nxt[POWER_W-1-:2]};
+      trial = {sqrt_root_nxt, 2'b01};
+      sqrt_value_nxt = sqrt_value_nxt << 2;
+      if (shifted >= trial) begin
+        sqrt_rem_nxt  = shifted - trial;
+        sqrt_root_nxt = {sqrt_root_nxt[MAG_W-2:0], 1'b1};
+      end else begin
+        sqrt_rem_nxt  = shifted;
+        sqrt_root_nxt = {sqrt_root_nxt[MAG_W-2:0], 1'b0};
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
+    if (sqrt_run) begin
+      sqrt_value_r <= sqrt_value_nxt;
+      sqrt_rem_r   <= sqrt_rem_nxt;
+      sqrt_root_r  <= sqrt_root_nxt;
+    end
     if (step_r[STEP_ROOT]) begin
-      root_r <= root;
+      root_r <= sqrt_root_r;
     end
   end
 
