@@ -678,9 +678,10 @@ three real products. With x = a + jb and h = c + jd, the products
 ``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` give
 ``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The 21-bit lane values of the
 column units are split into a signed high part and an unsigned 3-bit low
-part, and the two partial products meet a stage later. The magnitude takes
-the pipelined integer square root, and the unit phasor one 17-step restoring
-divider, shared by v_I and v_Q, with no multiplier.
+part, and the two partial products meet a stage later. The integer square
+root of the magnitude and the two restoring dividers of the unit phasor (v_I
+and v_Q) take no multiplier. Each works on one sample at a time, two digits
+a cycle over nine cycles.
 
 Each accumulation lane has four 16 x 16 multipliers. A complex step takes the
 four products of ``conj(mant_i) mant_k``, and a ``PROB_HIN`` word takes two
