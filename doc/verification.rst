@@ -803,7 +803,11 @@ adaptation specification does. Every case is checked as follows:
 * within a pass, each triple taken T cycles after the one before plus the
   cycles in which ready was high without valid
 * no replay request before the last triple of the pass before, no ready in
-  reset or outside a pass, and busy held from start to done
+  reset, outside a pass or from the cycle after an abort, and busy held from
+  start to done
+* after an abort, busy low within 16 cycles, no done, load or replay request
+  until the next start, a start in the first cycle after busy falls taken and
+  its first replay request in the next cycle
 
 The cases are listed below.
 

@@ -9,7 +9,6 @@ module tb_tdv_regress;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int RESET_CYCLES = 3;
   localparam int FIRST_OFFER = 17;
-  localparam int ABORT_DRAIN = 100;
   localparam int GAP_MAX = 24;
 
   // ---------------------------------------------------------------------------
@@ -177,7 +176,6 @@ module tb_tdv_regress;
   int     pass_index;
   int     passes;
   longint request_cycle;
-  longint abort_cycle;
   int     lost;
   int     wanted;
   string  xfers         [$];
@@ -221,14 +219,11 @@ module tb_tdv_regress;
         end
       end else if (replay_ready) begin
         lost++;
-        if (!pass_active && !replay_start && cycle > abort_cycle + ABORT_DRAIN) begin
-          fail("replay ready outside a pass");
-        end
+        if (!pass_active && !replay_start) fail("replay ready outside a pass");
       end
       // The replay source takes the abort too
       if (abort) begin
         pass_active = 1'b0;
-        abort_cycle = cycle;
       end
       if (replay_start) begin
         if (pass_active) fail("new replay pass requested before the last triple");
@@ -323,6 +318,7 @@ module tb_tdv_regress;
     start <= 1'b0;
     #1;
     if (!busy) fail("start in the first cycle after an abort was not taken");
+    if (!replay_start) fail("no replay request in the cycle after the start");
   endtask
 
   task automatic wait_pass(input int pass, input int index);
@@ -396,10 +392,9 @@ module tb_tdv_regress;
   endtask
 
   initial begin
-    errors      = 0;
-    cycle       = 0;
-    passes      = 0;
-    abort_cycle = -ABORT_DRAIN - 1;
+    errors = 0;
+    cycle  = 0;
+    passes = 0;
     if (!$value$plusargs("case=%s", base)) $fatal(1, "FAIL tb_tdv_regress: no +case");
     read_case();
     void'($urandom(cfg_seed));
