@@ -671,14 +671,12 @@ follows in the next cycle, two cycles after the abort.
 3.8 Multipliers
 ---------------
 
-The unit holds 47 multipliers, each with a registered output, and no stage
+The unit holds 35 multipliers, each with a registered output, and no stage
 holds both a multiply and an add. Every complex tap product of the filters
 (the input filter, the output filter for p and the four column units) takes
 three real products. With x = a + jb and h = c + jd, the products
 ``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` give
-``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The 21-bit lane values of the
-column units are split into a signed high part and an unsigned 3-bit low
-part, and the two partial products meet a stage later. The integer square
+``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The integer square
 root of the magnitude and the two restoring dividers of the unit phasor (v_I
 and v_Q) take no multiplier. Each works on one sample at a time, two digits
 a cycle over nine cycles.
@@ -715,8 +713,8 @@ stage later. The multipliers are listed below by group.
      - 4
      - 19 x 19 twice, 20 x 10 and 20 x 11
    * - Column units, four, one complex tap product a cycle each
-     - 24
-     - 12 high parts of 18 x 19 or 19 x 18, 12 low parts of 19 x 4
+     - 12
+     - 18 x 22 for c (a + b), 19 x 21 for the other two
    * - Scan bounds: knot maxima times H1, Lambda Z, capped level times H1
      - 2
      - 21 x 12

@@ -302,7 +302,7 @@ module tdv_regress_filter
 
   a_last_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_done |-> $past(
-      o_wr_valid[UNITS-1]
+      o_wr_valid[UNITS-1], 2
   ));
 `endif
 

@@ -27,55 +27,10 @@ module tdv_regress_mac
 );
 
   // ---------------------------------------------------------------------------
-  // Widths
-  // ---------------------------------------------------------------------------
-  // The 21-bit lane values are split into a signed high part and an unsigned
-  // 3-bit low part, and the two partial products meet a stage later.
-  localparam int LOW_W = LANE_W - 18;
-  localparam int HIGH_1_W = COEF_W + LANE_W + 1 - LOW_W;
-  localparam int HIGH_W = COEF_W + 1 + LANE_W - LOW_W;
-  localparam int LOW_PROD_W = COEF_W + 1 + LOW_W + 1;
-  localparam int REAL_W = COEF_W + LANE_W + 2;
-
-  // ---------------------------------------------------------------------------
-  // Partial products
-  // ---------------------------------------------------------------------------
-  logic                         prod_valid_r;
-  logic                         prod_first_r;
-  logic                         prod_last_r;
-  logic        [   SHIFT_W-1:0] prod_shift_r;
-  logic        [     TAG_W-1:0] prod_tag_r;
-  logic signed [  HIGH_1_W-1:0] high_1_r;
-  logic signed [    HIGH_W-1:0] high_2_r;
-  logic signed [    HIGH_W-1:0] high_3_r;
-  logic signed [LOW_PROD_W-1:0] low_1_r;
-  logic signed [LOW_PROD_W-1:0] low_2_r;
-  logic signed [LOW_PROD_W-1:0] low_3_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      prod_valid_r <= 1'b0;
-    end else begin
-      prod_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    prod_first_r <= i_first;
-    prod_last_r  <= i_last;
-    prod_shift_r <= i_shift;
-    prod_tag_r   <= i_tag;
-    high_1_r     <= HIGH_1_W'(i_c) * HIGH_1_W'($signed(i_ab[LANE_W:LOW_W]));
-    high_2_r     <= HIGH_W'(i_dc) * HIGH_W'($signed(i_a[LANE_W-1:LOW_W]));
-    high_3_r     <= HIGH_W'(i_cd) * HIGH_W'($signed(i_b[LANE_W-1:LOW_W]));
-    low_1_r      <= LOW_PROD_W'(i_c) * LOW_PROD_W'($signed({1'b0, i_ab[LOW_W-1:0]}));
-    low_2_r      <= LOW_PROD_W'(i_dc) * LOW_PROD_W'($signed({1'b0, i_a[LOW_W-1:0]}));
-    low_3_r      <= LOW_PROD_W'(i_cd) * LOW_PROD_W'($signed({1'b0, i_b[LOW_W-1:0]}));
-  end
-
-  // ---------------------------------------------------------------------------
   // Real products k1 = c (a + b), k2 = a (d - c), k3 = b (c + d)
   // ---------------------------------------------------------------------------
+  localparam int REAL_W = COEF_W + LANE_W + 2;
+
   logic                      real_valid_r;
   logic                      real_first_r;
   logic                      real_last_r;
@@ -89,18 +44,18 @@ module tdv_regress_mac
     if (!i_rst_n || i_abort) begin
       real_valid_r <= 1'b0;
     end else begin
-      real_valid_r <= prod_valid_r;
+      real_valid_r <= i_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    real_first_r <= prod_first_r;
-    real_last_r  <= prod_last_r;
-    real_shift_r <= prod_shift_r;
-    real_tag_r   <= prod_tag_r;
-    k1_r         <= (REAL_W'(high_1_r) <<< LOW_W) + REAL_W'(low_1_r);
-    k2_r         <= (REAL_W'(high_2_r) <<< LOW_W) + REAL_W'(low_2_r);
-    k3_r         <= (REAL_W'(high_3_r) <<< LOW_W) + REAL_W'(low_3_r);
+    real_first_r <= i_first;
+    real_last_r  <= i_last;
+    real_shift_r <= i_shift;
+    real_tag_r   <= i_tag;
+    k1_r         <= REAL_W'(i_c) * REAL_W'(i_ab);
+    k2_r         <= REAL_W'(i_dc) * REAL_W'(i_a);
+    k3_r         <= REAL_W'(i_cd) * REAL_W'(i_b);
   end
 
   // ---------------------------------------------------------------------------
@@ -164,11 +119,6 @@ module tdv_regress_mac
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  initial begin
-    assert (LOW_W > 0 && HIGH_1_W <= COEF_W + 19 + 1)
-    else $error("tdv_regress_mac: split widths");
-  end
-
   a_first_opens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       real_valid_r && !real_first_r |-> $past(
