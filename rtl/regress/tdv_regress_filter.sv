@@ -56,10 +56,12 @@ module tdv_regress_filter
   // ---------------------------------------------------------------------------
   // A sample's lane values are staged while the previous sample still reads
   // the history, and enter it together at the start of their own columns.
-  clane_t             stage_r     [HIN_UNKNOWNS];
-  logic   [SEG_W-1:0] stage_seg_r;
-  clane_t             hist_r      [    FIR_TAPS] [HIN_UNKNOWNS];
-  logic   [SEG_W-1:0] seg_hist_r  [    FIR_TAPS];
+  // The history is packed, so synthesis keeps it in flip-flops and does not
+  // infer a 5,376-bit memory from the lag reads.
+  clane_t [HIN_UNKNOWNS-1:0]                   stage_r;
+  logic   [       SEG_W-1:0]                   stage_seg_r;
+  clane_t [    FIR_TAPS-1:0][HIN_UNKNOWNS-1:0] hist_r;
+  logic   [       SEG_W-1:0]                   seg_hist_r  [FIR_TAPS];
 
   always_ff @(posedge i_clk) begin
     if (i_a_valid) begin
