@@ -671,7 +671,7 @@ follows in the next cycle, two cycles after the abort.
 3.8 Multipliers
 ---------------
 
-The unit holds 35 multipliers, each with a registered output, and no stage
+The unit holds 33 multipliers, each with a registered output, and no stage
 holds both a multiply and an add. Every complex tap product of the filters
 (the input filter, the output filter for p and the four column units) takes
 three real products. With x = a + jb and h = c + jd, the products
@@ -694,12 +694,10 @@ stage later. The multipliers are listed below by group.
    * - Group
      - Count
      - Operand widths
-   * - Input filter, one complex tap product a cycle
+   * - Input filter, one complex tap product a cycle, and v_I^2 and v_Q^2
+       between two samples
      - 3
      - 18 x 19
-   * - Magnitude, v_I^2 and then v_Q^2
-     - 1
-     - 18 x 18
    * - Knot gain: r S, the four hat products, d f and v G in turn
      - 1
      - 19 x 21
@@ -710,8 +708,8 @@ stage later. The multipliers are listed below by group.
      - 3
      - 18 x 19
    * - Input-filter derivatives: G z and conj(nu) z in turn, and g rho
-     - 4
-     - 19 x 19 twice, 20 x 10 and 20 x 11
+     - 3
+     - 19 x 19 twice, 20 x 20
    * - Column units, four, one complex tap product a cycle each
      - 12
      - 18 x 22 for c (a + b), 19 x 21 for the other two

@@ -4,9 +4,10 @@
 module tdv_regress_cfir
   import tdv_pkg::*;
 #(
-    parameter  int IN_W   = DPD_INT_W,
-    localparam int PROD_W = COEF_W + IN_W + 1,
-    localparam int SUM_W  = PROD_W + 3
+    parameter  int IN_W    = DPD_INT_W,
+    localparam int PROD_W  = COEF_W + IN_W + 1,
+    localparam int SUM_W   = PROD_W + 3,
+    localparam int POWER_W = 2 * IN_W
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -16,6 +17,10 @@ module tdv_regress_cfir
     input  logic signed [    IN_W-1:0] i_sample_i,
     input  logic signed [    IN_W-1:0] i_sample_q,
     input  ccoef_t      [FIR_TAPS-1:0] i_taps,
+    input  logic                       i_square,
+    input  logic signed [    IN_W-1:0] i_square_i,
+    input  logic signed [    IN_W-1:0] i_square_q,
+    output logic        [ POWER_W-1:0] o_power,
     output logic signed [    IN_W-1:0] o_hist_i  [FIR_TAPS],
     output logic signed [    IN_W-1:0] o_hist_q  [FIR_TAPS],
     output logic                       o_valid,
@@ -110,6 +115,12 @@ module tdv_regress_cfir
     sel_c_r     <= i_taps[tap_r].i;
     sel_dc_r    <= COEF_PAIR_W'(i_taps[tap_r].q) - COEF_PAIR_W'(i_taps[tap_r].i);
     sel_cd_r    <= COEF_PAIR_W'(i_taps[tap_r].i) + COEF_PAIR_W'(i_taps[tap_r].q);
+    if (i_square) begin
+      sel_a_r  <= i_square_i;
+      sel_b_r  <= i_square_q;
+      sel_dc_r <= COEF_PAIR_W'(i_square_i);
+      sel_cd_r <= COEF_PAIR_W'(i_square_q);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -137,6 +148,33 @@ module tdv_regress_cfir
     k2_r         <= REAL_W'(sel_a_r) * REAL_W'(sel_dc_r);
     k3_r         <= REAL_W'(sel_b_r) * REAL_W'(sel_cd_r);
   end
+
+  // ---------------------------------------------------------------------------
+  // Power of a sample between two filter runs
+  // ---------------------------------------------------------------------------
+  // The second and third multipliers are idle between the taps of two
+  // samples, so they square the sample's own I and Q there.
+  logic               square_sel_r;
+  logic               square_prod_r;
+  logic [POWER_W-1:0] power_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      square_sel_r  <= 1'b0;
+      square_prod_r <= 1'b0;
+    end else begin
+      square_sel_r  <= i_square;
+      square_prod_r <= square_sel_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (square_prod_r) begin
+      power_r <= POWER_W'($unsigned(k2_r + k3_r));
+    end
+  end
+
+  assign o_power = power_r;
 
   // ---------------------------------------------------------------------------
   // Accumulation over the taps
@@ -183,6 +221,9 @@ module tdv_regress_cfir
 `ifndef SYNTHESIS
   a_one_sample_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_valid |-> !run_r);
+
+  a_square_between_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_square |-> !run_r);
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));

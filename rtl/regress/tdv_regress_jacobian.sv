@@ -36,10 +36,6 @@ module tdv_regress_jacobian
   localparam int MUL_W = COEF_PAIR_W + PAIR_W;
   localparam int GZ_W = MUL_W + 1;
   localparam int RHO_SHIFT = NU_FRAC + Z_FRAC - RHO_FRAC;
-  localparam int RHO_LOW_W = RHO_W / 2;
-  localparam int RHO_HIGH_W = RHO_W - RHO_LOW_W;
-  localparam int GR_HIGH_W = SLOPE_W + RHO_HIGH_W;
-  localparam int GR_LOW_W = SLOPE_W + RHO_LOW_W + 1;
   localparam int GR_W = SLOPE_W + RHO_W;
   localparam int D_SUM_W = GR_W + 2;
   localparam int D_SHIFT = COEF_FRAC + Z_FRAC - LANE_FRAC;
@@ -272,28 +268,23 @@ module tdv_regress_jacobian
   end
 
   // ---------------------------------------------------------------------------
-  // g rho, four split products a tap
+  // g rho, four products a tap
   // ---------------------------------------------------------------------------
-  logic        [          1:0] gr_step_r;
-  logic                        gr_run_r;
-  logic signed [  SLOPE_W-1:0] gr_g_r;
-  logic signed [    RHO_W-1:0] gr_rho_r;
-  logic                        gr_sel_valid_r;
-  logic        [          1:0] gr_sel_step_r;
-  logic signed [GR_HIGH_W-1:0] gr_high_r;
-  logic signed [ GR_LOW_W-1:0] gr_low_r;
-  logic                        gr_prod_valid_r;
-  logic        [          1:0] gr_prod_step_r;
-  logic signed [     GR_W-1:0] gr_part_r;
-  logic                        gr_part_valid_r;
-  logic        [          1:0] gr_part_step_r;
+  logic        [        1:0] gr_step_r;
+  logic                      gr_run_r;
+  logic signed [SLOPE_W-1:0] gr_g_r;
+  logic signed [  RHO_W-1:0] gr_rho_r;
+  logic                      gr_sel_valid_r;
+  logic        [        1:0] gr_sel_step_r;
+  logic signed [   GR_W-1:0] gr_part_r;
+  logic                      gr_part_valid_r;
+  logic        [        1:0] gr_part_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       gr_run_r        <= 1'b0;
       gr_step_r       <= '0;
       gr_sel_valid_r  <= 1'b0;
-      gr_prod_valid_r <= 1'b0;
       gr_part_valid_r <= 1'b0;
     end else begin
       if (rho_valid_r) begin
@@ -306,8 +297,7 @@ module tdv_regress_jacobian
         end
       end
       gr_sel_valid_r  <= rho_valid_r || (gr_run_r && gr_step_r != 2'd3);
-      gr_prod_valid_r <= gr_sel_valid_r;
-      gr_part_valid_r <= gr_prod_valid_r;
+      gr_part_valid_r <= gr_sel_valid_r;
     end
   end
 
@@ -320,17 +310,14 @@ module tdv_regress_jacobian
     gr_sel_step_r  <= gr_step;
     gr_g_r         <= gr_step[0] ? slope_r.q : slope_r.i;
     gr_rho_r       <= gr_step[1] ? rho_im_r : rho_re_r;
-    gr_prod_step_r <= gr_sel_step_r;
-    gr_high_r      <= GR_HIGH_W'(gr_g_r) * GR_HIGH_W'($signed(gr_rho_r[RHO_W-1:RHO_LOW_W]));
-    gr_low_r       <= GR_LOW_W'(gr_g_r) * GR_LOW_W'($signed({1'b0, gr_rho_r[RHO_LOW_W-1:0]}));
-    gr_part_step_r <= gr_prod_step_r;
-    gr_part_r      <= (GR_W'(gr_high_r) <<< RHO_LOW_W) + GR_W'(gr_low_r);
+    gr_part_step_r <= gr_sel_step_r;
+    gr_part_r      <= GR_W'(gr_g_r) * GR_W'(gr_rho_r);
   end
 
   // G z is held for the four sums of its tap, because the next tap's G z
   // lands while they are still being formed
   always_ff @(posedge i_clk) begin
-    if (gr_prod_valid_r && gr_prod_step_r == 2'd0) begin
+    if (gr_sel_valid_r && gr_sel_step_r == 2'd0) begin
       hold_tap_r   <= gz_tap_r;
       gz_re_hold_r <= gz_re_r;
       gz_im_hold_r <= gz_im_r;

@@ -159,6 +159,8 @@ module tdv_regress_post
   cint_t                       v_r;
   cint_t                       v_relay_r;
 
+  logic        [  2*MAG_W-1:0] power;
+
   tdv_regress_cfir #(
       .IN_W(Z_W)
   ) u_fir_in (
@@ -170,6 +172,10 @@ module tdv_regress_post
       .i_sample_i(i_z.i),
       .i_sample_q(i_z.q),
       .i_taps    (i_work.h_in),
+      .i_square  (stage_r[V_AT+1]),
+      .i_square_i(v_r.i),
+      .i_square_q(v_r.q),
+      .o_power   (power),
       .o_hist_i  (z_hist_i),
       .o_hist_q  (z_hist_q),
       .o_valid   (v_sum_valid),
@@ -208,6 +214,7 @@ module tdv_regress_post
       .i_abort(i_abort),
       .i_valid(stage_r[V_AT+1]),
       .i_v    (v_r),
+      .i_power(power),
       .i_knots(i_work.knot),
       .i_scale(i_work.knot_scale),
       .o_root (root_r),
@@ -392,10 +399,14 @@ module tdv_regress_post
   // ---------------------------------------------------------------------------
   // Output filter and target e = u - p
   // ---------------------------------------------------------------------------
-  logic                      p_sum_valid;
-  logic signed [P_SUM_W-1:0] p_sum_i;
-  logic signed [P_SUM_W-1:0] p_sum_q;
-  craw_t                     e_r;
+  logic                          p_sum_valid;
+  logic signed [    P_SUM_W-1:0] p_sum_i;
+  logic signed [    P_SUM_W-1:0] p_sum_q;
+  craw_t                         e_r;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [2*DPD_INT_W-1:0] unused_power;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tdv_regress_cfir #(
       .IN_W(DPD_INT_W)
@@ -408,6 +419,10 @@ module tdv_regress_post
       .i_sample_i(w_r.i),
       .i_sample_q(w_r.q),
       .i_taps    (i_work.h_out),
+      .i_square  (1'b0),
+      .i_square_i('0),
+      .i_square_q('0),
+      .o_power   (unused_power),
       .o_hist_i  (o_w_hist_i),
       .o_hist_q  (o_w_hist_q),
       .o_valid   (p_sum_valid),

@@ -10,6 +10,7 @@ module tdv_regress_pwl
     input  logic                       i_abort,
     input  logic                       i_valid,
     input  cint_t                      i_v,
+    input  logic    [     2*MAG_W-1:0] i_power,
     input  ccoef_t  [   NUM_KNOTS-1:0] i_knots,
     input  logic    [KNOT_SCALE_W-1:0] i_scale,
     output logic    [       MAG_W-1:0] o_root,
@@ -41,7 +42,6 @@ module tdv_regress_pwl
   localparam int VG_SUM_W = PROD_W + 1;
   localparam int STEPS = 38;
 
-  localparam int STEP_SQUARE = 0;
   localparam int STEP_POWER = 3;
   localparam int ROOT_DIGITS = 2;
   localparam int ROOT_REM_W = MAG_W + 2;
@@ -94,20 +94,8 @@ module tdv_regress_pwl
   // ---------------------------------------------------------------------------
   // Magnitude
   // ---------------------------------------------------------------------------
-  logic signed [POWER_W-1:0] square_r;
-  logic        [POWER_W-1:0] square_i_r;
-  logic        [POWER_W-1:0] power_r;
-  logic        [  MAG_W-1:0] root_r;
-
-  always_ff @(posedge i_clk) begin
-    if (step_r[STEP_SQUARE]) begin
-      square_r <= POWER_W'(i_v.i) * POWER_W'(i_v.i);
-    end else begin
-      square_r <= POWER_W'(i_v.q) * POWER_W'(i_v.q);
-    end
-    square_i_r <= $unsigned(square_r);
-    power_r    <= square_i_r + $unsigned(square_r);
-  end
+  // v_I^2 + v_Q^2 arrives from the input filter's multipliers at STEP_POWER
+  logic [     MAG_W-1:0] root_r;
 
   // Two root digits a cycle over nine cycles, one sample at a time
   logic [   POWER_W-1:0] sqrt_value_r;
@@ -127,7 +115,7 @@ module tdv_regress_pwl
     sqrt_rem_nxt   = sqrt_rem_r;
     sqrt_root_nxt  = sqrt_root_r;
     if (step_r[STEP_POWER]) begin
-      sqrt_value_nxt = power_r;
+      sqrt_value_nxt = i_power;
       sqrt_rem_nxt   = '0;
       sqrt_root_nxt  = '0;
     end
