@@ -671,7 +671,7 @@ follows in the next cycle, two cycles after the abort.
 3.8 Multipliers
 ---------------
 
-The unit holds 33 multipliers, each with a registered output, and no stage
+The unit holds 32 multipliers, each with a registered output, and no stage
 holds both a multiply and an add. Every complex tap product of the filters
 (the input filter, the output filter for p and the four column units) takes
 three real products. With x = a + jb and h = c + jd, the products
@@ -714,8 +714,8 @@ stage later. The multipliers are listed below by group.
      - 12
      - 18 x 22 for c (a + b), 19 x 21 for the other two
    * - Scan bounds: knot maxima times H1, Lambda Z, capped level times H1
-     - 2
-     - 21 x 12
+     - 1
+     - 21 x 24
    * - Accumulation lanes, two
      - 8
      - 16 x 16

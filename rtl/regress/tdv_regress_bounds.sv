@@ -54,12 +54,10 @@ module tdv_regress_bounds
   localparam int LEVEL_W = SLOPE_W + 3;
   localparam int OPERAND_W = LANE_W;
   localparam int FACTOR_W = 24;
-  localparam int HALF_W = FACTOR_W / 2;
-  localparam int PART_W = OPERAND_W + HALF_W;
   localparam int LANE_DROP = COEF_FRAC + Z_FRAC - LANE_FRAC;
   localparam int SWEEP_W = 6;
   localparam int STEP_LAMBDA = NUM_KNOTS;
-  localparam int STEP_LANE = NUM_KNOTS + 3;
+  localparam int STEP_LANE = NUM_KNOTS + 2;
   localparam int STEP_LAST = STEP_LANE;
   localparam int BFP_OFFSET = RAW_FRAC;
 
@@ -298,7 +296,7 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   // Classing sweep
   // ---------------------------------------------------------------------------
-  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 35 takes
+  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 34 takes
   // its capped result times H1 once step 32 has left the bound stage.
   class_state_e                     state_r;
   logic         [      SWEEP_W-1:0] sweep_r;
@@ -383,13 +381,7 @@ module tdv_regress_bounds
     op_b_r <= factor;
   end
 
-  // Bound products, split on the factor
-  logic                     part_valid_r;
-  logic [      SWEEP_W-1:0] part_step_r;
-  logic                     part_trained_r;
-  logic [UNKNOWN_IDX_W-1:0] part_rank_r;
-  logic [       PART_W-1:0] part_lo_r;
-  logic [       PART_W-1:0] part_hi_r;
+  // Bound product
   logic                     bound_valid_r;
   logic [      SWEEP_W-1:0] bound_step_r;
   logic                     bound_trained_r;
@@ -397,24 +389,17 @@ module tdv_regress_bounds
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      part_valid_r  <= 1'b0;
       bound_valid_r <= 1'b0;
     end else begin
-      part_valid_r  <= op_valid_r;
-      bound_valid_r <= part_valid_r;
+      bound_valid_r <= op_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    part_step_r     <= op_step_r;
-    part_trained_r  <= op_trained_r;
-    part_rank_r     <= op_rank_r;
-    part_lo_r       <= PART_W'(op_a_r) * PART_W'(op_b_r[HALF_W-1:0]);
-    part_hi_r       <= PART_W'(op_a_r) * PART_W'(op_b_r[FACTOR_W-1:HALF_W]);
-    bound_step_r    <= part_step_r;
-    bound_trained_r <= part_trained_r;
-    bound_rank_r    <= part_rank_r;
-    bound_r         <= RAW_W'(part_lo_r) + (RAW_W'(part_hi_r) << HALF_W);
+    bound_step_r    <= op_step_r;
+    bound_trained_r <= op_trained_r;
+    bound_rank_r    <= op_rank_r;
+    bound_r         <= RAW_W'(op_a_r) * RAW_W'(op_b_r);
   end
 
   // Shift stage
