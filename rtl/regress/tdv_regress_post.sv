@@ -330,8 +330,8 @@ module tdv_regress_post
   // ---------------------------------------------------------------------------
   // Gain slope g = d rnd(pos nu, 15)
   // ---------------------------------------------------------------------------
-  // One multiplier takes pos nu_I and pos nu_Q as the quotients leave the
-  // divider, then d_I pnu_I, d_Q pnu_Q, d_I pnu_Q and d_Q pnu_I.
+  // One multiplier takes pos nu_I and pos nu_Q from the held quotients,
+  // then d_I pnu_I, d_Q pnu_Q, d_I pnu_Q and d_Q pnu_I.
   logic signed [SLOPE_A_W-1:0] slope_a_r;
   logic signed [SLOPE_B_W-1:0] slope_b_r;
   logic signed [SLOPE_P_W-1:0] slope_prod_r;
