@@ -342,12 +342,20 @@ module tdv_regress
   logic                          load_pending;
   logic                          real_pairs;
 
-  assign real_pairs = problem_r == PROB_HIN;
   assign size_last = UNKNOWN_IDX_W'(size_r - UNKNOWN_CNT_W'(1));
   assign load_rd = load_active_r;
   assign load_last = real_pairs ? last_step(
       load_step_r.row, load_step_r.rhs, REC_COUNT
   ) : load_rhs_r && load_row_r == size_last;
+
+  // Registered decode, because it selects every load field
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      real_pairs <= 1'b0;
+    end else begin
+      real_pairs <= problem_r == PROB_HIN;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -27,12 +27,22 @@ module tdv_regress_lane
   // ---------------------------------------------------------------------------
   // Step sequence
   // ---------------------------------------------------------------------------
+  // The problem is held from start to done, and a walk starts long after the
+  // start, so the lane keeps its own registered copy of the decode. It drives
+  // every operand and sum select of the lane.
   logic                    real_pairs;
   logic [SLOT_COUNT_W-1:0] slots;
 
-  assign real_pairs = i_problem == PROB_HIN;
-  assign slots      = (i_problem == PROB_HOUT) ? SLOT_COUNT_W'(unsigned'(HOUT_SLOTS))
-      : SLOT_COUNT_W'(unsigned'(REC_SLOTS));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      real_pairs <= 1'b0;
+      slots      <= SLOT_COUNT_W'(unsigned'(REC_SLOTS));
+    end else begin
+      real_pairs <= i_problem == PROB_HIN;
+      slots      <= (i_problem == PROB_HOUT) ? SLOT_COUNT_W'(unsigned'(HOUT_SLOTS))
+          : SLOT_COUNT_W'(unsigned'(REC_SLOTS));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record and walk
