@@ -723,64 +723,50 @@ stage later. The multipliers are listed below by group.
 3.9 Cells and timing
 --------------------
 
-The area target of the unit is at most the cells of ``tdv_dpd`` under the
-same operator mapping, and its timing target is setup met at 13.672 ns after
-``make place``. The unit was not synthesized as a whole. Its parts were
-synthesized on their own from the same configuration and constraints, with
-the results below. The counts include the buffers that ABC inserts, and the
-slack is that of the synthesized netlist, before any buffering of high-fanout
-nets.
+The area target of the unit is at most half the cells of ``tdv_dpd`` under
+the same operator mapping, 166,704 cells, because ``tdv_dpd`` takes 333,408
+cells, 171,241 of them buffers (``make synth DESIGN=tdv_dpd``). The timing
+target is setup met at 13.672 ns after ``make place``. The unit was
+synthesized whole and flat from the project's configuration and constraints,
+with the results below. The cell count includes the buffers that ABC inserts,
+and the slack is that of the synthesized netlist at the slow corner, before
+any buffering of high-fanout nets.
 
 .. list-table:: Measured cells and slack
    :header-rows: 1
-   :widths: 24 12 12 12 40
+   :widths: 30 20 50
 
-   * - Part
-     - Cells
-     - Area, mm2
-     - Slack, ns
-     - Make target and RTL
-   * - ``tdv_regress_columns``
-     - 637,282
-     - 6.462
-     - -16.918
-     - ``make synth DESIGN=tdv_regress_columns``, before the three-product
-       filters of section 3.8
-   * - ``tdv_regress_inverse``
-     - 252,978
-     - 2.641
-     - -1.231
-     - ``make synth DESIGN=tdv_regress_inverse``
-   * - ``tdv_regress_accum``
-     - 122,872
-     - 1.780
-     - +1.792
-     - ``make synth DESIGN=tdv_regress_accum``
-   * - ``tdv_regress_scan``
-     - 34,715
-     - 0.395
-     - +0.730
-     - ``make synth DESIGN=tdv_regress_scan``
-   * - ``tdv_regress_sched``
-     - 2,891
-     - 0.037
-     - +4.012
-     - ``make synth DESIGN=tdv_regress_sched``
+   * - Figure
+     - Value
+     - Make target
+   * - Cells
+     - 340,602
+     - ``make synth DESIGN=tdv_regress``
+   * - Buffers among them
+     - 179,424
+     - same run
+   * - Flip-flops
+     - 18,953
+     - same run
+   * - Area with the six macros, mm2
+     - 5.275
+     - same run
+   * - Worst setup slack, ns
+     - -30.169
+     - same run
 
-Of the 637,282 cells of ``tdv_regress_columns``, 325,970 are buffers and
-18,674 are flip-flops. The parts add up to 1,050,738 cells, without the
-sequencer and the registered working bank of ``tdv_regress``. ``tdv_dpd``
-takes 333,408 cells, 171,241 of them buffers (``make synth DESIGN=tdv_dpd``),
-so the parts are 3.2 times the target and the column part alone is 1.9 times.
-The area target is not met.
+The unit is 2.0 times its area target, so the target is not met. Without
+buffers it takes 161,178 cells, about as many as ``tdv_dpd`` without its own
+(162,167). The six ``RM_IHPSG13_2P_1024x32`` macros take 1.585 mm2 of the
+area.
 
-The worst paths of ``tdv_regress_columns`` all start at the valid register of
-the lane filters, which enables the 752 history flip-flops of both lanes with
-no buffer, so they do not show the logic depth. The worst paths of
-``tdv_regress_inverse`` fetch the knots of the shared gain stage by segment,
-whose register also drives every knot multiplexer with no buffer. Every other
-group of paths of that part meets 13.672 ns before placement. No part was
-placed, so the timing target is not yet shown.
+Every failing path of the netlist starts at the step register of the column
+units in the front end, whose decode drives 1,416 loads with no buffer, so
+these paths do not show the logic depth. The accumulation lanes and the
+controller meet 13.672 ns before placement. Their worst path is the
+accumulation of a lane, +0.817 ns, whose forward select drives 192 loads
+with no buffer. No placement of the unit has finished, so the timing target
+is not yet shown.
 
 4 Solver
 ========
