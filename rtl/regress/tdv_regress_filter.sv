@@ -159,7 +159,9 @@ module tdv_regress_filter
   logic        [    SEG_W-1:0] lag_seg_r;
   clane_t                      lag_lo_r;
   clane_t                      lag_hi_r;
-  clane_t                      lag_pick_r   [UNITS];
+  clane_t                      lag_pick_r   [   UNITS];
+  logic signed [     COEF_W:0] tap_dc       [FIR_TAPS];
+  logic signed [     COEF_W:0] tap_cd       [FIR_TAPS];
   logic signed [   COEF_W-1:0] lag_c_r;
   logic signed [     COEF_W:0] lag_dc_r;
   logic signed [     COEF_W:0] lag_cd_r;
@@ -175,6 +177,15 @@ module tdv_regress_filter
     end
   end
 
+  // The tap pairs come from the held bank, so they are formed ahead of the
+  // tap select and only the select sits behind the wide step fanout
+  always_comb begin
+    for (int t = 0; t < FIR_TAPS; t++) begin
+      tap_dc[t] = (COEF_W + 1)'(i_h_out[t].q) - (COEF_W + 1)'(i_h_out[t].i);
+      tap_cd[t] = (COEF_W + 1)'(i_h_out[t].i) + (COEF_W + 1)'(i_h_out[t].q);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     lag_first_r  <= tap == '0;
     lag_last_r   <= tap == TAP_IDX_W'(FIR_TAPS - 1);
@@ -186,8 +197,8 @@ module tdv_regress_filter
       lag_pick_r[k] <= hist_r[tap][COLUMNS*k+int'(column)];
     end
     lag_c_r  <= i_h_out[tap].i;
-    lag_dc_r <= (COEF_W + 1)'(i_h_out[tap].q) - (COEF_W + 1)'(i_h_out[tap].i);
-    lag_cd_r <= (COEF_W + 1)'(i_h_out[tap].i) + (COEF_W + 1)'(i_h_out[tap].q);
+    lag_dc_r <= tap_dc[tap];
+    lag_cd_r <= tap_cd[tap];
   end
 
   // ---------------------------------------------------------------------------
