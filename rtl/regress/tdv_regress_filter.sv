@@ -45,6 +45,9 @@ module tdv_regress_filter
   localparam int SEQ_W = $clog2(STEPS);
   localparam int TAG_W = 1 + UNKNOWN_IDX_W + COL_W;
 
+  localparam logic [STEPS-1:0] STEP_ONE = {{(STEPS - 1) {1'b0}}, 1'b1};
+  localparam logic [FIR_TAPS-1:0] TAP_ONE = {{(FIR_TAPS - 1) {1'b0}}, 1'b1};
+
   typedef struct packed {
     logic                     valid;
     logic [UNKNOWN_IDX_W-1:0] unknown;
@@ -121,25 +124,40 @@ module tdv_regress_filter
   // ---------------------------------------------------------------------------
   // Step sequence
   // ---------------------------------------------------------------------------
-  logic             run_r;
-  logic [SEQ_W-1:0] step_r;
-  logic [LATENCY:1] stage_valid_r;
+  logic                run_r;
+  logic [   SEQ_W-1:0] step_r;
+  logic [   LATENCY:1] stage_valid_r;
+  logic [   SEQ_W-1:0] step_nxt;
+  logic [   STEPS-1:0] step_hot_r;
+  logic [FIR_TAPS-1:0] tap_hot_r;
+
+  // The step is also kept one-hot, so the lag selects below start at a
+  // register and no decode sits ahead of their wide fanout
+  always_comb begin
+    step_nxt = step_r;
+    if (i_start) begin
+      step_nxt = '0;
+    end else if (run_r) begin
+      step_nxt = step_r + SEQ_W'(1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       run_r         <= 1'b0;
       step_r        <= '0;
+      step_hot_r    <= STEP_ONE;
+      tap_hot_r     <= TAP_ONE;
       stage_valid_r <= '0;
     end else begin
       stage_valid_r <= {stage_valid_r[LATENCY-1:1], i_start};
+      step_r        <= step_nxt;
+      step_hot_r    <= STEP_ONE << step_nxt;
+      tap_hot_r     <= TAP_ONE << step_nxt[TAP_IDX_W-1:0];
       if (i_start) begin
-        run_r  <= 1'b1;
-        step_r <= '0;
-      end else if (run_r) begin
-        step_r <= step_r + SEQ_W'(1);
-        if (step_r == SEQ_W'(STEPS - 1)) begin
-          run_r <= 1'b0;
-        end
+        run_r <= 1'b1;
+      end else if (run_r && step_r == SEQ_W'(STEPS - 1)) begin
+        run_r <= 1'b0;
       end
     end
   end
@@ -186,19 +204,53 @@ module tdv_regress_filter
     end
   end
 
+  // One-hot selects
+  logic        [ SEG_W-1:0] lag_seg;
+  clane_t                   lag_lo;
+  clane_t                   lag_hi;
+  clane_t                   lag_pick[UNITS];
+  logic signed [COEF_W-1:0] lag_c;
+  logic signed [  COEF_W:0] lag_dc;
+  logic signed [  COEF_W:0] lag_cd;
+
+  always_comb begin
+    lag_seg = '0;
+    lag_lo  = '0;
+    lag_hi  = '0;
+    lag_c   = '0;
+    lag_dc  = '0;
+    lag_cd  = '0;
+    for (int t = 0; t < FIR_TAPS; t++) begin
+      if (tap_hot_r[t]) begin
+        lag_seg = lag_seg | seg_hist_r[t];
+        lag_lo  = lag_lo | hist_r[t][0];
+        lag_hi  = lag_hi | hist_r[t][1];
+        lag_c   = lag_c | i_h_out[t].i;
+        lag_dc  = lag_dc | tap_dc[t];
+        lag_cd  = lag_cd | tap_cd[t];
+      end
+    end
+    for (int k = 0; k < UNITS; k++) begin
+      lag_pick[k] = '0;
+      for (int s = 0; s < STEPS; s++) begin
+        if (step_hot_r[s]) begin
+          lag_pick[k] = lag_pick[k] | hist_r[s%FIR_TAPS][COLUMNS*k+s/FIR_TAPS];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     lag_first_r  <= tap == '0;
     lag_last_r   <= tap == TAP_IDX_W'(FIR_TAPS - 1);
     lag_column_r <= column;
-    lag_seg_r    <= seg_hist_r[tap];
-    lag_lo_r     <= hist_r[tap][0];
-    lag_hi_r     <= hist_r[tap][1];
-    for (int k = 0; k < UNITS; k++) begin
-      lag_pick_r[k] <= hist_r[tap][COLUMNS*k+int'(column)];
-    end
-    lag_c_r  <= i_h_out[tap].i;
-    lag_dc_r <= tap_dc[tap];
-    lag_cd_r <= tap_cd[tap];
+    lag_seg_r    <= lag_seg;
+    lag_lo_r     <= lag_lo;
+    lag_hi_r     <= lag_hi;
+    lag_pick_r   <= lag_pick;
+    lag_c_r      <= lag_c;
+    lag_dc_r     <= lag_dc;
+    lag_cd_r     <= lag_cd;
   end
 
   // ---------------------------------------------------------------------------
@@ -310,6 +362,10 @@ module tdv_regress_filter
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_one_hot_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_hot_r == STEP_ONE << step_r && tap_hot_r == TAP_ONE << tap);
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_start |-> !run_r);
 
