@@ -727,46 +727,99 @@ The area target of the unit is at most half the cells of ``tdv_dpd`` under
 the same operator mapping, 166,704 cells, because ``tdv_dpd`` takes 333,408
 cells, 171,241 of them buffers (``make synth DESIGN=tdv_dpd``). The timing
 target is setup met at 13.672 ns after ``make place``. The unit was
-synthesized whole and flat from the project's configuration and constraints,
-with the results below. The cell count includes the buffers that ABC inserts,
-and the slack is that of the synthesized netlist at the slow corner, before
-any buffering of high-fanout nets.
+synthesized whole from the project's configuration and constraints, once
+flat as configured and once with ``SYNTH_HIERARCHICAL=1``, which maps each
+module on its own. The results are listed below. The cell counts include the
+buffers that ABC inserts, the area includes the six macros (1.585 mm2), and
+the slack is that of the synthesized netlist at the slow corner, before any
+buffering of high-fanout nets.
 
-.. list-table:: Measured cells and slack
+.. list-table:: Measured cells and slack (``make synth DESIGN=tdv_regress``)
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 28 18 18 36
 
    * - Figure
-     - Value
-     - Make target
+     - Flat
+     - Hierarchical
+     - Note
    * - Cells
-     - 340,602
-     - ``make synth DESIGN=tdv_regress``
+     - 346,501
+     - 219,553
+     - target 166,704
    * - Buffers among them
-     - 179,424
-     - same run
+     - 183,160
+     - 23,408
+     -
    * - Flip-flops
-     - 18,953
-     - same run
-   * - Area with the six macros, mm2
-     - 5.275
-     - same run
+     - 18,993
+     - 19,203
+     -
+   * - Area, mm2
+     - 5.292
+     - 4.391
+     -
    * - Worst setup slack, ns
-     - -30.169
-     - same run
+     - -9.620
+     - +3.670
+     - before placement
 
-The unit is 2.0 times its area target, so the target is not met. Without
-buffers it takes 161,178 cells, about as many as ``tdv_dpd`` without its own
-(162,167). The six ``RM_IHPSG13_2P_1024x32`` macros take 1.585 mm2 of the
-area.
+The unit is 2.1 times its area target under the configured flat mapping, and
+1.3 times with the hierarchical one, so the target is not met. Without
+buffers the flat netlist takes 163,341 cells, about as many as ``tdv_dpd``
+without its own (162,167). The hierarchical run gives the cells of each
+module, listed below.
 
-Every failing path of the netlist starts at the step register of the column
-units in the front end, whose decode drives 1,416 loads with no buffer, so
-these paths do not show the logic depth. The accumulation lanes and the
-controller meet 13.672 ns before placement. Their worst path is the
-accumulation of a lane, +0.817 ns, whose forward select drives 192 loads
-with no buffer. No placement of the unit has finished, so the timing target
-is not yet shown.
+.. list-table:: Cells per module, hierarchical mapping
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Module
+     - Cells
+     - Instances
+   * - ``tdv_regress_filter``
+     - 40,896
+     - column unit control and lane history
+   * - ``tdv_regress_mac``
+     - 42,768
+     - four column units, 10,692 each
+   * - ``tdv_regress_lane``
+     - 32,066
+     - two lanes, 16,033 each
+   * - ``tdv_regress_bounds``
+     - 25,611
+     - scan bounds and classing
+   * - ``tdv_regress_cfir``
+     - 24,788
+     - input and output filter, 12,394 each
+   * - ``tdv_regress_jacobian``
+     - 14,881
+     - input-filter derivatives
+   * - ``tdv_regress_pwl``
+     - 12,590
+     - gain stage
+   * - ``tdv_regress_round``
+     - 9,260
+     - five rounding units
+   * - ``tdv_regress_post``
+     - 8,528
+     - post-inverse
+   * - ``tdv_regress_front``
+     - 5,400
+     - front end top
+   * - ``tdv_regress``
+     - 1,937
+     - controller and load
+   * - ``tdv_ram_2p``
+     - 828
+     - two wrappers, 414 each
+
+The failing paths of the flat netlist start at a register of the scan bounds
+that drives 637 loads with no buffer, so they do not show the logic depth.
+The accumulation lanes and the controller meet 13.672 ns in both netlists.
+Their worst slack is +1.856 ns flat (the pair sum of a lane, behind the
+product registers) and +5.604 ns hierarchical (the macro's read data into
+the wrapper register). No placement of the unit has finished, so the timing
+target is not yet shown.
 
 4 Solver
 ========
