@@ -778,37 +778,37 @@ module, listed below.
      - Instances
    * - ``tdv_regress_filter``
      - 40,896
-     - column unit control and lane history
+     - knot and input-filter columns of a sample
    * - ``tdv_regress_mac``
      - 42,768
-     - four column units, 10,692 each
+     - four column units through the output filter, 10,692 each
    * - ``tdv_regress_lane``
      - 32,066
      - two lanes, 16,033 each
    * - ``tdv_regress_bounds``
      - 25,611
-     - scan bounds and classing
+     - scan maxima, knot classing and block exponents
    * - ``tdv_regress_cfir``
      - 24,788
-     - input and output filter, 12,394 each
+     - input filter and output filter for p, 12,394 each
    * - ``tdv_regress_jacobian``
      - 14,881
      - input-filter derivatives
    * - ``tdv_regress_pwl``
      - 12,590
-     - gain stage
+     - knot gain and w
    * - ``tdv_regress_round``
      - 9,260
-     - five rounding units
+     - five units from column value to mantissa
    * - ``tdv_regress_post``
      - 8,528
      - post-inverse
    * - ``tdv_regress_front``
      - 5,400
-     - front end top
+     - top of the front end
    * - ``tdv_regress``
      - 1,937
-     - controller and load
+     - pass control, load and results
    * - ``tdv_ram_2p``
      - 828
      - two wrappers, 414 each
