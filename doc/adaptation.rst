@@ -497,12 +497,13 @@ Accumulation is sample-major. A problem takes two replay passes, a scan pass
 and one accumulation pass. A problem that its classing rejects (section 3.3)
 ends after the scan pass. It asks for no accumulation pass and loads nothing,
 and ``o_size`` then holds the n that the problem would have had (the trained
-count for ``PROB_KNOTS``, 8 for ``PROB_HOUT`` and 16 for ``PROB_HIN``). The post-inverse of section 3.1 is evaluated once
-per sample in each pass on time-shared multipliers, and the unit takes one
-replay triple every T cycles, where T is fixed by the problem and the pass and
-never by the data. ``o_replay_ready`` is high for one cycle in every T while
-the pass waits for a triple, and a gap in the replay stream delays the next
-slot by the length of the gap.
+count for ``PROB_KNOTS``, 8 for ``PROB_HOUT`` and 16 for ``PROB_HIN``). The
+post-inverse of section 3.1 is evaluated once per sample in each pass on
+time-shared multipliers, and the unit takes one replay triple every T cycles,
+where T is fixed by the problem and the pass and never by the data.
+``o_replay_ready`` is high for one cycle in every T while the pass waits for a
+triple, and a gap in the replay stream delays the next slot by the length of
+the gap.
 
 .. list-table:: Cycles per sample
    :header-rows: 1
@@ -571,18 +572,18 @@ in the I field and the second in the Q field.
 One port of each copy reads and the other writes. A step's read, its addition
 and its write take ``RMW_DEPTH`` = 4 cycles from the read to the write
 inclusive. The read is issued in cycle r, the macro's data is registered at
-the end of cycle r + 1, the sum is formed in cycle r + 2 and written in
-cycle r + 3. Where a step reads an entry that an earlier step of the same lane is still
-updating (that step is anywhere from its read to its write cycle), the lane
-takes the entry from that step's sum instead of the macro's read data, the
-newest one where there are several. An entry that recurs one to three cycles
-after an earlier step of the lane is therefore forwarded, and one that recurs
-four or more cycles later is read from the macro after its write. A step that
-forwards does not read the macro, so no read and write of one address reach
-one macro in the same cycle, and an assertion in the wrapper checks it. In
-the knot problem the same entry recurs in a lane after as few as two cycles,
-for entry (k, k) at step (S - 1, S - 1) of one record and step (0, 0) of the
-next.
+the end of cycle r + 1, the sum is formed in cycle r + 2 and written in cycle
+r + 3. Where a step reads an entry that an earlier step of the same lane is
+still updating (that step is anywhere from its read to its write cycle), the
+lane takes the entry from that step's sum instead of the macro's read data,
+the newest one where there are several. An entry that recurs one to three
+cycles after an earlier step of the lane is therefore forwarded, and one that
+recurs four or more cycles later is read from the macro after its write. A
+step that forwards does not read the macro, so no read and write of one
+address reach one macro in the same cycle, and an assertion in the wrapper
+checks it. In the knot problem the same entry recurs in a lane after as few as
+two cycles, for entry (k, k) at step (S - 1, S - 1) of one record and step
+(0, 0) of the next.
 
 Both copies are cleared through their write ports, one word a cycle, during
 the scan pass, and the accumulation pass asks for its first triple only after
