@@ -164,6 +164,10 @@ The mutants are listed in the following table.
 | M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (13,731 of 19,808 outputs differ) |
 | M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh | killed by assertion `a_operands_in_range` in the limiter's divider |
 | M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,761 of 19,808 outputs differ) |
+| M71 | regress | rtl/regress/tdv_regress_jacobian.sv:250 | control | constant off by one | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;` | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd3;` | dv/unit/regress/run.sh |  |
+| M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh |  |
+| M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh |  |
+| M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh |  |
 
 ## Rows per unit
 
@@ -241,6 +245,12 @@ rows cannot be traced to their drawn text in the history, and none for the
 other units; TR was merged last, and the same fill over it drew nothing. The five rows were
 committed before their run (`MUTANT_IDS="M66 M67 M68 M69 M70"
 dv/mutants/run_mutants.sh intake interp`), and all five were killed.
+
+Rows M71 to M73 were drawn on the rebuilt regression accumulator with
+`dv/mutants/draw_mutants.py --fill 3 --units regress`, one control and two
+datapath rows as the table's balance asks, and row M74 on its two-port RAM
+wrapper with `--add 1 --units common --only rtl/common/tdv_ram_2p.sv`. The
+four rows were committed before their run.
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
