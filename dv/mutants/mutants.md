@@ -164,10 +164,10 @@ The mutants are listed in the following table.
 | M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (13,731 of 19,808 outputs differ) |
 | M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh | killed by assertion `a_operands_in_range` in the limiter's divider |
 | M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,761 of 19,808 outputs differ) |
-| M71 | regress | rtl/regress/tdv_regress_jacobian.sv:250 | control | constant off by one | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;` | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd3;` | dv/unit/regress/run.sh |  |
-| M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh |  |
-| M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh |  |
-| M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh |  |
+| M71 | regress | rtl/regress/tdv_regress_jacobian.sv:250 | control | constant off by one | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;` | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd3;` | dv/unit/regress/run.sh | killed by `hin_16k` (error 128.8 times the bound) |
+| M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh | killed by `knots_16k` (loads differ from the model, 0.189 of the bound) |
+| M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
+| M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | survived: the behavioural macro holds its read data, so loading the output register on every cycle shows only after a read issued in reset, which no regression case makes |
 
 ## Rows per unit
 
@@ -188,7 +188,7 @@ whose line is unchanged since the draw and that are killed or not yet run, as
 | regs | 6 | 6 | 0 | 4 |
 | common | 5 | 4 | 1 | 4 |
 | align | 3 | 3 | 0 | 3 |
-| regress | 0 | 0 | 0 | 0 |
+| regress | 3 | 3 | 0 | 3 |
 | solver | 3 | 3 | 0 | 3 |
 | adapt | 3 | 3 | 0 | 3 |
 | top | 3 | 3 | 0 | 3 |
@@ -250,7 +250,12 @@ Rows M71 to M73 were drawn on the rebuilt regression accumulator with
 `dv/mutants/draw_mutants.py --fill 3 --units regress`, one control and two
 datapath rows as the table's balance asks, and row M74 on its two-port RAM
 wrapper with `--add 1 --units common --only rtl/common/tdv_ram_2p.sv`. The
-four rows were committed before their run.
+four rows were committed before their run
+(`MUTANT_IDS="M71 M72 M73 M74" MUTANT_JOBS=2 dv/mutants/run_mutants.sh
+regress common`, 110 s). M72 changes no result beyond the accuracy bound and
+is caught only by the bit-exact comparison with the model. M74 survived, as M57
+did on the one-port wrapper, and needs a check of the two-port wrapper's read
+data after a read in reset.
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
