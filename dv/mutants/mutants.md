@@ -186,7 +186,7 @@ whose line is unchanged since the draw and that are killed or not yet run, as
 | interp | 7 | 7 | 0 | 2 |
 | dpd | 4 | 4 | 0 | 4 |
 | regs | 6 | 6 | 0 | 4 |
-| common | 5 | 4 | 1 | 4 |
+| common | 6 | 4 | 1 | 4 |
 | align | 3 | 3 | 0 | 3 |
 | regress | 3 | 3 | 0 | 3 |
 | solver | 3 | 3 | 0 | 3 |
