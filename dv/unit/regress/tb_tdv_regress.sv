@@ -132,9 +132,8 @@ module tb_tdv_regress;
     handle = $fopen({base, ".replay"}, "r");
     if (handle == 0) $fatal(1, "FAIL tb_tdv_regress: cannot open %s.replay", base);
     for (int n = 0; n < cfg_cap_len; n++) begin
-      count = $fscanf(
-          handle, "%d %d %d %d %d %d %d", z_i[n], z_q[n], x_i[n], x_q[n], u_i[n], u_q[n], delay[n]
-      );
+      count = $fscanf(handle, "%d %d %d %d %d %d %d", z_i[n], z_q[n], x_i[n], x_q[n], u_i[n],
+                      u_q[n], delay[n]);
       if (count != 7) $fatal(1, "FAIL tb_tdv_regress: short replay file");
     end
     $fclose(handle);
@@ -236,8 +235,7 @@ module tb_tdv_regress;
       end
       if (pass_active && replay_valid && !replay_ready) begin
         replay_valid <= 1'b1;
-      end else if (pass_active && cycle >= request_cycle + FIRST_OFFER - 1 &&
-                   lost >= wanted) begin
+      end else if (pass_active && cycle >= request_cycle + FIRST_OFFER - 1 && lost >= wanted) begin
         replay_valid <= 1'b1;
         replay       <= beat(pass_index);
       end else begin
@@ -370,6 +368,91 @@ module tb_tdv_regress;
     if (busy) fail("start in the cycle of an abort was taken");
     restart_after_abort();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Two-port RAM wrapper read data
+  // ---------------------------------------------------------------------------
+  // The entry copies sit behind tdv_ram_2p. Its read data loads only after a
+  // read outside reset, so a read issued in reset must not show.
+  localparam int RAM_DEPTH = 1024;
+  localparam int RAM_WIDTH = 96;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+
+  logic                  ram_rst_n;
+  logic                  ram_rd_en;
+  logic [RAM_ADDR_W-1:0] ram_rd_addr;
+  logic [ RAM_WIDTH-1:0] ram_rdata;
+  logic                  ram_wr_en;
+  logic [RAM_ADDR_W-1:0] ram_wr_addr;
+  logic [ RAM_WIDTH-1:0] ram_wdata;
+
+  tdv_ram_2p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_ram (
+      .i_clk    (clk),
+      .i_rst_n  (ram_rst_n),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
+      .o_rdata  (ram_rdata),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wdata  (ram_wdata)
+  );
+
+  task automatic ram_write(input int address, input logic [RAM_WIDTH-1:0] data);
+    @(negedge clk);
+    ram_wr_en   = 1'b1;
+    ram_wr_addr = RAM_ADDR_W'(address);
+    ram_wdata   = data;
+    @(negedge clk);
+    ram_wr_en = 1'b0;
+  endtask
+
+  task automatic ram_read(input int address);
+    @(negedge clk);
+    ram_rd_en   = 1'b1;
+    ram_rd_addr = RAM_ADDR_W'(address);
+    @(negedge clk);
+    ram_rd_en = 1'b0;
+  endtask
+
+  task automatic check_ram(input string name, input logic [RAM_WIDTH-1:0] want);
+    @(negedge clk);
+    if (ram_rdata !== want) begin
+      fail($sformatf("RAM wrapper %s: read data %024h, expected %024h", name, ram_rdata, want));
+    end
+  endtask
+
+  initial begin
+    ram_rst_n   = 1'b0;
+    ram_rd_en   = 1'b0;
+    ram_rd_addr = '0;
+    ram_wr_en   = 1'b0;
+    ram_wr_addr = '0;
+    ram_wdata   = '0;
+    repeat (4) @(negedge clk);
+    ram_rst_n = 1'b1;
+
+    // Read, then a write to the same word that leaves the read data
+    ram_write(1, 96'h1111_2222_3333_4444_5555_6666);
+    ram_write(2, 96'h7777_8888_9999_aaaa_bbbb_cccc);
+    ram_read(1);
+    check_ram("after a read", 96'h1111_2222_3333_4444_5555_6666);
+    ram_write(1, 96'hdddd_eeee_ffff_0000_1234_5678);
+    check_ram("after a write", 96'h1111_2222_3333_4444_5555_6666);
+
+    // Read in reset, then idle after it
+    @(negedge clk);
+    ram_rst_n = 1'b0;
+    ram_read(2);
+    @(negedge clk);
+    ram_rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check_ram("after a read in reset", 96'h1111_2222_3333_4444_5555_6666);
+    ram_read(2);
+    check_ram("after reset", 96'h7777_8888_9999_aaaa_bbbb_cccc);
+  end
 
   // ---------------------------------------------------------------------------
   // Sequence

@@ -167,7 +167,7 @@ The mutants are listed in the following table.
 | M71 | regress | rtl/regress/tdv_regress_jacobian.sv:250 | control | constant off by one | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;` | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd3;` | dv/unit/regress/run.sh | killed by `hin_16k` (error 128.8 times the bound) |
 | M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh | killed by `knots_16k` (loads differ from the model, 0.189 of the bound) |
 | M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
-| M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | survived: the behavioural macro holds its read data, so loading the output register on every cycle shows only after a read issued in reset, which no regression case makes |
+| M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | killed by the two-port RAM wrapper check after a read in reset |
 
 ## Rows per unit
 
@@ -186,7 +186,7 @@ whose line is unchanged since the draw and that are killed or not yet run, as
 | interp | 7 | 7 | 0 | 2 |
 | dpd | 4 | 4 | 0 | 4 |
 | regs | 6 | 6 | 0 | 4 |
-| common | 6 | 4 | 1 | 4 |
+| common | 6 | 5 | 1 | 5 |
 | align | 3 | 3 | 0 | 3 |
 | regress | 3 | 3 | 0 | 3 |
 | solver | 3 | 3 | 0 | 3 |
@@ -253,9 +253,11 @@ wrapper with `--add 1 --units common --only rtl/common/tdv_ram_2p.sv`. The
 four rows were committed before their run
 (`MUTANT_IDS="M71 M72 M73 M74" MUTANT_JOBS=2 dv/mutants/run_mutants.sh
 regress common`, 110 s). M72 changes no result beyond the accuracy bound and
-is caught only by the bit-exact comparison with the model. M74 survived, as M57
-did on the one-port wrapper, and needs a check of the two-port wrapper's read
-data after a read in reset.
+is caught only by the bit-exact comparison with the model. M74 survived its
+first run, as M57 did on the one-port wrapper. The regression testbench then
+gained a check of the two-port wrapper's read data after a read in reset, and
+M74 was run again and killed (`MUTANT_IDS="M74" dv/mutants/run_mutants.sh
+regress common`).
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
