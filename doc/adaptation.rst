@@ -454,8 +454,13 @@ scan pass, so that every scaled value fits a signed 16-bit mantissa. The scan
 pass finds a bound B on the I and Q parts of each column and of the target,
 in units of 2^-34. With L the bit length of B, the shift is
 ``sh = max(0, L - 15)``, the mantissa is ``rnd(value, sh)`` clamped to 16
-bits, and the exponent is ``c = sh - 34``. The bounds are listed below, with
-``H1 = sum over t of |h_out,I(t)| + |h_out,Q(t)|`` in units of 2^-16.
+bits, and the exponent is ``c = sh - 34``. A shift of zero takes the value
+unchanged (``rnd(value, 0) = value``), and a bound of zero has L = 0. The
+bounds are listed below, with ``H1 = sum over t of |h_out,I(t)| +
+|h_out,Q(t)|`` in units of 2^-16. Every quantity of a bound is an integer
+in the units of its format (G with 16, g with 14, z and w with 15 fraction
+bits), so ``6 max(|g_I|, |g_Q|)`` and ``floor(Lambda Z 2^-13)`` are
+exact integer operations.
 
 .. list-table:: Column bounds
    :header-rows: 1
@@ -489,12 +494,16 @@ the mantissa system is turned back into coefficient units by
 ----------
 
 Accumulation is sample-major. A problem takes two replay passes, a scan pass
-and one accumulation pass. The post-inverse of section 3.1 is evaluated once
-per sample in each pass on time-shared multipliers, and the unit takes one
-replay triple every T cycles, where T is fixed by the problem and the pass and
-never by the data. ``o_replay_ready`` is high for one cycle in every T while
-the pass waits for a triple, and a gap in the replay stream delays the next
-slot by the length of the gap.
+and one accumulation pass. A problem that its classing rejects (section 3.3)
+ends after the scan pass. It asks for no accumulation pass and loads nothing,
+and ``o_size`` then holds the n that the problem would have had (the trained
+count for ``PROB_KNOTS``, 8 for ``PROB_HOUT`` and 16 for ``PROB_HIN``). The
+post-inverse of section 3.1 is evaluated once per sample in each pass on
+time-shared multipliers, and the unit takes one replay triple every T cycles,
+where T is fixed by the problem and the pass and never by the data.
+``o_replay_ready`` is high for one cycle in every T while the pass waits for a
+triple, and a gap in the replay stream delays the next slot by the length of
+the gap.
 
 .. list-table:: Cycles per sample
    :header-rows: 1
@@ -561,15 +570,20 @@ r <= c, is word ``c (c + 1) / 2 + r``, and entry r of m is word 528 + r. For
 in the I field and the second in the Q field.
 
 One port of each copy reads and the other writes. A step's read, its addition
-and its write take ``RMW_DEPTH`` cycles from the read to the write inclusive.
-Where a step reads an entry that an earlier step of the same lane is still
-updating (that step is anywhere from its read to its write cycle), the lane
-takes the entry from that step's sum instead of the macro's read data, the
-newest one where there are several. No read and write of one address reach
-one macro in the same cycle, and an assertion in the wrapper checks it. In
-the knot problem the same entry recurs in a lane after as few as two cycles,
-for entry (k, k) at step (S - 1, S - 1) of one record and step (0, 0) of the
-next.
+and its write take ``RMW_DEPTH`` = 4 cycles from the read to the write
+inclusive. The read is issued in cycle r, the macro's data is registered at
+the end of cycle r + 1, the sum is formed in cycle r + 2 and written in cycle
+r + 3. Where a step reads an entry that an earlier step of the same lane is
+still updating (that step is anywhere from its read to its write cycle), the
+lane takes the entry from that step's sum instead of the macro's read data,
+the newest one where there are several. An entry that recurs one to three
+cycles after an earlier step of the lane is therefore forwarded, and one that
+recurs four or more cycles later is read from the macro after its write. A
+step that forwards does not read the macro, so no read and write of one
+address reach one macro in the same cycle, and an assertion in the wrapper
+checks it. In the knot problem the same entry recurs in a lane after as few as
+two cycles, for entry (k, k) at step (S - 1, S - 1) of one record and step
+(0, 0) of the next.
 
 Both copies are cleared through their write ports, one word a cycle, during
 the scan pass, and the accumulation pass asks for its first triple only after
@@ -585,8 +599,13 @@ order, so the loaded values are exactly the sums of section 3.4 over n = 14 to
 A problem takes ``16 CAP_LEN + T CAP_LEN + O`` cycles, with T the problem's
 accumulation T above and O a fixed overhead of request, drain, classing and
 load that the table below gives, when the replay source offers a triple in
-every slot. The replay of section 2.5 offers its first triple 17 cycles after
-each request, which is part of O.
+every slot. The count runs from the cycle in which ``i_start`` is taken to the
+cycle in which ``o_done`` is high. The replay of section 2.5 offers its first
+triple 17 cycles after each request, which is part of O. The load takes one
+cycle per entry, n (n + 3) / 2 cycles, so a knot problem of n trained knots
+has ``O = 306 + n (n + 3) / 2``. The figures below were measured by the unit
+test (``dv/unit/regress/run.sh``) at ``CAP_LEN`` 64 and 16384, which give the
+same O.
 
 .. list-table:: Cycles per problem
    :header-rows: 1
@@ -599,18 +618,19 @@ each request, which is part of O.
    * - ``PROB_KNOTS``, 32 knots
      - 76
      - 1,507,328 + O
-     - to be measured
+     - 866
    * - ``PROB_HOUT``
      - 22
      - 622,592 + O
-     - to be measured
+     - 282
    * - ``PROB_HIN``
      - 38
      - 884,736 + O
-     - to be measured
+     - 479
 
-One round with one inner iteration of each problem takes 3,014,656 cycles plus
-the three overheads at ``CAP_LEN`` 16384.
+One round with one inner iteration of each problem takes 3,016,283 cycles
+(41.2 ms) at ``CAP_LEN`` 16384. A rejected problem takes
+``16 CAP_LEN + 113`` cycles.
 
 3.6 Accuracy
 ------------
@@ -623,8 +643,8 @@ section 3.2 without further rounding (``nu = v / |v|``),
 * ``|M(i, j) 2^(c_i + c_j) - A(i, j)| <= 2^-12 sqrt(A(i, i) A(j, j))``
 * ``|m(i) 2^(c_i + c_t) - b(i)| <= 2^-12 sqrt(A(i, i) E)``
 
-Over the cases of the unit test the largest error is 0.264 of this bound,
-on a knot problem.
+Over the cases of the unit test the largest error is 0.580 of this bound,
+on a knot problem with few samples per knot (``knots_recurrence``).
 
 3.7 Abort
 ---------
@@ -636,122 +656,195 @@ cycle the unit is idle with ``o_busy`` low, and it issues no ``o_done``,
 next done. An abort while idle does nothing. An abort in the same cycle as a
 start wins, and the start is ignored.
 
-The replay source is aborted by the same pulse and sends no further triple,
-so ``o_replay_ready`` falls with the abort and a replay pass in flight ends
-there. A start in the first cycle after ``o_busy`` falls is taken. The first
-replay request of the new problem then waits until the samples already taken
-have left the pipeline, which is 68 cycles after the abort.
+The front end and both lanes drop every sample, record and step in flight at
+the pulse, so no write of an aborted step reaches the entry store after the
+cycle of the pulse. The contents of the store are then undefined, and the
+next problem clears them in its scan pass (section 3.5). An abort during the
+load ends ``o_load_en`` in the next cycle, and the entries already loaded stay
+in the solver until the next load overwrites them.
+
+The replay source is aborted by the same pulse and sends no further triple.
+``o_replay_ready`` is low from the cycle after the pulse, and a triple offered
+in the cycle of the pulse is not taken. A start in the first cycle after
+``o_busy`` falls is taken, and the first replay request of the new problem
+follows in the next cycle, two cycles after the abort.
 
 3.8 Multipliers
 ---------------
 
-The unit holds 224 multipliers, each with a registered output. Every complex
-tap product of the four filters (the input filter, the two lane filters and
-the output filter for p) takes three real products. With x = a + jb and
-h = c + jd, the products ``k1 = c (a + b)``, ``k2 = a (d - c)`` and
-``k3 = b (c + d)`` give ``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The sum
-a + b is shifted along with the sample history, and c + d and d - c are
-registered from the working bank, which is held while the unit is busy. The
-21-bit lane inputs are split into a signed high part and an unsigned 3-bit low
-part, and the two partial products meet a stage later. The unit phasor takes
-two 17-step restoring dividers and no multiplier.
+The unit holds 32 multipliers, each with a registered output, and no stage
+holds both a multiply and an add. Every complex tap product of the filters
+(the input filter, the output filter for p and the four column units) takes
+three real products. With x = a + jb and h = c + jd, the products
+``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` give
+``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The integer square
+root of the magnitude and the two restoring dividers of the unit phasor (v_I
+and v_Q) take no multiplier. Each works on one sample at a time, two digits
+a cycle over nine cycles.
+
+Each accumulation lane has four 16 x 16 multipliers. A complex step takes the
+four products of ``conj(mant_i) mant_k``, and a ``PROB_HIN`` word takes two
+products for the real part of each of its two steps. The pair sums are
+registered one stage after the products, and the addition into the entry one
+stage later. The multipliers are listed below by group.
 
 .. list-table:: Regression multipliers
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 34 10 56
 
    * - Group
      - Count
      - Operand widths
-   * - Input filter
-     - 24
+   * - Input filter, one complex tap product a cycle, and v_I^2 and v_Q^2
+       between two samples
+     - 3
      - 18 x 19
-   * - Shared gain stage
-     - 9
-     - those of the DPD gain stage
-   * - Gain slope
-     - 10
-     - 19 x 18 for pos nu, 19 x 10 and 19 x 11 for d pos nu
-   * - Hat weights
-     - 4
-     - 18 x 18
-   * - Input-filter Jacobian, two lanes
-     - 20
-     - 18 x 19 for G dv and nu dv, 20 x 10 and 20 x 11 for g rho
-   * - Lane filters, two lanes
-     - 96
-     - 48 high parts of 18 x 19, 48 low parts of 4 x 18 and 4 x 19
-   * - Output filter for p
-     - 24
+   * - Knot gain: r S, the four hat products, d f and v G in turn
+     - 1
+     - 19 x 21
+   * - Gain slope: pos nu and then d pnu in turn
+     - 1
+     - 19 x 21
+   * - Output filter for p, one complex tap product a cycle
+     - 3
      - 18 x 19
-   * - Accumulators
-     - 32
+   * - Input-filter derivatives: G z and conj(nu) z in turn, and g rho
+     - 3
+     - 19 x 19 twice, 20 x 20
+   * - Column units, four, one complex tap product a cycle each
+     - 12
+     - 18 x 22 for c (a + b), 19 x 21 for the other two
+   * - Scan bounds: knot maxima times H1, Lambda Z, capped level times H1
+     - 1
+     - 21 x 24
+   * - Accumulation lanes, two
+     - 8
      - 16 x 16
-   * - Scan bounds
-     - 5
-     - 21 x 11 and 29 x 11 for the column bounds, 23 x 18 for Lambda Z
 
 3.9 Cells and timing
 --------------------
 
-The area target of the unit is at most the cells of ``tdv_dpd`` under the
-same operator mapping, and its timing target is setup met at 13.672 ns after
-``make place``. The unit was not synthesized as a whole. Its parts were
-synthesized on their own from the same configuration and constraints, with
-the results below. The counts include the buffers that ABC inserts, and the
-slack is that of the synthesized netlist, before any buffering of high-fanout
-nets.
+The area target of the unit is at most half the cells of ``tdv_dpd`` under
+the same operator mapping, 166,704 cells, because ``tdv_dpd`` takes 333,408
+cells, 171,241 of them buffers (``make synth DESIGN=tdv_dpd``). The timing
+target is setup met at 13.672 ns after ``make place``. The unit was
+synthesized whole from the project's configuration and constraints, once
+flat as configured and once with ``SYNTH_HIERARCHICAL=1``, which maps each
+module on its own. The results are listed below. The cell counts include the
+buffers that ABC inserts, the area includes the six macros (1.585 mm2), and
+the slack is that of the synthesized netlist at the slow corner, before any
+buffering of high-fanout nets.
 
-.. list-table:: Measured cells and slack
+.. list-table:: Measured cells and slack (``make synth DESIGN=tdv_regress``)
    :header-rows: 1
-   :widths: 24 12 12 12 40
+   :widths: 28 18 18 36
 
-   * - Part
+   * - Figure
+     - Flat
+     - Hierarchical
+     - Note
+   * - Cells
+     - 346,501
+     - 219,553
+     - target 166,704
+   * - Buffers among them
+     - 183,160
+     - 23,408
+     -
+   * - Flip-flops
+     - 18,993
+     - 19,203
+     -
+   * - Area, mm2
+     - 5.292
+     - 4.391
+     -
+   * - Worst setup slack, ns
+     - -9.620
+     - +3.670
+     - before placement
+
+The unit is 2.1 times its area target under the configured flat mapping, and
+1.3 times with the hierarchical one, so the target is not met. Without
+buffers the flat netlist takes 163,341 cells, about as many as ``tdv_dpd``
+without its own (162,167). The hierarchical run gives the cells of each
+module, listed below.
+
+.. list-table:: Cells per module, hierarchical mapping
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Module
      - Cells
-     - Area, mm2
-     - Slack, ns
-     - Make target and RTL
-   * - ``tdv_regress_columns``
-     - 637,282
-     - 6.462
-     - -16.918
-     - ``make synth DESIGN=tdv_regress_columns``, before the three-product
-       filters of section 3.8
-   * - ``tdv_regress_inverse``
-     - 252,978
-     - 2.641
-     - -1.231
-     - ``make synth DESIGN=tdv_regress_inverse``
-   * - ``tdv_regress_accum``
-     - 122,872
-     - 1.780
-     - +1.792
-     - ``make synth DESIGN=tdv_regress_accum``
-   * - ``tdv_regress_scan``
-     - 34,715
-     - 0.395
-     - +0.730
-     - ``make synth DESIGN=tdv_regress_scan``
-   * - ``tdv_regress_sched``
-     - 2,891
-     - 0.037
-     - +4.012
-     - ``make synth DESIGN=tdv_regress_sched``
+     - Instances
+   * - ``tdv_regress_filter``
+     - 40,896
+     - knot and input-filter columns of a sample
+   * - ``tdv_regress_mac``
+     - 42,768
+     - four column units through the output filter, 10,692 each
+   * - ``tdv_regress_lane``
+     - 32,066
+     - two lanes, 16,033 each
+   * - ``tdv_regress_bounds``
+     - 25,611
+     - scan maxima, knot classing and block exponents
+   * - ``tdv_regress_cfir``
+     - 24,788
+     - input filter and output filter for p, 12,394 each
+   * - ``tdv_regress_jacobian``
+     - 14,881
+     - input-filter derivatives
+   * - ``tdv_regress_pwl``
+     - 12,590
+     - knot gain and w
+   * - ``tdv_regress_round``
+     - 9,260
+     - five units from column value to mantissa
+   * - ``tdv_regress_post``
+     - 8,528
+     - post-inverse
+   * - ``tdv_regress_front``
+     - 5,400
+     - top of the front end
+   * - ``tdv_regress``
+     - 1,937
+     - pass control, load and results
+   * - ``tdv_ram_2p``
+     - 828
+     - two wrappers, 414 each
 
-Of the 637,282 cells of ``tdv_regress_columns``, 325,970 are buffers and
-18,674 are flip-flops. The parts add up to 1,050,738 cells, without the
-sequencer and the registered working bank of ``tdv_regress``. ``tdv_dpd``
-takes 333,408 cells, 171,241 of them buffers (``make synth DESIGN=tdv_dpd``),
-so the parts are 3.2 times the target and the column part alone is 1.9 times.
-The area target is not met.
+The failing paths of the flat netlist start at a register of the scan bounds
+that drives 637 loads with no buffer, so they do not show the logic depth.
+The accumulation lanes and the controller meet 13.672 ns in both netlists.
+Their worst slack is +1.856 ns flat (the pair sum of a lane, behind the
+product registers) and +5.604 ns hierarchical (the macro's read data into
+the wrapper register).
 
-The worst paths of ``tdv_regress_columns`` all start at the valid register of
-the lane filters, which enables the 752 history flip-flops of both lanes with
-no buffer, so they do not show the logic depth. The worst paths of
-``tdv_regress_inverse`` fetch the knots of the shared gain stage by segment,
-whose register also drives every knot multiplexer with no buffer. Every other
-group of paths of that part meets 13.672 ns before placement. No part was
-placed, so the timing target is not yet shown.
+The unit was placed from the hierarchical netlist (``make place
+DESIGN=tdv_regress``, global placement, ``repair_design`` and detailed
+placement, then setup timing with estimated parasitics). The results are
+listed below, and the timing target is met after placement.
+
+.. list-table:: Placed cells and slack (``make place DESIGN=tdv_regress``)
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Value
+     - Note
+   * - Placed cells
+     - 233,679
+     - with the buffers of ``repair_design``
+   * - Design area, mm2
+     - 4.434
+     - 40% utilization
+   * - Worst setup slack, ns
+     - +1.707
+     - total negative slack 0
+   * - Worst path
+     - ``i_work`` to the scan bounds
+     - through the H1 sum of the output filter
 
 4 Solver
 ========
@@ -1349,10 +1442,11 @@ replay pulse after a rejected capture, or before any capture, is ignored.
 
 ``tdv_regress`` takes a start pulse while idle, with the problem and the
 working coefficients, which hold from the start until done. It requests its
-own replay passes, the scan pass and then the passes of section 3.5, and asks
-for a pass only after the last triple of the one before. ``o_replay_ready`` is
-high only inside a pass and while an aborted pass drains (section 3.7), and is
-low in reset. After the accumulation pass the entries of M (row at most
+own replay passes, the scan pass and then the accumulation pass of section
+3.5, and asks for a pass only after the last triple of the one before.
+``o_replay_ready`` is high only inside a pass, for one cycle in every T while
+the pass waits for a triple (section 3.5), and is low in reset and from the
+cycle after an abort (section 3.7). After the accumulation pass the entries of M (row at most
 column) and of m (``o_load_rhs`` set) are written into the solver through the
 solver's load port, one entry a cycle, and the solver accepts them in any
 order. Done then pulses with the number of unknowns,

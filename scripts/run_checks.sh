@@ -6,7 +6,7 @@ set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
-build=build
+build=${BUILD:-build}
 logs=$build/logs
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 

@@ -59,6 +59,11 @@ line is gone: it inverted the cross-entry test of the pending-entry function
 of the input-filter schedule, which the schedule by pairs of unknowns
 replaced.
 
+Rows M46, M48 and M59 left the table because their lines are gone. The
+regression accumulator was rebuilt around a front end and two accumulation
+lanes, which replaced the old unit top, the shared gain stage and the column
+builder in which they were drawn.
+
 Rows M54 to M58 bring TR step control, the kernel store and the shared
 modules to at least three rows each. They were drawn with these commands, in
 this order:
@@ -139,8 +144,6 @@ The mutants are listed in the following table.
 | M42 | adapt | rtl/adapt/tdv_adapt_round.sv:343 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by the unchecked flag check (flag left set) |
 | M43 | align | rtl/align/tdv_align_stream.sv:106 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
 | M44 | align | rtl/align/tdv_align_stream.sv:425 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
-| M46 | regress | rtl/regress/tdv_regress.sv:426 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/regress/run.sh | killed by the cycle watchdog |
-| M48 | regress | rtl/regress/tdv_regress_gain.sv:219 | datapath | stuck bit | `neg_i_r[k] <= neg_i_r[k-1];` | `neg_i_r[k] <= (neg_i_r[k-1]) \| 1'b1;` | dv/unit/regress/run.sh | killed by `hin_64` (error 424 times the bound) |
 | M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
 | M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M52 | align | rtl/align/tdv_align_stream.sv:302 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (delta, through the trial gains) |
@@ -150,7 +153,6 @@ The mutants are listed in the following table.
 | M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
 | M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
-| M59 | regress | rtl/regress/tdv_regress_columns.sv:147 | datapath | swap + and - | `assign weight_lo = WEIGHT_ONE - i_sample.frac;` | `assign weight_lo = WEIGHT_ONE + i_sample.frac;` | dv/unit/regress/run.sh | killed by `knots_64` (error 49,091 times the bound) |
 | M60 | adapt | rtl/adapt/tdv_adapt_round.sv:162 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
@@ -162,6 +164,10 @@ The mutants are listed in the following table.
 | M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (13,731 of 19,808 outputs differ) |
 | M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh | killed by assertion `a_operands_in_range` in the limiter's divider |
 | M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,761 of 19,808 outputs differ) |
+| M71 | regress | rtl/regress/tdv_regress_jacobian.sv:250 | control | constant off by one | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;` | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd3;` | dv/unit/regress/run.sh | killed by `hin_16k` (error 128.8 times the bound) |
+| M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh | killed by `knots_16k` (loads differ from the model, 0.189 of the bound) |
+| M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
+| M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | killed by the two-port RAM wrapper check after a read in reset |
 
 ## Rows per unit
 
@@ -180,7 +186,7 @@ whose line is unchanged since the draw and that are killed or not yet run, as
 | interp | 7 | 7 | 0 | 2 |
 | dpd | 4 | 4 | 0 | 4 |
 | regs | 6 | 6 | 0 | 4 |
-| common | 5 | 4 | 1 | 4 |
+| common | 6 | 5 | 1 | 5 |
 | align | 3 | 3 | 0 | 3 |
 | regress | 3 | 3 | 0 | 3 |
 | solver | 3 | 3 | 0 | 3 |
@@ -239,6 +245,19 @@ rows cannot be traced to their drawn text in the history, and none for the
 other units; TR was merged last, and the same fill over it drew nothing. The five rows were
 committed before their run (`MUTANT_IDS="M66 M67 M68 M69 M70"
 dv/mutants/run_mutants.sh intake interp`), and all five were killed.
+
+Rows M71 to M73 were drawn on the rebuilt regression accumulator with
+`dv/mutants/draw_mutants.py --fill 3 --units regress`, one control and two
+datapath rows as the table's balance asks, and row M74 on its two-port RAM
+wrapper with `--add 1 --units common --only rtl/common/tdv_ram_2p.sv`. The
+four rows were committed before their run
+(`MUTANT_IDS="M71 M72 M73 M74" MUTANT_JOBS=2 dv/mutants/run_mutants.sh
+regress common`, 110 s). M72 changes no result beyond the accuracy bound and
+is caught only by the bit-exact comparison with the model. M74 survived its
+first run, as M57 did on the one-port wrapper. The regression testbench then
+gained a check of the two-port wrapper's read data after a read in reset, and
+M74 was run again and killed (`MUTANT_IDS="M74" dv/mutants/run_mutants.sh
+regress common`).
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
