@@ -97,6 +97,10 @@ register header is `sw/tdv_regs.h`, generated from the register tables by
 
 The test command is `make ci`, which runs lint, elaboration, every test,
 coverage and the formal proofs and closes with a line `N passed, N failed`.
+Every unit and top-level test runs once, instrumented, and the coverage step
+merges the databases of the runs that passed. Independent suites run side by
+side with job counts taken from `nproc`, so a smaller machine takes longer
+rather than failing.
 CI calls it through `.ci/run`, which installs NumPy and SciPy first. The
 machine must provide Verilator, slang, Yosys with `read_slang`, SymbiYosys,
 Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
@@ -106,7 +110,7 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation and macro builds |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | model self-tests, filter checks, unit tests, DPD testbench, top-level tests, the short closed-loop cases and mutants |
+| `make test` | model self-tests, filter checks, unit and top-level tests (the instrumented runs that `make coverage` merges), the short closed-loop cases, the TR review and mutants |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of buffer rotation, bank locks and the sequencer's ownership, settling, progress and exit rules, and the same properties as SVA |
 | `make mutants` | the mutant table, each row against its unit test |
@@ -119,7 +123,7 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 | `make place DESIGN=tdv_guard` | OpenROAD flow to global placement and `repair_design` of one module, then its setup slack with estimated parasitics, in the synthesis run's folder |
 | `make pnr DESIGN=tdv_guard` | OpenROAD flow from synthesis to the routed, extracted layout of one module at the slow and fast corners |
 | `make pnr-report` | stage, setup and hold slack, DRC count, area, cells and power of every layout in the build folder |
-| `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus |
+| `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus; `GATE_STAGE=synth` takes the synthesized netlist, and units with SRAM macros run on the project's own macro models |
 
 The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
 `loop_aclr_periodic`, `loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`,
@@ -142,22 +146,24 @@ RTL of this build unless the row says otherwise.
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,442 cycles | 4,128 (half the symbol period) |
-| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -49.56 dB (windows -44.88 to -65.42 dB) | -40 dB or lower |
-| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.01 dB apart | within 1.5 dB |
-| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 6.27 dB lower, bound 7.44 dB | at least 20 dB lower |
-| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.36 dB, +0.03 dB, 25.25 dB lower (bound 45.14 dB) | as above |
+| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -49.87 dB (window spread 13.97 dB) | -40 dB or lower |
+| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.00 dB apart | within 1.5 dB |
+| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 2.07 dB lower, bound 2.22 dB | at least 20 dB lower |
+| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.38 dB, +0.02 dB, 25.23 dB lower (bound 45.14 dB) | as above |
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
 | Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples | 0.003 samples |
 | E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
 | Solver cycles for 32 unknowns | `make solver-figures` | 30,553 | 50,000 or fewer |
-| Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.264 of the bound | 1 |
-| Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` with `REGRESS_GAP=0` | 3,277,620 | 4,000,000 or fewer |
+| Regression loads, block exponents and knot classing bit-exact to the fixed-point model, 20 cases (unit test) | `make test` | 20 of 20 exact | bit-exact |
+| Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.580 of the bound | 1 |
+| Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` | 3,016,283 | 4,000,000 or fewer |
+| Regression multipliers, each with a registered output | adaptation specification, section 3.8 | 32 | 64 or fewer |
 | Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.3% (5,131 of 5,168) | 90% |
 | Branch coverage of `rtl/`, same runs | `make coverage` | 96.9% (1,691 of 1,745) | 90% |
 | Test-plan cover points hit | `make coverage` | 58 of 58 | all |
-| Mutants killed or proved equivalent | `make mutants` | 62 rows, 60 killed, 2 waived | all, at most two waived |
+| Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
@@ -167,20 +173,22 @@ verification plan, on the amplifier output before the observation noise over
 four disjoint 16K windows after the last round. The floating-point bank is
 measured on the same windows through the fixed-point DPD model and the
 amplifier copy. The adjacent-channel bound is the bypass output's adjacent
-power over the DPD input's own, which no bank can exceed. The long cases were
-run on the RTL of this release before its last TR, intake, regression and
-solver changes, which keep the DAC stream bit-exact and do not touch the
-adaptation arithmetic; the rollback margin cases ran at the margin format of
-this release. The last results of the long cases are listed below.
+power over the DPD input's own, which no bank can exceed. The long cases ran
+on the sample-major regression of commit 905720e, whose later changes are
+timing and area changes in the regression front that keep the unit test's
+loads bit-exact and its cycle counts the same, and that run `loop_a3_cubic`
+stopped when its stream ran out. The last results are listed below.
 
 | Case | Command | Result |
 | --- | --- | --- |
-| `loop_8rounds` | `make adapt-figures` | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), DAC stream bit-exact, 3 rollbacks, final E/P -53.63 dB |
-| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | all three figures pass; the DAC-stream comparison of the run was stopped before it ended, so the case has no pass |
+| `loop_8rounds` | `make adapt-figures` | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -55.26 dB |
+| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | pass, with all three figures and the DAC stream compared to the end |
+| `loop_limiter_r2` | same runner | pass, final E/P -52.11 dB |
+| `loop_rollback_32k` | same runner | pass, final E/P -46.07 dB |
 | `loop_scatter` | same runner | pass |
-| `loop_margin` | same runner | known failing on the alignment bound of one noisy capture; the margin rule itself holds |
+| `loop_margin` | same runner | known failing on the alignment bound of one noisy capture; the margin rule itself holds (+6.63 dB kept, +26.95 dB rolled back) |
 | `loop_knot_gap` | same runner | known failing on the fractional delay of two captures; the knot checks pass |
-| `loop_a3_cubic`, `loop_limiter_r2`, `loop_rollback_32k` | same runner | not run on this RTL; streams lengthened for the longer regression round |
+| `loop_a3_cubic` | same runner | its stream of 500 symbols ran out before the last two final windows; lengthened to 560 symbols and run again (see known issues) |
 
 ## Implementation
 
@@ -196,26 +204,29 @@ from the synthesis and placement reports in one build folder.
 
 | Unit | Synthesized cells | Placed cells | Setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| `tdv_intake` | 36,156 (48 macros) | 75,665 | -2.079 ns (-4.799 ns before the per-bank request registers) | `make place DESIGN=tdv_intake` |
+| `tdv_intake` | 39,988 (48 macros) | 83,041 | -1.983 ns at its ports (-2.079 ns before the row-bank return registers) | `make place DESIGN=tdv_intake` |
 | `tdv_tr_engine` | 358,776 (16 macros) | not placed whole | -2.574 ns before placement, from unbuffered registers of 500 to 770 loads | `make synth DESIGN=tdv_tr_engine` |
-| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 9,527 | 8,337, 43,248, 18,465 | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
+| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 10,297 (request registers kept per bank) | 8,337, 43,248, 18,465 (kernel store placed before the kept registers) | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
 | `tdv_tr_step` | 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
 | `tdv_guard` | 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
 | `tdv_interp` | 87,751 | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
 | `tdv_dpd` | 333,408 | not placed whole | | `make synth DESIGN=tdv_dpd` |
 | parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
 | `tdv_obs_align` | 255,370 | not placed | -6.377 ns before placement, to the replay output | `make synth DESIGN=tdv_obs_align` |
-| `tdv_regress` parts: columns, inverse, accumulator, scan, schedule | 637,282, 252,978, 122,872, 34,715, 2,891 | not placed | -16.918, -1.231, +1.792, +0.730, +4.012 ns before placement | `make synth DESIGN=<part>` |
+| `tdv_regress` (6 two-port macros) | 346,501 flat, 219,553 with `SYNTH_HIERARCHICAL=1` | 233,679, placed from the hierarchical netlist | +1.707 ns (-9.620 ns flat before placement) | `make place DESIGN=tdv_regress` |
 | `tdv_solver` | 192,672 (4 macros) | 114,883 | +1.745 ns | `make place DESIGN=tdv_solver` |
-| `tdv_solver_ctrl` | 37,899 | not placed | +3.692 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
+| `tdv_solver_ctrl`, with its gather, pivot check and commit | 37,939 | not placed | +3.777 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
+| parts: `tdv_solver_gather`, `tdv_solver_pivot`, `tdv_solver_commit` | 5,788, 4,256, 2,037 | not placed | +4.891, +5.850, +6.390 ns before placement | `make synth DESIGN=<part>` |
 | `tdv_adapt` | 115,726 | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
 | `tdv_regs` | 8,056 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
 
-The regression parts are from their own runs on the RTL of this release, the
-columns part before the three-product filters. The TR parts, the DPD parts,
-the interpolator and `tdv_adapt` were measured on the RTL of this release or
-on RTL that differs from it only in other units. No figure exists for the
-whole block (see the known issues).
+The regression, intake and solver-control figures are from this build's RTL.
+The TR parts, the DPD parts, the interpolator and `tdv_adapt` were measured on
+earlier RTL that differs from this build's only in other units, except the
+kernel store's placed figure and `tdv_adapt`, whose round control has since
+moved into a module of its own with the same logic (an equivalence proof of
+the split was run). No figure exists for the whole block (see the known
+issues).
 
 ## Layout
 
@@ -232,10 +243,23 @@ corner.
 | `tdv_tr_step` | final | +1.985 ns | +0.175 ns | 0 | 0 | 0.523 mm2 | | 17,021 | 11.93 mW |
 | `tdv_regs` | final | +0.387 ns | +0.192 ns | 0 | 0 | 0.328 mm2 | 49.0% | 10,663 | 5.34 mW |
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
-changed to 0xA000; `tdv_guard` and `tdv_tr_step` from the RTL of this release.
+changed to 0xA000; `tdv_guard` and `tdv_tr_step` from RTL that this build
+keeps unchanged. Two further layouts were started and did not finish:
+`tdv_tr_kernel_store` failed global route with congestion (overflow 94,567
+over the 16 macros, which the automatic placer spread over a 4.47 mm core;
++0.181 ns setup and +0.200 ns hold after the clock tree), and `tdv_dpd_gain`
+was stopped after its first detailed-route pass with 31,271 violations
+(+2.394 ns setup after global route).
+
 The routed netlist of `tdv_guard` passes `make gate`: the unit test runs on the
 netlist in Verilator from random register values, and the same netlist leaves
-reset in Icarus from X with every control output known.
+reset in Icarus from X with every control output known. The synthesized
+netlist of `tdv_tr_kernel_store`, with its 16 SRAM macros on the project's own
+macro models, passes `make gate DESIGN=tdv_tr_kernel_store GATE_STAGE=synth`:
+the TR unit test runs with the netlist in place of the kernel store RTL, and
+the netlist leaves reset from X in Icarus with every control output known and
+returns written samples through both read ports. No routed netlist with a
+macro has run, because the kernel store layout did not route.
 
 ## Known issues
 
@@ -244,20 +268,18 @@ and feature not yet built, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 6.27 dB against 20 dB by the windowed procedure. The DPD input itself holds adjacent power from a symbol boundary and a limiter event (-45.87 dB over the windows, -39.85 dB in the boundary window), so no bank can lower the output by more than 7.44 dB on this stimulus. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.25 dB |
-| Adjacent-channel target missed (`loop_a3_cubic`, known failing) | 5.39 dB against a bound of 6.67 dB, for the same reason, with the limiter at full scale; figures from the RTL before the fine-delay refinement, not run again |
-| `loop_aclr_periodic` has no pass | its three figures pass, but the run's DAC-stream comparison against the model was stopped before it ended, and its four windows hold the same period of the stream, so their spread is zero |
-| Long closed-loop cases not run on this RTL | `loop_a3_cubic`, `loop_limiter_r2` and `loop_rollback_32k` were not run after the regression round grew to 3,277,620 cycles; their streams were lengthened from the cycle formulas but not run |
-| Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0078 samples from the delay of least error, and on `loop_knot_gap`'s tone captures 0.004 and 0.247, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.72 dB is kept and +26.50 dB is rolled back |
+| Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 2.07 dB against 20 dB by the windowed procedure. The DPD input itself holds adjacent power from symbol boundaries and limiter events (-37.36 dB over the windows after the last round), so no bank can lower the output by more than 2.22 dB on these windows; inside the symbols the gain is 21.66 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.23 dB |
+| `loop_a3_cubic` without a result on this RTL (known failing) | its 500-symbol stream ran out before the last two final windows (testbench wait on `CNT_SYM_OUT` timed out), and its checker then ran out of memory beside another long case's; the stream was lengthened to 560 symbols and the case started again, without a result before this build was committed. Its last figures, from older RTL, missed the adjacent-channel target for the reason above (5.39 dB against a bound of 6.67 dB) |
+| Long closed-loop checker memory | `dv/model/check_top.py` holds about 12 GB on a long case, so two long cases checked at once exceed a 24 GiB machine; run the long cases with `JOBS=1`, or at most two at a time |
+| Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0085 samples from the delay of least error, and on `loop_knot_gap`'s tone captures 0.004 and more, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.63 dB is kept and +26.95 dB is rolled back |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
-| Regression accumulator above its area target | the parts synthesize to 1,050,738 cells (about 530,000 without the mapping's buffers) against 333,408 for `tdv_dpd` (about 162,000 without them). The column builder alone is about 311,000 cells without buffers, so fewer accumulators, which would take the round to about 3.7 million cycles with six, cannot close the gap |
-| Regression scaling reads filter history | the scan's maxima include the first samples of a pass, whose filter history is left from the previous pass or from power-up, so the block exponents can depend on old state. Every unit case stays inside the error bound, but the exponents are not a function of the capture alone |
-| Intake fails timing after placement | -2.079 ns (`make place DESIGN=tdv_intake`, -4.799 ns before the per-bank request registers) from a macro's read data, which arrives 7.3 ns after the clock at the slow corner, to the wrapper's own read register, which the placer puts far from the macro across the 48-macro floorplan (about 5 ns of wire buffers); keeping each read register beside its macro needs a placement constraint or a floorplan with the macros grouped by row bank, which were not tried |
-| Units not placed whole | `tdv_tr_engine`, `tdv_dpd`, `tdv_regress` and `tdv_obs_align` were synthesized but are too large to place whole on an 8-core, 24 GiB machine in the few hours a placement was given; the TR and DPD parts meet the clock after placement, the regression and alignment parts were not placed, and the alignment's parts were last placed under the default mapping. The negative slacks before placement start at registers driving 500 to 3,600 loads without buffers |
+| Regression accumulator above its area target | 346,501 cells flat (`make synth DESIGN=tdv_regress`, 183,160 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping; without buffers about 163,000 against about 162,000. The front (24 multipliers of about 3,000 cells each, 5,376 lane-history flip-flops, scan bounds) holds most of it; the lanes, controller and RAM wrappers are about 34,000 cells of the hierarchical count |
+| Intake fails timing at its ports after placement | -1.983 ns (`make place DESIGN=tdv_intake`) on the drain and TR read data, from the select registers through the read multiplexers to `o_drain_rd_data` and `o_tr_rd_data`, and down to -1.170 ns into the descriptor and input configuration registers from inputs, against port delays of 0.3 of the period. The macro read path (-2.079 ns before the row-bank return registers) is no longer among the 20 worst endpoints, and the worst register-to-register path is +0.25 ns. A register at the store's read port or a floorplan with the ports near their logic was not tried |
+| Synthesis front end and signed part-selects | a check of `read_slang` found that it sign-extends a part-select of a signed typed variable when the result is widened, where the language and Verilator do not; `tdv_solver_rsqrt` avoids the pattern, but the rest of the RTL was not searched for it, so a synthesized netlist may differ from simulation where the pattern occurs. The gate-level runs so far (guard, kernel store) pass |
+| Units not placed whole | `tdv_tr_engine`, `tdv_dpd` and `tdv_obs_align` were synthesized but not placed whole; the TR and DPD parts meet the clock after placement, and the alignment's parts were last placed under the default mapping. The flow slots of this machine went to the intake and regression placements. `tdv_regress` was placed from its hierarchical netlist only, not its flat one |
 | No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes several hours on an 8-core machine and was not made, so `make area` has no whole-block row and the paths between units were not timed |
-| Synthesis merges per-bank registers | the kernel store's per-bank request registers are merged by synthesis into one register per signal, so one register drives 512 macro mask pins, and the architecture specification's description of per-bank registers does not hold for the netlist; keeping the copies needs keep attributes, which are not set. The intake's new per-bank registers were not checked for the same merge |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`; a layout of `tdv_dpd_gain` (about 40,000 cells) was still in detailed route when the release was cut, and the other units were not routed because their placement alone takes hours on an 8-core machine |
-| Gate-level unit test runs in Verilator | Icarus 13 cannot compile the guard testbench (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist; the unit test leaves out the time-base wrap phase, which forces an internal register |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`. The kernel store layout failed global route with congestion over its macros (placing the macros by hand with `MACRO_PLACEMENT_TCL`, or a higher utilization, was not tried), `tdv_dpd_gain` was stopped after its first detailed-route pass with 31,271 violations on its second attempt, and the other units and parts were not routed because the flow slots went to placements |
+| Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store ran only on its synthesized netlist, which has no clock tree |
 | TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port, so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle; the intake's TR and drain requests enter its bank registers through a decode without an input register |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
