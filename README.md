@@ -176,8 +176,9 @@ amplifier copy. The adjacent-channel bound is the bypass output's adjacent
 power over the DPD input's own, which no bank can exceed. The long cases ran
 on the sample-major regression of commit 905720e, whose later changes are
 timing and area changes in the regression front that keep the unit test's
-loads bit-exact and its cycle counts the same, and that run `loop_a3_cubic`
-stopped when its stream ran out. The last results are listed below.
+loads bit-exact and its cycle counts the same. `loop_a3_cubic` ran on commit
+6383e7e of the same regression with its stream lengthened to 560 symbols.
+The last results are listed below.
 
 | Case | Command | Result |
 | --- | --- | --- |
@@ -188,7 +189,7 @@ stopped when its stream ran out. The last results are listed below.
 | `loop_scatter` | same runner | pass |
 | `loop_margin` | same runner | known failing on the alignment bound of one noisy capture; the margin rule itself holds (+6.63 dB kept, +26.95 dB rolled back) |
 | `loop_knot_gap` | same runner | known failing on the fractional delay of two captures; the knot checks pass |
-| `loop_a3_cubic` | same runner | its stream of 500 symbols ran out before the last two final windows; lengthened to 560 symbols and run again (see known issues) |
+| `loop_a3_cubic` | same runner | known failing: windowed NMSE -42.41 dB and the floating-point figure (-0.00 dB) pass, adjacent-channel power 2.66 dB lower against a bound of 3.22 dB, final capture E/P -39.78 dB |
 
 ## Implementation
 
@@ -269,7 +270,7 @@ and feature not yet built, with its reason.
 | Item | Reason |
 | --- | --- |
 | Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 2.07 dB against 20 dB by the windowed procedure. The DPD input itself holds adjacent power from symbol boundaries and limiter events (-37.36 dB over the windows after the last round), so no bank can lower the output by more than 2.22 dB on these windows; inside the symbols the gain is 21.66 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.23 dB |
-| `loop_a3_cubic` without a result on this RTL (known failing) | its 500-symbol stream ran out before the last two final windows (testbench wait on `CNT_SYM_OUT` timed out), and its checker then ran out of memory beside another long case's; the stream was lengthened to 560 symbols and the case started again, without a result before this build was committed. Its last figures, from older RTL, missed the adjacent-channel target for the reason above (5.39 dB against a bound of 6.67 dB) |
+| Closed loop stalls on the cubic amplifier (`loop_a3_cubic`, known failing) | the adjacent-channel power falls 2.66 dB against 20 dB, with a bound of 3.22 dB set by the DPD input's own adjacent power (symbol boundaries, limiter at full scale), and the final capture's E/P of -39.78 dB misses -40 dB although the windowed NMSE (-42.41 dB) and the floating-point figure pass. From round 5 on every round keeps round 4's bank, while the model's floating-point loop on its own captures reaches -52.8 dB; the cause (saturation of the fixed-point DPD output at full scale was seen on this case before) was not traced |
 | Long closed-loop checker memory | `dv/model/check_top.py` holds about 12 GB on a long case, so two long cases checked at once exceed a 24 GiB machine; run the long cases with `JOBS=1`, or at most two at a time |
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0085 samples from the delay of least error, and on `loop_knot_gap`'s tone captures 0.004 and more, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.63 dB is kept and +26.95 dB is rolled back |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
