@@ -243,9 +243,13 @@ corner.
 | `tdv_guard` | final | +0.744 ns | +0.192 ns | 0 | 0 | 0.324 mm2 | 48.4% | 10,561 | 6.24 mW |
 | `tdv_tr_step` | final | +1.985 ns | +0.175 ns | 0 | 0 | 0.523 mm2 | | 17,021 | 11.93 mW |
 | `tdv_regs` | final | +0.387 ns | +0.192 ns | 0 | 0 | 0.328 mm2 | 49.0% | 10,663 | 5.34 mW |
+| `tdv_tr_slot` (one of the 16 TR lanes) | final | +3.590 ns | +0.241 ns | 0 | 0 | 0.267 mm2 | 40.1% | 8,440 | 11.46 mW |
+| `tdv_dpd_switch` | final | +3.543 ns | +0.214 ns | 0 | 0 | 0.022 mm2 | 49.5% | 463 | 0.17 mW |
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
 changed to 0xA000; `tdv_guard` and `tdv_tr_step` from RTL that this build
-keeps unchanged. Two further layouts were started and did not finish:
+keeps unchanged, and `tdv_tr_slot` and `tdv_dpd_switch` from this build's RTL.
+On these two, setup is also met at the fast corner (+6.993 and +4.530 ns) and
+hold at the slow corner (+0.254 and +0.456 ns), as `make pnr-report` prints. Two further layouts were started and did not finish:
 `tdv_tr_kernel_store` failed global route with congestion (overflow 94,567
 over the 16 macros, which the automatic placer spread over a 4.47 mm core;
 +0.181 ns setup and +0.200 ns hold after the clock tree), and `tdv_dpd_gain`
@@ -279,7 +283,7 @@ and feature not yet built, with its reason.
 | Synthesis front end and signed part-selects | a check of `read_slang` found that it sign-extends a part-select of a signed typed variable when the result is widened, where the language and Verilator do not; `tdv_solver_rsqrt` avoids the pattern, but the rest of the RTL was not searched for it, so a synthesized netlist may differ from simulation where the pattern occurs. The gate-level runs so far (guard, kernel store) pass |
 | Units not placed whole | `tdv_tr_engine`, `tdv_dpd` and `tdv_obs_align` were synthesized but not placed whole; the TR and DPD parts meet the clock after placement, and the alignment's parts were last placed under the default mapping. The flow slots of this machine went to the intake and regression placements. `tdv_regress` was placed from its hierarchical netlist only, not its flat one |
 | No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes several hours on an 8-core machine and was not made, so `make area` has no whole-block row and the paths between units were not timed |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step` and `tdv_regs`. The kernel store layout failed global route with congestion over its macros (placing the macros by hand with `MACRO_PLACEMENT_TCL`, or a higher utilization, was not tried), `tdv_dpd_gain` was stopped after its first detailed-route pass with 31,271 violations on its second attempt, and the other units and parts were not routed because the flow slots went to placements |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. The kernel store layout failed global route with congestion over its macros (placing the macros by hand with `MACRO_PLACEMENT_TCL`, or a higher utilization, was not tried), `tdv_dpd_gain` was stopped after its first detailed-route pass with 31,271 violations on its second attempt, and the other units and parts were not routed because the flow slots went to placements |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store ran only on its synthesized netlist, which has no clock tree |
 | TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port, so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle; the intake's TR and drain requests enter its bank registers through a decode without an input register |
