@@ -676,23 +676,20 @@ The last run, inside ``make ci`` on a clean clone, gave the results below.
    * - Measure
      - Result
    * - Lines of ``rtl/``
-     - 5,138 of 5,168 (99.4%)
+     - 5,638 of 5,673 (99.4%)
    * - Branches of ``rtl/``
-     - 1,692 of 1,745 (97.0%)
+     - 1,975 of 2,028 (97.4%)
    * - Cover points
      - 58 of 58
    * - Runs
-     - 87 passed
+     - 91 passed in 12 builds
    * - Wall time
-     - 1,221 s on 8 cores, beside the other CI suites on a shared host
-       (load average 24 to 40)
+     - 432 s on 8 cores, beside the other CI suites
 
-These figures were measured before the regression accumulator was rebuilt
-for sample-major accumulation and before the round control moved from
-``tdv_adapt`` into ``tdv_adapt_round``. Apart from the replaced regression
-parts, the lowest branch figure was in ``tdv_align_stream`` (47 of 53). The
-lines and branches of ``tdv_adapt`` that no test reaches are listed with the
-others in the run's ``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
+The lowest branch figures are in ``tdv_solver_gather`` (17 of 22), the
+regression's ``tdv_regress_round`` (8 of 10) and ``tdv_align_stream`` (47 of
+53). The lines and branches that no test reaches are listed in the run's
+``gaps.txt``. Every cover point was hit, ``c_adapt_capture_other_bank``
 and the exit and watchdog points (``c_adapt_abort_capture``,
 ``c_adapt_abort_problem``, ``c_adapt_round_after_exit`` and
 ``c_adapt_watchdog``) included.
@@ -1068,9 +1065,9 @@ folder runs through ``builds.txt`` when it has an entry there, or through its
 own ``run.sh`` otherwise.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder took
-2,203 s on an 8-core host that other jobs shared at a load average of 16 to
-41, and ended with 210 passed and 0 failed. The wall time of each suite in
-that run is given below.
+926 s on an 8-core host, beside one small layout and a closed-loop checker for
+part of the run, and ended with 218 passed and 0 failed. The wall time of each
+suite in that run is given below.
 
 .. list-table:: CI suite wall times
    :header-rows: 1
@@ -1080,17 +1077,17 @@ that run is given below.
      - Wall time
      - Note
    * - ``formal``, ``formal_sva``
-     - 98 s, 69 s
-     - longest task 63 s against its 120 s limit
+     - 25 s, 11 s
+     -
    * - ``lint``, ``elab``
-     - 69 s, 71 s
+     - 10 s, 12 s
      -
    * - ``sim``
-     - 1,221 s
-     - 12 builds and 87 runs, top-level build 4 minutes
+     - 432 s
+     - 12 builds and 91 runs
    * - ``tr_review``
-     - 5 s
+     - 2 s
      -
    * - ``mutants``
-     - 2,101 s
-     - 62 rows on 6 jobs, ends the run
+     - 899 s
+     - 63 rows on 3 jobs (held to one per 3 GiB of free memory), ends the run

@@ -160,11 +160,12 @@ RTL of this build unless the row says otherwise.
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.580 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` | 3,016,283 | 4,000,000 or fewer |
 | Regression multipliers, each with a registered output | adaptation specification, section 3.8 | 32 | 64 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.3% (5,131 of 5,168) | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 96.9% (1,691 of 1,745) | 90% |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,638 of 5,673) | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 97.4% (1,975 of 2,028) | 90% |
 | Test-plan cover points hit | `make coverage` | 58 of 58 | all |
 | Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
+| CI wall time, clean clone with an empty home folder, 218 checks | `.ci/run` (`make ci`) | 926 s on 8 cores | 30 minutes |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
