@@ -215,8 +215,10 @@ plan was reviewed in the same way. The findings are listed below.
        1) is rejected after the scan pass, and the rejection ends the round
        with no bank write.
      - ``unit_regress`` cases ``knots_six_sparse``, ``const_envelope`` and
-       ``const_env_hin`` (one pass, no load). Closed-loop case
-       ``loop_constant_envelope`` (live bank unchanged).
+       ``const_env_hin`` (one pass, no load). Closed-loop cases
+       ``loop_constant_envelope`` and ``loop_sparse_knots`` (a 2K OFDM capture
+       under a count minimum of 512), each rejected with the live bank
+       unchanged.
    * - R12
      - In the knot problem an entry recurs within a lane after a gap as short
        as two cycles, (k, k) at the end of one sample and at the first slot

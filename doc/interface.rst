@@ -729,7 +729,7 @@ event in the same cycle as a clearing write leaves the bit set.
      - a capture is rejected (gap, stall, clipping or bank change)
    * - 18
      - ``KNOT_REJECT``
-     - a capture has fewer occupied knots than ``KNOT_MIN_OCCUPIED``
+     - a capture has fewer trained knots than ``KNOT_MIN_OCCUPIED``
    * - 19
      - ``SOLVER_REJECT``
      - the pivot ratio is below ``PIVOT_MIN``

@@ -222,6 +222,10 @@ the model.
    * - ``loop_constant_envelope``, ``loop_clipped_capture``
      - a constant-envelope capture rejected by knot count and a clipped
        observation capture, both banks unchanged
+   * - ``loop_sparse_knots``
+     - a 2K OFDM capture under a ``KNOT_MIN_COUNT`` of 512, so knots are
+       occupied but none is trained, rejected with ``KNOT_REJECT`` and both
+       banks unchanged
    * - ``capture_full_d0_zero``, ``capture_full_d0_63``
      - 16K captures with ``CAPTURE`` in bypass and in frozen mode, the total
        delay placed 0.2 and 63.1 cycles past ``COARSE_DELAY``
