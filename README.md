@@ -174,11 +174,12 @@ verification plan, on the amplifier output before the observation noise over
 four disjoint 16K windows after the last round. The floating-point bank is
 measured on the same windows through the fixed-point DPD model and the
 amplifier copy. The adjacent-channel bound is the bypass output's adjacent
-power over the DPD input's own, which no bank can exceed. The long cases ran
-on the sample-major regression of commit 905720e, whose later changes are
-timing and area changes in the regression front that keep the unit test's
-loads bit-exact and its cycle counts the same. `loop_a3_cubic` ran on commit
-6383e7e of the same regression with its stream lengthened to 560 symbols.
+power over the DPD input's own, which no bank can exceed. `loop_8rounds` ran
+on this build's RTL. The other long cases ran on the sample-major regression
+of commit 905720e, whose later changes are timing and area changes in the
+regression front that keep the unit test's loads bit-exact and its cycle
+counts the same (`loop_8rounds` gave the same figures on both), and
+`loop_a3_cubic` on commit 6383e7e with its stream lengthened to 560 symbols.
 The last results are listed below.
 
 | Case | Command | Result |
