@@ -290,7 +290,7 @@ and feature not yet built, with its reason.
 | Synthesis front end and signed part-selects | a check of `read_slang` found that it sign-extends a part-select of a signed typed variable when the result is widened, where the language and Verilator do not; `tdv_solver_rsqrt` avoids the pattern, but the rest of the RTL was not searched for it, so a synthesized netlist may differ from simulation where the pattern occurs. The gate-level runs so far (guard, kernel store) pass |
 | Units not placed whole | `tdv_tr_engine`, `tdv_dpd` and `tdv_obs_align` were synthesized but not placed whole; the TR and DPD parts meet the clock after placement, and the alignment's parts were last placed under the default mapping. The flow slots of this machine went to the intake and regression placements. `tdv_regress` was placed from its hierarchical netlist only, not its flat one |
 | No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes several hours on an 8-core machine and was not made, so `make area` has no whole-block row and the paths between units were not timed |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. The kernel store layout failed twice, at global route with congestion over its spread macros and, with a wider halo, at the incremental route after global route (-8.497 ns estimated without that repair); placing the macros by hand in a compact array with `MACRO_PLACEMENT_TCL` was not tried. `tdv_dpd_gain` was stopped after its first detailed-route pass with 31,271 violations on its second attempt and `tdv_dpd_bank` in its first with 44,569, the DPD parts routing far worse than their placement density suggests, and the other units and parts were not routed because the flow slots went to placements |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. The kernel store layout failed twice, at global route with congestion over its spread macros and, with a wider halo, at the incremental route after global route (-8.497 ns estimated without that repair); placing the macros by hand in a compact array with `MACRO_PLACEMENT_TCL` was not tried. `tdv_dpd_gain` was stopped after its first detailed-route pass with 31,271 violations on its second attempt and `tdv_dpd_bank` in its first with 44,569, and the other units and parts were not routed because the flow slots went to placements |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store ran only on its synthesized netlist, which has no clock tree |
 | TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port, so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle; the intake's TR and drain requests enter its bank registers through a decode without an input register |
