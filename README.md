@@ -30,11 +30,13 @@ input and output filters around a 32-knot complex gain curve) before the DAC.
 ## Release state
 
 This build is not yet a release. Every feature below is built and tested at
-the top level and every requirement target has a measured figure, but a
-release also needs a routed layout of every unit with setup and hold met at
-both corners, and only some units have one (see Layout). The targets it
-misses, the checks it skips and the units without a placed or routed figure
-are listed under known issues with their reasons.
+the top level, every requirement target has a measured figure, and no data
+corruption or hang is known. What a release still needs is a routed layout of
+every unit, whole, reduced or in parts, with setup and hold met at both
+corners: only guard insertion, TR step control and the registers have one,
+with one TR lane and the DPD bank switch as parts (see Layout). The targets
+the build misses, the checks it skips and the units without a placed or
+routed figure are listed under known issues with their reasons.
 
 ## Features in this build
 
@@ -51,7 +53,7 @@ The features below are built and tested at the top level.
 | APB4 registers, status, counters, interrupt and kernel read-back | built |
 | TR pass engine, step control and sixteen-bank kernel store | built |
 | Observation capture of up to 16K samples, integer and fractional delay, complex gain, replay | built |
-| Regression accumulator for the knot, output-filter and input-filter problems in block floating point | built |
+| Regression accumulator for the knot, output-filter and input-filter problems in block floating point, sample-major with its entries in two-port SRAM | built |
 | Complex Cholesky solver with Tikhonov term and pivot check, up to 32 unknowns | built |
 | Adaptation sequencer with damping, per-bank E/P check, rollback and final check | built |
 | STOP and mode change within 32 cycles, abort of capture, regression and solve, sequencer watchdog | built |
