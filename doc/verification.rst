@@ -686,9 +686,9 @@ The last run, inside ``make ci`` on a clean clone, gave the results below.
    * - Cover points
      - 58 of 58
    * - Runs
-     - 91 passed in 12 builds
+     - 92 passed in 12 builds
    * - Wall time
-     - 432 s on 8 cores, beside the other CI suites
+     - 573 s on 8 cores, beside the other CI suites
 
 The lowest branch figures are in ``tdv_solver_gather`` (17 of 22), the
 regression's ``tdv_regress_round`` (8 of 10) and ``tdv_align_stream`` (47 of
@@ -1069,9 +1069,8 @@ folder runs through ``builds.txt`` when it has an entry there, or through its
 own ``run.sh`` otherwise.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder took
-926 s on an 8-core host, beside one small layout and a closed-loop checker for
-part of the run, and ended with 218 passed and 0 failed. The wall time of each
-suite in that run is given below.
+978 s on an 8-core host and ended with 219 passed and 0 failed. The wall time
+of each suite in that run is given below.
 
 .. list-table:: CI suite wall times
    :header-rows: 1
@@ -1081,17 +1080,17 @@ suite in that run is given below.
      - Wall time
      - Note
    * - ``formal``, ``formal_sva``
-     - 25 s, 11 s
+     - 34 s, 13 s
      -
    * - ``lint``, ``elab``
-     - 10 s, 12 s
+     - 12 s, 15 s
      -
    * - ``sim``
-     - 432 s
-     - 12 builds and 91 runs
+     - 573 s
+     - 12 builds and 92 runs
    * - ``tr_review``
-     - 2 s
+     - 3 s
      -
    * - ``mutants``
-     - 899 s
-     - 63 rows on 3 jobs (held to one per 3 GiB of free memory), ends the run
+     - 942 s
+     - 63 rows on 7 jobs (at most one per 3 GiB of free memory), ends the run

@@ -167,7 +167,7 @@ RTL of this build unless the row says otherwise.
 | Test-plan cover points hit | `make coverage` | 58 of 58 | all |
 | Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
-| CI wall time, clean clone with an empty home folder, 218 checks | `.ci/run` (`make ci`) | 926 s on 8 cores | 30 minutes |
+| CI wall time, clean clone with an empty home folder, 219 checks | `.ci/run` (`make ci`) | 978 s on 8 cores | 30 minutes |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
