@@ -1164,6 +1164,49 @@ The step reported in ``ADAPT_STATUS`` takes the values below
      - ``SWITCH``
      - switch request and its switch-done
 
+The phase reported in ``ADAPT_STATUS.PHASE`` names the activity that the
+sequencer waits on (``adapt_phase_e``). Within the steps ``KNOTS``, ``HOUT``
+and ``HIN`` it tells the regression, the solve and the update of the problem
+that the step names apart, so software can follow a round through its
+problems. The field is registered and follows the sequencer within two clock
+cycles. It reads ``IDLE`` whenever ``BUSY`` reads zero.
+
+.. list-table:: Sequencer phases
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Value
+     - Phase
+     - Activity
+   * - 0
+     - ``IDLE``
+     - no sequence running
+   * - 1
+     - ``SETTLE``
+     - settling time of step 1
+   * - 2
+     - ``CAPTURE``
+     - the capture memories fill
+   * - 3
+     - ``ALIGN``
+     - integer delay, fractional delay and complex gain of the capture
+   * - 4
+     - ``REGRESS``
+     - regression of the problem in ``STEP``, from its scan pass to the load of
+       the solver
+   * - 5
+     - ``SOLVE``
+     - factorization, pivot check and substitution of the problem in ``STEP``
+   * - 6
+     - ``UPDATE``
+     - working coefficient update from the solution
+   * - 7
+     - ``WRITE``
+     - damping, shadow bank write, switch request and its switch-done
+   * - 8
+     - ``CHECK``
+     - E/P comparison of step 3, and a rollback with its switch-done
+
 5.2 Coefficient arithmetic
 --------------------------
 

@@ -1037,6 +1037,12 @@ listed below.
      - 0
      - Sequencer step (adaptation specification, section 5.1)
    * - ``ADAPT_STATUS``
+     - 7:4
+     - ``PHASE``
+     - RO
+     - 0
+     - Sequencer phase within its step (adaptation specification, section 5.1)
+   * - ``ADAPT_STATUS``
      - 15:8
      - ``ROUNDS``
      - RO
