@@ -121,6 +121,10 @@ Test case (dv/tests/cases/NAME.json)
 ``dac_reset_low``
     Cycles after the end of every reset in which the DAC holds
     ``i_dac_tready`` low. It is also held low in the reset itself. Default 0.
+``record_adapt``
+    When true, the testbench logs the sequencer's steps and events, every
+    capture result and the capture taps and observation words of every
+    capture into ``adapt.txt``.
 
 Run folder, written here
 ------------------------
@@ -142,7 +146,7 @@ Run folder, written here
 ``config.txt``
     ``key value`` lines: seed, dac_ready_pct, run_after_last,
     watchdog_cycles, reset_at_beat (-1 for none), reset_cycles,
-    dac_reset_low, and the
+    dac_reset_low, record_adapt, and the
     amplifier (``amp_*``, ``obs_noise_db``, ``obs_reference_rms``) and
     observation (``obs_gap_pct``, ``obs_full_scale``, ``record_obs``)
     settings that the case gives.
@@ -158,6 +162,10 @@ Run folder, written by the testbench
 ``obs.txt``
     ``cycle valid tdata_hex8`` for every cycle in which ``o_obs_tready`` is
     high, when the case records the observation stream.
+``adapt.txt``
+    Sequencer log of a case with ``record_adapt``: ``step``, ``event``,
+    ``switch``, ``start``, ``tap`` and ``done`` lines, each with its cycle
+    (``tdv_tb_adapt_monitor.sv`` gives the fields).
 ``events.txt``
     ``inlast <cycle> <transfers>`` per accepted closing beat,
     ``marker <cycle> <transfers>`` per DAC marker transfer,
@@ -969,6 +977,8 @@ class Generator:
             config["reset_cycles"] = int(self.case["reset_cycles"])
         if "dac_reset_low" in self.case:
             config["dac_reset_low"] = int(self.case["dac_reset_low"])
+        if self.case.get("record_adapt"):
+            config["record_adapt"] = 1
         config.update(analog_settings(self.case))
         with open(os.path.join(run_dir, "config.txt"), "w") as handle:
             for key, value in config.items():

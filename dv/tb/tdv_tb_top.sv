@@ -154,6 +154,39 @@ module tdv_tb_top;
       .o_tdata (obs_tdata)
   );
 
+  // The monitor only reads the design, through hierarchical references
+  tdv_tb_adapt_monitor u_adapt_monitor (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_step         (u_dut.adapt_step),
+      .i_round_count  (u_dut.adapt_round_count),
+      .i_unchecked    (u_dut.adapt_unchecked),
+      .i_prev_bank    (u_dut.adapt_prev_bank),
+      .i_active_bank  (u_dut.active_bank),
+      .i_switch_done  (u_dut.switch_done),
+      .i_events       ({
+        u_dut.evt_adapt_timeout,
+        u_dut.evt_check_failed,
+        u_dut.evt_adapt_done,
+        u_dut.evt_rollback,
+        u_dut.evt_round_done,
+        u_dut.evt_solver_reject,
+        u_dut.evt_knot_reject,
+        u_dut.evt_capture_reject,
+        u_dut.evt_capture_done
+      }),
+      .i_capture_start(u_dut.capture_start),
+      .i_capture_done (u_dut.capture_done),
+      .i_result       (u_dut.capture_result),
+      .i_capture_cfg  (u_dut.capture_cfg),
+      .i_tap_x        (u_dut.capture_x),
+      .i_tap_u        (u_dut.capture_u),
+      .i_tap_valid    (u_dut.capture_valid),
+      .i_obs_valid    (obs_tvalid),
+      .i_obs_ready    (obs_tready),
+      .i_obs_data     (obs_tdata)
+  );
+
   // ---------------------------------------------------------------------------
   // Run folder
   // ---------------------------------------------------------------------------
@@ -728,6 +761,7 @@ module tdv_tb_top;
     if (dac_fd != 0) $fclose(dac_fd);
     if (obs_fd != 0) $fclose(obs_fd);
     if (amp_fd != 0) $fclose(amp_fd);
+    u_adapt_monitor.close_log();
     u_amplifier.record_fd = 0;
     amp_fd = 0;
     events_fd = 0;
@@ -765,6 +799,7 @@ module tdv_tb_top;
     events_fd = $fopen({run_dir, "/events.txt"}, "w");
     dac_fd = $fopen({run_dir, "/dac.txt"}, "w");
     if (events_fd == 0 || dac_fd == 0) tb_error($sformatf("cannot write to %s", run_dir));
+    if (setting_int("record_adapt", 0) != 0) u_adapt_monitor.open_log({run_dir, "/adapt.txt"});
     if (setting_int("record_obs", 0) != 0) begin
       obs_fd = $fopen({run_dir, "/obs.txt"}, "w");
       if (obs_fd == 0) tb_error($sformatf("cannot write to %s", run_dir));
