@@ -816,6 +816,7 @@ class LoopConfig:
     constant_envelope: bool = False
     per_problem: bool = True
     exact_clamp: bool = False
+    dac_saturation: bool = False
 
 
 class Stimulus:
@@ -849,16 +850,30 @@ class Stimulus:
         return x
 
 
-def make_capture(x_stream, coefs, amp, settings, fixed, lead=256):
+def dac_saturate(u):
+    """Each part of u held to the 16-bit DAC code range."""
+    return np.clip(u.real, CODE_MIN / FULL_SCALE, CODE_MAX / FULL_SCALE) + 1j * \
+        np.clip(u.imag, CODE_MIN / FULL_SCALE, CODE_MAX / FULL_SCALE)
+
+
+def saturated_count(u):
+    """Samples of u with a part at or beyond a limit of the DAC code range."""
+    return int(np.count_nonzero((u.real >= CODE_MAX / FULL_SCALE) | (u.real <= CODE_MIN / FULL_SCALE)
+                                | (u.imag >= CODE_MAX / FULL_SCALE)
+                                | (u.imag <= CODE_MIN / FULL_SCALE)))
+
+
+def make_capture(x_stream, coefs, amp, settings, fixed, lead=256, saturate=None):
     """Run one bank over a stream and cut a capture out of it.
 
     The capture starts ``lead`` samples into the stream, so every filter
-    history and the observation delay are settled.
+    history and the observation delay are settled. The fixed-point DPD
+    output always saturates at the DAC code range, and the floating-point
+    output does so when ``saturate`` is set.
     """
     u_stream = apply_dpd(x_stream, coefs, fixed)
-    if fixed:
-        u_stream = np.clip(u_stream.real, CODE_MIN / FULL_SCALE, CODE_MAX / FULL_SCALE) + 1j * \
-            np.clip(u_stream.imag, CODE_MIN / FULL_SCALE, CODE_MAX / FULL_SCALE)
+    if fixed or saturate:
+        u_stream = dac_saturate(u_stream)
     y_stream, clipped = observation_stream(amp, u_stream)
     length = settings.cap_len
     first = lead + settings.coarse_delay - Y_LEAD
@@ -971,14 +986,17 @@ def simulate_loop(config, verbose=False):
 
     def capture_fn(coefs, bank):
         x_stream = stimulus.segment(settings.cap_len + 512)
-        capture = make_capture(x_stream, coefs, amp, settings, config.fixed)
+        capture = make_capture(x_stream, coefs, amp, settings, config.fixed,
+                               saturate=config.dac_saturation)
         captures.append(capture)
         if capture.clipped > settings.clip_limit:
             return CaptureOutcome(True, capture=capture)
         alignment = align(capture, settings.corr_len)
         if verbose:
+            unsaturated = apply_dpd(capture.x, coefs, config.fixed)
             print(f"  capture bank {bank}: E/P {alignment.nmse_db:7.2f} dB, d0 {alignment.delay}"
-                  f" delta {alignment.frac:+.4f}")
+                  f" delta {alignment.frac:+.4f}, DPD output peak"
+                  f" {np.max(np.abs(unsaturated)):.3f}, {saturated_count(capture.u)} samples at full scale")
         return CaptureOutcome(False, alignment.err, alignment.pwr, alignment, capture)
 
     def round_fn(outcome, coefs):
@@ -1011,20 +1029,21 @@ def simulate_loop(config, verbose=False):
                       aclr_bypass, aclr_final, aclr_input, bypass_alignment.nmse_db, solutions)
 
 
-def evaluate_bank(x, coefs, amp_settings, settings, fixed=False, seed=7):
+def evaluate_bank(x, coefs, amp_settings, settings, fixed=False, seed=7, saturate=None):
     """E/P of a bank through the model amplifier on the DPD input x.
 
     x is extended cyclically on both sides so that every filter and the
     observation delay see settled history, and aligned by section 2. The
     error and power are then summed over the interior only, 64 samples in
-    from each end, because the Farrow filter smears the joins.
+    from each end, because the Farrow filter smears the joins. The DPD output
+    saturates at the DAC code range in fixed point or with ``saturate``.
     """
     lead = 256
     edge = 64
     stream = np.concatenate([x[-lead:], x, x[:lead]])
     amp = Amplifier(replace(amp_settings, seed=seed))
     local = replace(settings, cap_len=len(x))
-    capture = make_capture(stream, coefs, amp, local, fixed, lead)
+    capture = make_capture(stream, coefs, amp, local, fixed, lead, saturate)
     alignment = align(capture, min(settings.corr_len, len(x)))
     inner = slice(edge, len(x) - edge)
     alignment.err = float(np.sum(np.abs(alignment.z[inner] - x[inner]) ** 2))
