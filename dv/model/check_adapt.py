@@ -5,16 +5,22 @@
 """Check a closed-loop run from its capture and bank dumps.
 
 Usage: check_adapt.py [--partial] RUN_DIR [CASE.json]
+       check_adapt.py --model [--fixed] [--saturate] [--seed S] CASE.json
 
 With ``--partial`` only the E/P of each round capture dumped so far is
-printed, next to the floating-point loop on the same captures.
+printed, next to the floating-point loop on the same captures. ``--model``
+runs the model's own closed loop on the stimulus, amplifier, registers and
+knot range of a case, in floating point unless ``--fixed`` is given, with
+the DPD output saturated at the DAC code range in fixed point or with
+``--saturate``.
 
 The case is RUN_DIR/case.json when present, otherwise the case of the same
 name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
 
 ``figures``
-    The three closed-loop figures of the requirements, measured on the
-    windows named by ``windows`` as the verification plan (section 7.1)
+    The three closed-loop figures of the requirements, or the ones named in
+    a list (``nmse``, ``float``, ``aclr``), measured on the
+    windows named by ``windows`` as the verification plan (section 2.4)
     defines, with the floating-point ALS run on the captures ``round1`` to
     ``roundN`` and the banks ``start`` to ``done``. The adjacent-channel
     bound, the bypass ratio less the ratio of the DPD input, is printed
@@ -144,6 +150,13 @@ def _complex_words(words):
     return (real + 1j * imag) / als.FULL_SCALE
 
 
+def _packed_words(values):
+    """Sample words of complex values in full-scale units, I in the low half."""
+    real = np.round(np.asarray(values).real * als.FULL_SCALE).astype(np.int64) & 0xFFFF
+    imag = np.round(np.asarray(values).imag * als.FULL_SCALE).astype(np.int64) & 0xFFFF
+    return real | imag << 16
+
+
 class CaptureDump:
     def __init__(self, path):
         scalars, lists = read_dump(path)
@@ -261,6 +274,107 @@ class AmpLog:
         return None
 
 
+def dump_begin(path):
+    """Cycle of the ``begin`` line of a dump, or None."""
+    with open(path) as handle:
+        fields = handle.readline().split()
+    return int(fields[1]) if len(fields) == 2 and fields[0] == "begin" else None
+
+
+class LoggedCapture:
+    """One capture of adapt.txt: its start, taps, observation words and result."""
+
+    def __init__(self, cycle, cap_len, coarse):
+        self.start = cycle
+        self.cap_len = cap_len
+        self.coarse = coarse
+        self.rows = []
+        self.done = None
+
+    def finish(self):
+        rows = np.array(self.rows, dtype=np.int64).reshape(-1, 6)
+        self.cycles = rows[:, 0]
+        self.tap_valid = rows[:, 1].astype(bool)
+        self.x_words = rows[:, 2]
+        self.u_words = rows[:, 3]
+        self.obs_valid = rows[:, 4].astype(bool)
+        self.obs_words = rows[:, 5]
+        del self.rows
+
+    @property
+    def accepted(self):
+        return self.done is not None and self.done["cause"] == 0
+
+    @property
+    def ep_db(self):
+        return 10.0 * math.log10(max(self.done["err"], 1) / max(self.done["pwr"], 1))
+
+    def rebuild(self, tap_offset, obs_offset):
+        """x, u and y_c of the capture from its logged rows, or None."""
+        length = self.cap_len
+        taps = slice(tap_offset, tap_offset + length)
+        first = obs_offset + self.coarse
+        obs = slice(first, first + length + als.Y_EXTRA)
+        if first < 0 or obs.stop > len(self.cycles) or taps.stop > len(self.cycles):
+            return None
+        if not self.tap_valid[taps].all() or not self.obs_valid[obs].all():
+            return None
+        return als.Capture(_complex_words(self.x_words[taps]), _complex_words(self.u_words[taps]),
+                           _complex_words(self.obs_words[obs]))
+
+
+class SequencerLog:
+    """adapt.txt, written by tdv_tb_adapt_monitor for a case with ``record_adapt``."""
+
+    def __init__(self, path):
+        self.steps = []
+        self.events = []
+        self.captures = []
+        current = None
+        for line in Path(path).read_text().splitlines():
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            if kind == "tap" and current is not None and len(fields) == 7:
+                current.rows.append((int(fields[1]), int(fields[2]), int(fields[3], 16),
+                                     int(fields[4], 16), int(fields[5]), int(fields[6], 16)))
+            elif kind == "start" and len(fields) == 4:
+                current = LoggedCapture(int(fields[1]), int(fields[2]), int(fields[3]))
+                self.captures.append(current)
+            elif kind == "done" and len(fields) == 10:
+                if current is None or current.done is not None:
+                    raise ValueError(f"adapt.txt: capture result without a start: '{line}'")
+                current.done = {"cycle": int(fields[1]), "cause": int(fields[2]),
+                                "bank": int(fields[3]), "delay": int(fields[4]),
+                                "frac": int(fields[5]), "gain": int(fields[6], 16),
+                                "err": int(fields[7]), "pwr": int(fields[8]),
+                                "clipped": int(fields[9])}
+            elif kind == "step" and len(fields) == 7:
+                self.steps.append((int(fields[1]), fields[2], int(fields[3]), int(fields[4]),
+                                   int(fields[5]), int(fields[6])))
+            elif kind == "event" and len(fields) == 3:
+                self.events.append((int(fields[1]), fields[2]))
+            elif kind == "switch" and len(fields) == 3:
+                continue
+            else:
+                raise ValueError(f"adapt.txt: bad line '{line}'")
+        for capture in self.captures:
+            capture.finish()
+
+    def events_between(self, first, last):
+        return [name for cycle, name in self.events if first <= cycle < last]
+
+    def step_at(self, cycle):
+        """Sequencer step logged last at or before the cycle."""
+        found = "STEP_IDLE"
+        for at, step, *_ in self.steps:
+            if at > cycle:
+                break
+            found = step
+        return found
+
+
 class WindowSet:
     """Per-window figures of one set of measurement windows."""
 
@@ -335,6 +449,52 @@ def adapt_settings(case):
         if operation.get("op") == "write" and operation.get("addr") in REG_FIELDS:
             values[REG_FIELDS[operation["addr"]]] = int(operation["data"])
     return als.AdaptSettings(**values)
+
+
+def _first_write(case, names):
+    for operation in case.get("apb", []):
+        if operation.get("op") == "write" and operation.get("addr") in names:
+            return int(operation["data"])
+    return None
+
+
+def loop_config(case, fixed=False, saturate=False, seed=1):
+    """Model closed loop on the stimulus, amplifier, registers and knot range of a case.
+
+    The knot range is taken from the first knot-scale write of the case, or
+    from ``loop_checks`` when the case writes none, and the limiter clip from
+    its ``LIM_CLIP`` write.
+    """
+    content = next((symbol["content"] for symbol in case.get("symbols", [])
+                    if isinstance(symbol.get("content"), dict)), {})
+    size = 1024 << int(case["symbols"][0].get("size", 3))
+    scale = _first_write(case, (f"BANK0[{tm.BANK_SCALE_IDX}]", f"BANK1[{tm.BANK_SCALE_IDX}]"))
+    if scale is not None:
+        knot_range = 31.0 * (1 << tm.KNOT_SCALE_FRAC) / scale
+    else:
+        knot_range = float(case.get("loop_checks", {}).get("knot_range", 1.0))
+    limiter = _first_write(case, ("LIM_CLIP",))
+    return als.LoopConfig(adapt=adapt_settings(case), amp=amplifier_settings(case), size=size,
+                          occupied=float(content.get("occupied", 0.42)),
+                          rms=float(content.get("rms", 0.22)),
+                          limiter=(limiter if limiter is not None else 32767) / 32768.0,
+                          knot_range=knot_range, fixed=fixed, seed=seed,
+                          dac_saturation=saturate)
+
+
+def model_loop(case_path, fixed, saturate, seed):
+    """Run the model's closed loop on a case and print every capture and decision."""
+    case = json.loads(Path(case_path).read_text())
+    config = loop_config(case, fixed, saturate, seed)
+    mode = "fixed-point" if fixed else "floating-point"
+    dac = "saturated at the DAC code range" if fixed or saturate else "not saturated"
+    print(f"MODEL {Path(case_path).stem}: {mode} loop, DPD output {dac}, knot range "
+          f"{config.knot_range:.3f}, limiter {config.limiter:.4f}, rms {config.rms:.4f}, "
+          f"NMSE_MARGIN {config.adapt.nmse_margin:#x}, seed {seed}")
+    result = als.simulate_loop(config, verbose=True)
+    print(f"MODEL events {' '.join(e for e in result.events if e != als.EVT_CAPTURE_DONE)}")
+    print(f"MODEL final E/P {result.final_nmse_db:.2f} dB")
+    return 0
 
 
 # =============================================================================
@@ -609,29 +769,37 @@ class Checker:
         check = self.capture("check")
         on_chip_db = 10.0 * math.log10(max(check.err, 1) / max(check.pwr, 1))
 
-        verdict = {True: "PASS", False: "FAIL"}
+        # A list in the case names the figures it judges, true judges all three
+        judged = self.checks.get("figures")
+        judged = set(judged) if isinstance(judged, list) else {"nmse", "float", "aclr"}
+
+        def verdict(name, passed):
+            if name not in judged:
+                return "not judged"
+            return "PASS" if passed else "FAIL"
+
         match = abs(rtl_db - float_db) <= FLOAT_MATCH_DB
         self.note(f"FIGURE windows       {count} of {als.WINDOW} samples after the last round, "
                   f"bypass windows before the first")
         self.note(f"FIGURE nmse_db       {rtl_db:8.2f}   spread {rtl_spread:5.2f}   target <= "
-                  f"{NMSE_TARGET_DB:.1f}   {verdict[rtl_db <= NMSE_TARGET_DB]}   (RTL bank in the "
+                  f"{NMSE_TARGET_DB:.1f}   {verdict('nmse', rtl_db <= NMSE_TARGET_DB)}   (RTL bank in the "
                   f"model chain {model_db:.2f} dB)")
         self.note(f"FIGURE float_als_db  {float_db:8.2f}   spread {float_spread:5.2f}   difference "
-                  f"{rtl_db - float_db:+.2f} within {FLOAT_MATCH_DB}   {verdict[match]}")
+                  f"{rtl_db - float_db:+.2f} within {FLOAT_MATCH_DB}   {verdict('float', match)}")
         self.note(f"FIGURE aclr_gain_db  {gain:8.2f}   spread {bypass_spread:5.2f} / "
                   f"{final_spread:4.2f}   target >= {ACLR_GAIN_DB:.1f}   "
-                  f"{verdict[gain >= ACLR_GAIN_DB]}   (bypass {aclr_bypass:.2f} dB and adapted "
+                  f"{verdict('aclr', gain >= ACLR_GAIN_DB)}   (bypass {aclr_bypass:.2f} dB and adapted "
                   f"{aclr_final:.2f} dB on the same windows, DPD input {aclr_source:.2f} dB, "
                   f"{inner_gain:.2f} dB gain inside symbols, recorded bypass windows "
                   f"{aclr_recorded_bypass:.2f} dB)")
         self.note(f"FIGURE aclr_bound_db {bound:8.2f}   bypass output over the DPD input's own "
                   f"adjacent power, the most that any bank can give")
         self.note(f"FIGURE on_chip_ep_db {on_chip_db:8.2f}   final check capture, for reference")
-        if rtl_db > NMSE_TARGET_DB:
+        if "nmse" in judged and rtl_db > NMSE_TARGET_DB:
             self.error(f"NMSE {rtl_db:.2f} dB above {NMSE_TARGET_DB} dB")
-        if not match:
+        if "float" in judged and not match:
             self.error(f"NMSE {rtl_db:.2f} dB differs from the floating-point {float_db:.2f} dB")
-        if gain < ACLR_GAIN_DB:
+        if "aclr" in judged and gain < ACLR_GAIN_DB:
             self.error(f"ACLR gain {gain:.2f} dB below {ACLR_GAIN_DB} dB")
 
     def trajectory(self):
@@ -676,6 +844,190 @@ class Checker:
             float_banks.append(new if new is not None else float_banks[source])
             written.append(after.in_use().to_words())
             before = after
+
+    def bank_dumps(self):
+        """(begin cycle, BankDump) of every bank dump, in time order."""
+        if not hasattr(self, "_bank_dumps"):
+            dumps = []
+            for path in self.run_dir.glob("banks_*.txt"):
+                begin = dump_begin(path)
+                if begin is not None:
+                    dumps.append((begin, self.banks(path.stem[len("banks_"):])))
+            self._bank_dumps = sorted(dumps, key=lambda entry: entry[0])
+        return self._bank_dumps
+
+    def banks_at(self, cycle):
+        """The last bank dump taken before the cycle, or None."""
+        found = None
+        for begin, dump in self.bank_dumps():
+            if begin >= cycle:
+                break
+            found = dump
+        return found
+
+    def tap_offsets(self, log):
+        """Rows from the start line to x(0) and from start + COARSE_DELAY to y_c(-4).
+
+        Found on every capture that a dump read back, matched to the last
+        logged capture done before the dump, and required to agree.
+        """
+        found = set()
+        for path in sorted(self.run_dir.glob("capture_*.txt")):
+            begin = dump_begin(path)
+            dump = self.capture(path.stem[len("capture_"):])
+            logged = [c for c in log.captures if c.done is not None and c.done["cycle"] < begin]
+            if begin is None or not logged or len(dump.x) != logged[-1].cap_len:
+                continue
+            capture = logged[-1]
+            if capture.done["err"] != dump.err or capture.done["pwr"] != dump.pwr:
+                self.error(f"adapt.txt: E and P of the capture before {path.name} differ from "
+                           f"the registers read")
+                continue
+            length = capture.cap_len
+            x_words = _packed_words(dump.x)
+            tap = next((a for a in range(0, 64)
+                        if a + length <= len(capture.x_words)
+                        and np.array_equal(capture.x_words[a:a + length], x_words)
+                        and np.array_equal(capture.u_words[a:a + length], dump.u_words)), None)
+            y_words = _packed_words(dump.y)
+            obs = next((b for b in range(-capture.coarse, 64)
+                        if 0 <= b + capture.coarse
+                        and b + capture.coarse + len(y_words) <= len(capture.obs_words)
+                        and np.array_equal(capture.obs_words[b + capture.coarse:
+                                                             b + capture.coarse + len(y_words)],
+                                           y_words)), None)
+            if tap is None or obs is None:
+                self.error(f"adapt.txt: the logged taps do not hold the capture of {path.name}")
+                continue
+            found.add((tap, obs))
+        if len(found) != 1:
+            self.error(f"adapt.txt: capture offsets {sorted(found)}, expected one pair from the "
+                       f"dumps")
+            return None
+        return found.pop()
+
+    def sequencer_log(self):
+        """Every capture of the sequence: decision, reason and E/P of the RTL and the model.
+
+        The decision is read from the events after the capture, the model's
+        E/P is section 2 on the same logged words, and the rule of step 3 is
+        applied both to the E and P stored by the RTL and to the model's. The
+        bank in use and the previous bank are also run on the capture's x
+        through the fixed-point DPD model, the DAC saturation and the model
+        amplifier, so that a decision can be told apart from the content of
+        the capture.
+        """
+        path = self.run_dir / "adapt.txt"
+        if not path.exists():
+            return
+        log = SequencerLog(path)
+        offsets = self.tap_offsets(log)
+        if offsets is None:
+            return
+        margin = self.settings.nmse_margin
+        stored_rtl = {}
+        stored_model = {}
+        unchecked = False
+        previous = None
+        round_count = 0
+        started = any(name == "ROUND_DONE" for _, name in log.events)
+        sequence = [c for c in log.captures if c.done is not None
+                    and log.step_at(c.start) == "STEP_CAPTURE"]
+        if started and not sequence:
+            self.error("adapt.txt: no capture of the sequencer logged")
+        ends = [c.start for c in log.captures[1:]] + [1 << 62]
+        next_start = {id(c): end for c, end in zip(log.captures, ends)}
+        for number, capture in enumerate(sequence, start=1):
+            events = log.events_between(capture.done["cycle"], next_start[id(capture)])
+            bank = capture.done["bank"]
+            saturated = np.count_nonzero(((capture.u_words & 0xFFFF) == 0x7FFF)
+                                         | ((capture.u_words & 0xFFFF) == 0x8000)
+                                         | ((capture.u_words >> 16 & 0xFFFF) == 0x7FFF)
+                                         | ((capture.u_words >> 16 & 0xFFFF) == 0x8000))
+            if not capture.accepted:
+                decision = "rejected"
+                reason = f"causes {capture.done['cause']:#x}"
+                if "ROLLBACK" in events:
+                    decision = "rolled back"
+                    reason += ", CHECK_FAILED" if "CHECK_FAILED" in events else ""
+                    unchecked = False
+                self.note(f"SEQUENCER capture {number} bank {bank}: {decision}, {reason}")
+                continue
+
+            rebuilt = capture.rebuild(*offsets)
+            if rebuilt is None:
+                self.error(f"adapt.txt: capture {number} cannot be rebuilt from its taps")
+                continue
+            model = als.align(rebuilt, self.settings.corr_len)
+            rtl_ep = (capture.done["err"], capture.done["pwr"])
+            model_ep = (model.err, model.pwr)
+
+            # Step 3 on the stored values
+            rule_rtl = rule_model = "no check"
+            if unchecked and previous is not None:
+                if previous in stored_rtl:
+                    worse = not als.nmse_better(*rtl_ep, *stored_rtl[previous], margin)
+                    rule_rtl = "roll back" if worse else "keep"
+                    worse_model = not als.nmse_better(*model_ep, *stored_model[previous], margin)
+                    rule_model = "roll back" if worse_model else "keep"
+                    change = 10.0 * math.log10((rtl_ep[0] * stored_rtl[previous][1])
+                                               / (rtl_ep[1] * stored_rtl[previous][0]))
+                    rule_rtl += f" ({change:+.2f} dB against the margin {als.margin_db(margin):.2f} dB)"
+                else:
+                    rule_rtl = rule_model = "keep, no entry for the previous bank"
+            stored_rtl[bank] = rtl_ep
+            stored_model[bank] = model_ep
+
+            # Both banks on the same x
+            dump = self.banks_at(capture.start)
+            same_x = ""
+            if dump is not None:
+                ep_in_use = als.evaluate_bank(rebuilt.x, dump.coefs(bank), self.amp, self.settings,
+                                              True, EVAL_SEED).nmse_db
+                ep_other = als.evaluate_bank(rebuilt.x, dump.coefs(1 - bank), self.amp,
+                                             self.settings, True, EVAL_SEED).nmse_db
+                same_x = (f", same x through bank {bank} {ep_in_use:.2f} dB and bank {1 - bank} "
+                          f"{ep_other:.2f} dB")
+
+            # Error share of the samples next to a saturated DAC word
+            at_scale = np.zeros(len(rebuilt.u), dtype=bool)
+            limit = als.CODE_MAX / als.FULL_SCALE
+            hit = (np.abs(rebuilt.u.real) >= limit) | (np.abs(rebuilt.u.imag) >= limit)
+            for shift in range(-4, 12):
+                at_scale |= np.roll(hit, shift)
+            error = np.abs(model.z - rebuilt.x) ** 2
+            share = float(np.sum(error[at_scale]) / max(np.sum(error), 1e-300))
+
+            if "ROLLBACK" in events:
+                decision = "rolled back"
+                reason = "E/P check" + (", CHECK_FAILED" if "CHECK_FAILED" in events else "")
+                unchecked = False
+            elif "KNOT_REJECT" in events or "SOLVER_REJECT" in events:
+                decision = "no write"
+                reason = " and ".join(n for n in ("KNOT_REJECT", "SOLVER_REJECT") if n in events)
+                unchecked = False
+            elif "ROUND_DONE" in events:
+                round_count += 1
+                decision = f"round {round_count} written"
+                reason = "check passed" if unchecked else "no check"
+                previous = bank
+                unchecked = True
+            elif "ADAPT_DONE" in events:
+                decision = "kept, sequence done"
+                reason = "final check passed"
+                unchecked = False
+            else:
+                decision = "no decision logged"
+                reason = "sequence ended"
+            expected = rule_rtl.split(" (")[0]
+            if expected in ("keep", "roll back") and (expected == "roll back") != (decision == "rolled back"):
+                self.error(f"capture {number}: the rule of step 3 on the stored E and P gives "
+                           f"'{expected}', the sequencer {decision}")
+            self.note(f"SEQUENCER capture {number} bank {bank}: {decision} ({reason}); E/P RTL "
+                      f"{capture.ep_db:.2f} dB, model {model.nmse_db:.2f} dB; step 3 on the RTL "
+                      f"values {rule_rtl}, on the model values {rule_model}{same_x}; "
+                      f"{saturated} DAC words at full scale, {100 * share:.1f}% of E within "
+                      f"-4 to +11 samples of them")
 
     def occupied(self):
         """Occupied fraction of the stimulus, from the checks or the first ofdm symbol."""
@@ -784,6 +1136,7 @@ class Checker:
         try:
             for tag in checks.get("alignment", []):
                 self.check_alignment(tag)
+            self.sequencer_log()
             if checks.get("figures"):
                 self.trajectory()
                 self.figures()
@@ -840,6 +1193,18 @@ class Checker:
 
 
 def main(argv):
+    if argv and argv[0] == "--model":
+        flags = {"--fixed", "--saturate"}
+        rest = [arg for arg in argv[1:] if arg not in flags]
+        seed = 1
+        if "--seed" in rest:
+            at = rest.index("--seed")
+            seed = int(rest[at + 1])
+            del rest[at:at + 2]
+        if len(rest) != 1:
+            print(__doc__)
+            return 2
+        return model_loop(rest[0], "--fixed" in argv, "--saturate" in argv, seed)
     partial = "--partial" in argv
     argv = [arg for arg in argv if arg != "--partial"]
     if not argv:
