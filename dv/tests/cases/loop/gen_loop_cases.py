@@ -2,11 +2,12 @@
 # =============================================================================
 # gen_loop_cases.py : writes the generated loop cases
 # =============================================================================
-"""Write loop_margin.json, loop_scatter.json or loop_aclr_periodic.json.
+"""Write loop_margin.json, loop_scatter.json, loop_aclr_periodic.json or loop_a3_backoff.json.
 
 Usage: gen_loop_cases.py margin [MARGIN]
        gen_loop_cases.py scatter
        gen_loop_cases.py aclr
+       gen_loop_cases.py backoff
 
 The margin case takes MARGIN, by default the reset value of NMSE_MARGIN in
 the register header, so the case follows the default when it is
@@ -27,6 +28,12 @@ stimulus that holds almost no adjacent power of its own. Every 8K symbol
 carries the same data on every fourth carrier, so with guard 1/4 the stream
 repeats every 2048 input samples and has no step at a symbol boundary, and
 the limiter clip is at full scale above the stream's peak.
+
+The back-off case runs loop_a3_cubic with its limiter clip and rms lowered
+to 0.75 of their values, so that the predistorter can invert the cubic
+amplifier without reaching the DAC full scale. It judges the NMSE and
+floating-point figures, because the adjacent-channel bound of this OFDM
+stimulus lies below the target.
 """
 
 import json
@@ -259,8 +266,35 @@ def aclr_case():
     return case
 
 
+# -----------------------------------------------------------------------------
+# Cubic amplifier below the DAC full scale
+# -----------------------------------------------------------------------------
+# The limiter clip and the rms fall together, so the peak stays 8 dB above the
+# rms as in loop_a3_cubic. At 0.75 of full scale the exact inverse of the
+# cubic amplifier peaks at 0.84, so the DPD output stays below full scale.
+BACKOFF_CLIP = 0x6000
+
+
+def backoff_case():
+    import check_adapt
+    import tdv_als_model as als
+
+    base = json.loads((HERE / "loop_a3_cubic.json").read_text())
+    case = json.loads(json.dumps(base))
+    scale = BACKOFF_CLIP / 32768.0
+    case["generator"] = "gen_loop_cases.py backoff"
+    content = case["symbols"][0]["content"]
+    content["rms"] = round(content["rms"] * scale, 4)
+    for op in case["apb"]:
+        if op.get("addr") == "LIM_CLIP":
+            op["data"] = BACKOFF_CLIP
+    case["amplifier"]["reference_rms"] = round(als.output_rms(check_adapt.loop_config(case)), 4)
+    case["loop_checks"]["figures"] = ["nmse", "float"]
+    return case
+
+
 def main(argv):
-    if not argv or argv[0] not in ("margin", "scatter", "aclr"):
+    if not argv or argv[0] not in ("margin", "scatter", "aclr", "backoff"):
         print(__doc__)
         return 2
     if argv[0] == "margin":
@@ -268,6 +302,12 @@ def main(argv):
         path = HERE / "loop_margin.json"
         path.write_text(json.dumps(case_for(margin), indent=2) + "\n")
         print(f"{path.name}: NMSE_MARGIN {margin:#x}")
+    elif argv[0] == "backoff":
+        path = HERE / "loop_a3_backoff.json"
+        case = backoff_case()
+        path.write_text(json.dumps(case, indent=2) + "\n")
+        print(f"{path.name}: rms {case['symbols'][0]['content']['rms']}, reference rms "
+              f"{case['amplifier']['reference_rms']}")
     elif argv[0] == "aclr":
         path = HERE / "loop_aclr_periodic.json"
         case = aclr_case()
