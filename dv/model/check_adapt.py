@@ -828,12 +828,15 @@ class Checker:
             alignment = als.align(dump.capture(), self.settings.corr_len)
             float_db = als.evaluate_bank(dump.x, float_banks[source], self.amp, self.settings,
                                          False, EVAL_SEED).nmse_db
+            float_saturated_db = als.evaluate_bank(dump.x, float_banks[source], self.amp,
+                                                   self.settings, False, EVAL_SEED, True).nmse_db
             rtl_model_db = als.evaluate_bank(dump.x, before.coefs(dump.bank), self.amp,
                                              self.settings, True, EVAL_SEED).nmse_db
             reported_db = 10.0 * math.log10(max(dump.err, 1) / max(dump.pwr, 1))
             self.note(f"ROUND {index}: capture {tag} of round {source}'s bank, E/P "
                       f"{alignment.nmse_db:7.2f} dB (reported {reported_db:7.2f} dB, RTL bank in "
-                      f"the model {rtl_model_db:7.2f} dB), float loop {float_db:7.2f} dB")
+                      f"the model {rtl_model_db:7.2f} dB), float loop {float_db:7.2f} dB, "
+                      f"{float_saturated_db:7.2f} dB with the DAC saturation")
             banks_path = self.run_dir / f"banks_{tag}.txt"
             if tag == "check" or not banks_path.exists():
                 break
@@ -906,6 +909,26 @@ class Checker:
             return None
         return found.pop()
 
+    def damping_result(self, capture, rebuilt, model, before, after):
+        """The written bank against the model's fixed-point round on the same capture."""
+        if before is None or after is None:
+            return ", written bank not dumped"
+        bank = capture.done["bank"]
+        expected, _ = als.adapt_round(model.z, rebuilt.u, before.coefs(bank), self.settings,
+                                      True)
+        if expected is None:
+            return ", the model's round rejects this capture"
+        written = after.in_use()
+        reference = expected.to_bank()
+        worst = max(int(np.max(np.abs(getattr(written, part) - getattr(reference, part))))
+                    for part in ("h_in", "knots", "h_out"))
+        ep_written = als.evaluate_bank(rebuilt.x, after.coefs(), self.amp, self.settings, True,
+                                       EVAL_SEED).nmse_db
+        ep_expected = als.evaluate_bank(rebuilt.x, expected, self.amp, self.settings, True,
+                                        EVAL_SEED).nmse_db
+        return (f", damped bank within {worst} LSB of the model's round, {ep_written:.2f} dB "
+                f"against {ep_expected:.2f} dB on the same x")
+
     def sequencer_log(self):
         """Every capture of the sequence: decision, reason and E/P of the RTL and the model.
 
@@ -914,8 +937,8 @@ class Checker:
         applied both to the E and P stored by the RTL and to the model's. The
         bank in use and the previous bank are also run on the capture's x
         through the fixed-point DPD model, the DAC saturation and the model
-        amplifier, so that a decision can be told apart from the content of
-        the capture.
+        amplifier at the case's starting settings, so that a decision can be
+        told apart from the content of the capture.
         """
         path = self.run_dir / "adapt.txt"
         if not path.exists():
@@ -986,8 +1009,8 @@ class Checker:
                                               True, EVAL_SEED).nmse_db
                 ep_other = als.evaluate_bank(rebuilt.x, dump.coefs(1 - bank), self.amp,
                                              self.settings, True, EVAL_SEED).nmse_db
-                same_x = (f", same x through bank {bank} {ep_in_use:.2f} dB and bank {1 - bank} "
-                          f"{ep_other:.2f} dB")
+                same_x = (f"; same x with the starting amplifier, bank {bank} {ep_in_use:.2f} dB "
+                          f"and bank {1 - bank} {ep_other:.2f} dB")
 
             # Error share of the samples next to a saturated DAC word
             at_scale = np.zeros(len(rebuilt.u), dtype=bool)
@@ -1010,6 +1033,8 @@ class Checker:
                 round_count += 1
                 decision = f"round {round_count} written"
                 reason = "check passed" if unchecked else "no check"
+                reason += self.damping_result(capture, rebuilt, model, dump,
+                                              self.banks_at(next_start[id(capture)]))
                 previous = bank
                 unchecked = True
             elif "ADAPT_DONE" in events:
@@ -1025,7 +1050,7 @@ class Checker:
                            f"'{expected}', the sequencer {decision}")
             self.note(f"SEQUENCER capture {number} bank {bank}: {decision} ({reason}); E/P RTL "
                       f"{capture.ep_db:.2f} dB, model {model.nmse_db:.2f} dB; step 3 on the RTL "
-                      f"values {rule_rtl}, on the model values {rule_model}{same_x}; "
+                      f"values: {rule_rtl}, on the model values: {rule_model}{same_x}; "
                       f"{saturated} DAC words at full scale, {100 * share:.1f}% of E within "
                       f"-4 to +11 samples of them")
 
