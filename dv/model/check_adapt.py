@@ -5,14 +5,14 @@
 """Check a closed-loop run from its capture and bank dumps.
 
 Usage: check_adapt.py [--partial] RUN_DIR [CASE.json]
-       check_adapt.py --model [--fixed] [--saturate] [--seed S] CASE.json
+       check_adapt.py --model [--fixed] [--saturate] [--seed S] [--margin M] CASE.json
 
 With ``--partial`` only the E/P of each round capture dumped so far is
 printed, next to the floating-point loop on the same captures. ``--model``
 runs the model's own closed loop on the stimulus, amplifier, registers and
 knot range of a case, in floating point unless ``--fixed`` is given, with
 the DPD output saturated at the DAC code range in fixed point or with
-``--saturate``.
+``--saturate``. ``--margin`` replaces the case's ``NMSE_MARGIN``.
 
 The case is RUN_DIR/case.json when present, otherwise the case of the same
 name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
@@ -482,10 +482,12 @@ def loop_config(case, fixed=False, saturate=False, seed=1):
                           dac_saturation=saturate)
 
 
-def model_loop(case_path, fixed, saturate, seed):
+def model_loop(case_path, fixed, saturate, seed, margin=None):
     """Run the model's closed loop on a case and print every capture and decision."""
     case = json.loads(Path(case_path).read_text())
     config = loop_config(case, fixed, saturate, seed)
+    if margin is not None:
+        config.adapt.nmse_margin = margin
     mode = "fixed-point" if fixed else "floating-point"
     dac = "saturated at the DAC code range" if fixed or saturate else "not saturated"
     print(f"MODEL {Path(case_path).stem}: {mode} loop, DPD output {dac}, knot range "
@@ -1221,15 +1223,17 @@ def main(argv):
     if argv and argv[0] == "--model":
         flags = {"--fixed", "--saturate"}
         rest = [arg for arg in argv[1:] if arg not in flags]
-        seed = 1
-        if "--seed" in rest:
-            at = rest.index("--seed")
-            seed = int(rest[at + 1])
-            del rest[at:at + 2]
+        values = {"--seed": None, "--margin": None}
+        for name in values:
+            if name in rest:
+                at = rest.index(name)
+                values[name] = int(rest[at + 1], 0)
+                del rest[at:at + 2]
         if len(rest) != 1:
             print(__doc__)
             return 2
-        return model_loop(rest[0], "--fixed" in argv, "--saturate" in argv, seed)
+        return model_loop(rest[0], "--fixed" in argv, "--saturate" in argv,
+                          values["--seed"] or 1, values["--margin"])
     partial = "--partial" in argv
     argv = [arg for arg in argv if arg != "--partial"]
     if not argv:
