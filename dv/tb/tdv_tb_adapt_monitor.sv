@@ -20,16 +20,16 @@ module tdv_tb_adapt_monitor
     input logic [8:0] i_events,
 
     // Capture unit
-    input logic            i_capture_start,
-    input logic            i_capture_done,
-    input capture_result_t i_result,
-    input capture_cfg_t    i_capture_cfg,
-    input csample_t        i_tap_x,
-    input csample_t        i_tap_u,
-    input logic            i_tap_valid,
-    input logic            i_obs_valid,
-    input logic            i_obs_ready,
-    input logic [    31:0] i_obs_data
+    input logic                   i_capture_start,
+    input logic                   i_capture_done,
+    input capture_result_t        i_result,
+    input capture_cfg_t           i_capture_cfg,
+    input csample_t               i_tap_x,
+    input csample_t               i_tap_u,
+    input logic                   i_tap_valid,
+    input logic                   i_obs_valid,
+    input logic                   i_obs_ready,
+    input logic            [31:0] i_obs_data
 );
 
   // Taps are logged from the start pulse for the capture, the coarse delay
@@ -76,8 +76,16 @@ module tdv_tb_adapt_monitor
     cycle = tdv_tb_top.cycle;
     if (log_fd != 0 && i_rst_n) begin
       if (i_step != step_seen)
-        $fdisplay(log_fd, "step %0d %s %0d %0d %0d %0d", cycle, i_step.name(), i_round_count,
-                  i_unchecked, i_prev_bank, i_active_bank);
+        $fdisplay(
+            log_fd,
+            "step %0d %s %0d %0d %0d %0d",
+            cycle,
+            i_step.name(),
+            i_round_count,
+            i_unchecked,
+            i_prev_bank,
+            i_active_bank
+        );
 
       for (int k = 0; k < 9; k++) begin
         if (i_events[k]) $fdisplay(log_fd, "event %0d %s", cycle, EVENT_NAME[k]);
@@ -87,9 +95,19 @@ module tdv_tb_adapt_monitor
         $fdisplay(log_fd, "switch %0d %0d", cycle, i_active_bank);
 
       if (i_capture_done)
-        $fdisplay(log_fd, "done %0d %0d %0d %0d %0d %08h %0d %0d %0d", cycle, i_result.cause,
-                  i_result.bank, i_result.delay, i_result.frac, i_result.gain, i_result.err,
-                  i_result.pwr, i_result.clip_count);
+        $fdisplay(
+            log_fd,
+            "done %0d %0d %0d %0d %0d %08h %0d %0d %0d",
+            cycle,
+            i_result.cause,
+            i_result.bank,
+            i_result.delay,
+            i_result.frac,
+            i_result.gain,
+            i_result.err,
+            i_result.pwr,
+            i_result.clip_count
+        );
 
       if (i_capture_start) begin
         $fdisplay(log_fd, "start %0d %0d %0d", cycle, i_capture_cfg.cap_len,
@@ -101,8 +119,16 @@ module tdv_tb_adapt_monitor
       end
 
       if (i_capture_start || tap_left > 0)
-        $fdisplay(log_fd, "tap %0d %0d %08h %08h %0d %08h", cycle, i_tap_valid, i_tap_x, i_tap_u,
-                  i_obs_valid && i_obs_ready, i_obs_data);
+        $fdisplay(
+            log_fd,
+            "tap %0d %0d %08h %08h %0d %08h",
+            cycle,
+            i_tap_valid,
+            i_tap_x,
+            i_tap_u,
+            i_obs_valid && i_obs_ready,
+            i_obs_data
+        );
     end
     step_seen   <= i_step;
     active_seen <= i_active_bank;

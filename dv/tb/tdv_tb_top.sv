@@ -155,6 +155,19 @@ module tdv_tb_top;
   );
 
   // The monitor only reads the design, through hierarchical references
+  logic [8:0] adapt_events;
+  assign adapt_events = {
+    u_dut.evt_adapt_timeout,
+    u_dut.evt_check_failed,
+    u_dut.evt_adapt_done,
+    u_dut.evt_rollback,
+    u_dut.evt_round_done,
+    u_dut.evt_solver_reject,
+    u_dut.evt_knot_reject,
+    u_dut.evt_capture_reject,
+    u_dut.evt_capture_done
+  };
+
   tdv_tb_adapt_monitor u_adapt_monitor (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -164,17 +177,7 @@ module tdv_tb_top;
       .i_prev_bank    (u_dut.adapt_prev_bank),
       .i_active_bank  (u_dut.active_bank),
       .i_switch_done  (u_dut.switch_done),
-      .i_events       ({
-        u_dut.evt_adapt_timeout,
-        u_dut.evt_check_failed,
-        u_dut.evt_adapt_done,
-        u_dut.evt_rollback,
-        u_dut.evt_round_done,
-        u_dut.evt_solver_reject,
-        u_dut.evt_knot_reject,
-        u_dut.evt_capture_reject,
-        u_dut.evt_capture_done
-      }),
+      .i_events       (adapt_events),
       .i_capture_start(u_dut.capture_start),
       .i_capture_done (u_dut.capture_done),
       .i_result       (u_dut.capture_result),
