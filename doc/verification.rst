@@ -190,7 +190,12 @@ the model.
        figures measured as section 2.4 defines
    * - ``loop_a3_cubic``
      - cubic amplifier y = u (1 - 0.15 abs(u)^2), limiter at full scale and
-       8 dB above rms, knot range 1.03, the same three figures
+       8 dB above rms, knot range 1.03, the same three figures and the
+       sequencer log of section 2.6
+   * - ``loop_a3_backoff``
+     - the case above with the limiter clip and the rms at 0.75 of its own,
+       so the DPD output stays below the DAC full scale, with the NMSE and
+       floating-point figures judged
    * - ``loop_aclr_periodic``
      - the rounds, windows and amplifier of ``loop_8rounds`` on 8K symbols
        with guard 1/4 that all carry the same data on every fourth carrier,
@@ -336,7 +341,7 @@ The capture cases read the results and both capture memories back and compare
 them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
 specification in double precision on the words read. d0, P, the clip count,
 the causes and the bank are compared exactly, and delta, G and E within the
-bounds of section 2.6. The checker also places each capture in the recorded
+bounds of section 2.6 of that specification. The checker also places each capture in the recorded
 streams. u must be a run of consecutive DAC samples, x the model's DPD input
 for the same samples, u(0) the DAC sample of cycle c0, and y_c(k) the
 observation word of cycle c0 + ``COARSE_DELAY`` + k. The expected causes are
@@ -379,89 +384,93 @@ otherwise overwrite the memory being read. Cases marked ``long`` in their
 ``loop_checks`` run only when named or with ``LOOP_LONG=1``, and ``make test``
 runs the others.
 
-The last run of each case is listed below. The wall times were measured on a
-shared 8-core host under heavy load (load average 30 to 37 for the two cases
-run on the current RTL), so they compare the cases rather than predict the
-time on an idle host. The rows marked as earlier RTL were last run before the
-three-point fractional delay search lengthened the alignment, and their
-streams have been lengthened since but not run again. On a lighter load the five cases of ``make
-test`` took 40 to 220 s each and 324 s as a suite, build included.
+The last run of each case is listed below with the RTL it ran on. Commit
+6433f92 is the RTL of this build, since no later commit changes ``rtl/``.
+Commit 905720e holds the sample-major regression before the timing and area
+changes of its front, which keep the regression unit test's loads bit-exact
+and its cycle counts the same. ``loop_8rounds`` gave the same figures on both.
+The five cases of ``make test`` passed in the clean-clone CI run of section 5.
 
 .. list-table:: Closed-loop runs
    :header-rows: 1
-   :widths: 28 12 12 18 30
+   :widths: 24 20 12 44
 
    * - Case
-     - Cycles
-     - Wall time
      - Run by
+     - RTL
      - Result
    * - ``loop_constant_envelope``
-     - 0.66 M
-     - 183 s
      - ``make test``
+     - 6433f92
      - pass
    * - ``loop_clipped_capture``
-     - 0.95 M
-     - 262 s
      - ``make test``
+     - 6433f92
      - pass
    * - ``loop_check_reject``
-     - 3.01 M
-     - 475 s
      - ``make test``
+     - 6433f92
      - pass
    * - ``loop_rollback_1k``
-     - 4.64 M
-     - 405 s
      - ``make test``
-     - pass, final E/P -46.3 dB
+     - 6433f92
+     - pass, final E/P -41.01 dB
    * - ``loop_last_round``
-     - 5.23 M
-     - 883 s
      - ``make test``
+     - 6433f92
      - pass
    * - ``loop_knot_gap``
-     - 5.12 M
-     - 561 s
      - ``LOOP_LONG=1``
+     - 905720e
      - known failing, fractional delay of two captures off the delay of
        least error, sparse knots held
    * - ``loop_limiter_r2``
-     - 9.28 M
-     - 1,119 s
      - ``LOOP_LONG=1``
-     - pass on earlier RTL, check capture -52.6 dB, final capture -46.8 dB
+     - 905720e
+     - pass, final E/P -52.11 dB
    * - ``loop_rollback_32k``
-     - 9.84 M
-     - 1,204 s
      - ``LOOP_LONG=1``
-     - pass on earlier RTL, final E/P -40.8 dB
+     - 905720e
+     - pass, final E/P -46.07 dB
    * - ``loop_8rounds``
-     - 41.0 M
-     - 3,890 s
      - ``make adapt-figures``
-     - known failing, figures below
+     - 6433f92
+     - known failing on the adjacent-channel figure, figures below
    * - ``loop_a3_cubic``
-     - 25.1 M
-     - 2,951 s
      - ``LOOP_LONG=1``
-     - known failing on earlier RTL, figures below
+     - 6433f92
+     - known failing on the adjacent-channel figure and the final capture's E/P
+       of -39.78 dB, figures below and in section 2.6
+   * - ``loop_a3_backoff``
+     - ``LOOP_LONG=1``
+     - 6433f92
+     - loop checker passes, NMSE -75.95 dB, final capture E/P -56.15 dB,
+       figures below
    * - ``loop_aclr_periodic``
-     - 41.0 M
-     - 4,813 s
      - ``LOOP_LONG=1``
-     - loop checker passes, figures below
+     - 905720e
+     - pass, figures below
    * - ``loop_scatter``
-     - 11.86 M
-     - 1,253 s
      - ``LOOP_LONG=1``
+     - 905720e
      - pass, figures below
    * - ``loop_margin``
-     - 5.30 M
-     - 1,234 s
      - ``LOOP_LONG=1``
+     - 905720e
      - known failing, figures below
+
+``loop_a3_cubic`` and ``loop_a3_backoff`` each ran 41.35 million cycles, the
+whole of their 560-symbol streams, in 2,033 s and 2,377 s of simulation on
+the shared 8-core host at a load average of about 16. The testbench passed in
+both, and ``check_adapt.py`` gave the results below. The whole-stream comparison of ``check_top.py`` was killed for lack of memory
+in both runs, while other jobs on the host held about 10 GB, so the DAC
+streams of these two runs have not been compared with the model outside the
+captures and windows. In every window the fixed-point DPD model with the
+RTL's final bank was bit-exact to the DAC words, and the Python amplifier
+matched the recorded output to -298.6 and -300.0 dB of its rms.
+The final E/P of ``loop_rollback_1k`` is from a run with the sequencer log
+on, from a copy of the case with ``record_adapt`` set, which passed in 490 s
+of simulation.
 
 In ``loop_knot_gap`` the alignment of the RTL equals that of the model on
 every capture, but d0 moves from 7 to 6 to 9 over its three captures, and the
@@ -469,95 +478,87 @@ fractional delay of the round and check captures lies 0.004 and 0.247 of a
 sample from the delay of least error, beyond the 0.003 that ``check_top.py``
 allows. The loop checks of that case pass.
 
-Note that the fractional delay of section 2.3 of the adaptation specification
-is biased by up to about 0.04 of a sample on these captures, and the RTL
-reproduces it exactly. At the E/P levels reached here that bias can cost
-several dB on one capture, so the on-chip E/P is a noisy measure of a bank.
+Note that the E/P of one capture follows the content of that capture as well
+as the bank, so the on-chip E/P is a noisy measure of a bank.
 ``loop_scatter`` measures that spread (figures below), and the closed-loop
 figures are taken by the procedure of section 2.4 instead.
 
 ``make adapt-figures`` runs ``loop_8rounds`` and prints the three closed-loop
 figures of the requirements with their mean and spread, and the bound of
-section 2.4 beside them. ``loop_8rounds`` was run by ``make adapt-figures`` and
-``loop_aclr_periodic`` by ``LOOP_LONG=1 JOBS=1 dv/tests/run_loop.sh``, both on
-the current RTL. In both the Python amplifier matched the recorded output on
-the RTL's DAC stream to -295.6 and -299.4 dB of its rms, and the fixed-point
-DPD model with the RTL's final bank was bit-exact to the DAC in every window.
-``loop_8rounds`` also matched the whole DAC stream to the model. The
-whole-stream comparison of ``loop_aclr_periodic`` had not finished when its
-figures were taken with ``check_adapt.py`` on its run folder. The ``loop_a3_cubic`` column is from its
-last run, on the RTL of commit c8cee0a, which matched the whole DAC stream,
-and its bound is the difference of the two ratios printed then.
+section 2.4 beside them. The other cases of the table below were run by
+``LOOP_LONG=1 dv/tests/run_loop.sh`` with one long case at a time. Each
+column names the RTL it ran on, and a figure that the run did not print is
+marked as not recorded.
 
-.. list-table:: Closed-loop figures, mean over four windows and range
+.. list-table:: Closed-loop figures, mean over four windows and spread
    :header-rows: 1
-   :widths: 28 13 20 20 19
+   :widths: 22 12 17 17 16 16
 
    * - Figure
      - Target
-     - ``loop_8rounds``
-     - ``loop_a3_cubic``
-     - ``loop_aclr_periodic``
+     - ``loop_8rounds``, 6433f92
+     - ``loop_aclr_periodic``, 905720e
+     - ``loop_a3_cubic``, 6433f92
+     - ``loop_a3_backoff``, 6433f92
    * - Output NMSE after eight rounds
      - -40 dB or less
-     - -49.56 dB, range 20.54 dB, pass
-     - -44.05 dB, range 4.08 dB, pass
-     - -59.36 dB, range 0.00 dB, pass
+     - -49.87 dB, spread 13.97 dB, pass
+     - -59.38 dB, pass
+     - -42.41 dB, spread 3.61 dB, pass
+     - -75.95 dB, spread 0.41 dB, pass
    * - Floating-point ALS, same chain
      - within 1.5 dB
-     - -49.57 dB, +0.01 dB, pass
-     - -44.05 dB, 0.00 dB, pass
-     - -59.39 dB, +0.03 dB, pass
+     - +0.00 dB, pass
+     - +0.02 dB, pass
+     - -0.00 dB, pass
+     - +0.97 dB, pass
    * - Adjacent-channel power below bypass
      - 20 dB or more
-     - 6.27 dB, fail
-     - 5.39 dB, fail
-     - 25.25 dB, pass
+     - 2.07 dB, fail
+     - 25.23 dB, pass
+     - 2.66 dB, fail
+     - 1.39 dB, not judged
    * - Bound, bypass ratio less the ratio of x
      - none
-     - 7.44 dB
-     - 6.67 dB
+     - 2.22 dB
      - 45.14 dB
-   * - Bypass and adapted ratio, same windows
-     - none
-     - -38.43 and -44.70 dB
-     - -33.18 and -38.57 dB
-     - -40.31 and -65.55 dB
+     - 3.22 dB
+     - 1.39 dB
    * - Ratio of the DPD input x
      - none
-     - -45.87 dB
-     - -39.85 dB
-     - -85.44 dB
+     - -37.36 dB
+     - not recorded
+     - -35.18 dB
+     - -35.37 dB
    * - Gain over the three windows inside a symbol
      - none
-     - 11.05 dB
-     - 6.98 dB
-     - 25.24 dB
+     - 21.66 dB
+     - not recorded
+     - 6.50 dB
+     - 5.88 dB
    * - E/P of the final check capture
      - none
-     - -53.63 dB
-     - -38.38 dB
-     - -54.78 dB
+     - -55.26 dB
+     - not recorded
+     - -42.20 dB
+     - -56.28 dB
    * - Banks rolled back
      - none
-     - 3 (rounds 2 and 4, and round 8 by the final check)
      - not recorded
+     - not recorded
+     - 3 (rounds 5, 6 and 7)
      - none
 
 The adjacent-channel figure of ``loop_8rounds`` and ``loop_a3_cubic`` is set
 by the stimulus, not by the predistorter. The DPD input itself holds adjacent
-power from every symbol boundary (-39.9 dB in the boundary window of
-``loop_8rounds``) and from the limiter wherever it acts (-69.6 dB in the
-window where it acts, -85.7 dB in a window without either). The predistorter
-cannot remove power that its input carries, so the adapted ratio of the
-boundary window stays within 0.2 dB of that of x, and the figure is within
-1.2 dB of its bound. The NMSE also varies with the content of each window,
-from -65.4 dB in a window without a boundary or limiter event to -44.9 dB in
-the window where the limiter acts. In ``loop_a3_cubic`` the DPD output
-reaches the DAC's full scale in 0.16% of the samples, and that saturation
-sets the error of both banks alike, so the floating-point bank and the RTL
-bank give the same figure although 86 of their 97 words differ. Both cases
-are listed in ``dv/tests/known_failing.txt``.
+power from every symbol boundary and from the limiter wherever it acts. The
+predistorter cannot remove power that its input carries, so in
+``loop_8rounds``, where x holds -37.36 dB over the windows, no bank can gain
+more than 2.22 dB and the figure is 2.07 dB, while over the three windows
+inside a symbol the gain is 21.66 dB. ``loop_a3_backoff`` has the same kind of
+stimulus, so its adjacent-channel figure is printed and not judged. The cubic
+amplifier at full scale is the subject of section 2.6. The cases that miss a
+target are listed in ``dv/tests/known_failing.txt``.
 
 ``loop_aclr_periodic`` keeps the amplifier, noise, registers, rounds and
 windows of ``loop_8rounds`` and changes only the stimulus, so that the bound
@@ -565,15 +566,15 @@ lies well above the target. Every 8K symbol carries the same data on every
 fourth carrier, so with guard 1/4 the guard continues the waveform and the
 stream repeats every 2,048 input samples with no step at a symbol boundary.
 The limiter clip is at full scale, above the peak of the stream. The DPD
-input then holds -85.4 dB of adjacent power, the bypass output -40.3 dB, and
-the adapted output -65.6 dB, so the predistorter meets all three targets with
-20 dB of bound to spare. Every window holds the same period of the stream,
+input then holds so little adjacent power that the bound is 45.14 dB, and
+the predistorter meets all three targets with an adjacent-channel gain of
+25.23 dB. Every window holds the same period of the stream,
 so the range of each figure is zero and the four windows measure one period
 rather than four independent ones. The generator ``gen_loop_cases.py aclr``
 writes the case from ``loop_8rounds``.
 
 ``loop_scatter`` took 16 captures of one frozen bank on the stimulus and
-amplifier of ``loop_8rounds``. The spread of one capture is listed below. The
+amplifier of ``loop_8rounds``, on the RTL of commit 905720e. The spread of one capture is listed below. The
 delay offset, in samples, is d0 + delta of the alignment less the delay that
 minimizes the error of the same capture.
 
@@ -621,16 +622,16 @@ P of the two captures, is listed below against the margin.
      - Step of twice the margin
      - Result
    * - 0xA000 (13.22 dB)
-     - +6.72 dB, kept
-     - +26.50 dB, rolled back
+     - +6.63 dB, kept
+     - +26.95 dB, rolled back
      - margin rule met
 
-The E/P of the first round's capture was -44.69 dB with the noise at -43.06 dB.
-The case is known failing because ``check_top.py`` finds the second round's
-capture (4096 pairs, noise at -36.4 dB) with delta at +0.30048, 0.0078 samples
-from the delay of least error (+0.30829), against the bound of 0.003 in section
-2.6 of the adaptation specification. The RTL matches the model on that capture
-and lies within 0.0005 of the amplifier's delay, so the delay of least error is
+The figures are from the run on the RTL of commit 905720e. The case is known
+failing because ``check_top.py`` finds the second round's capture (4096
+pairs, noise at -36.4 dB) with delta at +0.29829, 0.0085 samples from the
+delay of least error (+0.30679), against the bound of 0.003 in section 2.6 of
+the adaptation specification. The RTL matches the model on that capture and
+lies within 0.002 of the amplifier's delay, so the delay of least error is
 the one moved by the noise. At the earlier reset value, 0x80 in the format of
 section 5.9 of the adaptation specification (0.26 dB), the step of half the
 margin measured +0.34 dB and was rolled back, because one capture scatters by
@@ -868,6 +869,257 @@ every gap from 2 cycles up, the gap of 2 being entry (k, k) at the last
 Gram step of one record and the first of the lane's next. Gaps of 3 and 4
 need a replay gap between the two records. The test fails when any gap from 2
 to 8 is missing.
+
+2.6 Sequencer log and the cubic amplifier
+-----------------------------------------
+
+A closed-loop case with ``record_adapt`` set has the testbench log the
+sequencer into ``adapt.txt`` of its run folder. The monitor
+(``tdv_tb_adapt_monitor.sv``) reads the design through hierarchical
+references only. It writes every step change with the round count, the
+unchecked flag and both bank numbers, every status event and every capture
+result (causes, bank, d0, delta, G, E and P). From each capture's start pulse
+it also writes the capture taps and the observation words for ``CAP_LEN`` +
+``COARSE_DELAY`` + 128 cycles. ``check_adapt.py`` places the taps by the
+captures that a dump read back, which must all give the same offsets, and
+rebuilds from them every capture of the sequence, including those that no
+dump reads, such as the capture that rolls a bank back. For each capture it
+prints a ``SEQUENCER`` line with the following content:
+
+* the decision (round written, rolled back, no write after a rejection,
+  kept by the final check) and its reason, read from the events after the
+  capture
+* the E/P stored by the RTL and the E/P of the model's alignment (section 2
+  of the adaptation specification in double precision) on the same words
+* the rule of step 3 applied to the E and P stored by the RTL and to the
+  model's
+* both banks run on the capture's x through the fixed-point DPD model, the
+  DAC saturation and the model amplifier at the case's starting settings,
+  so that a decision can be told apart from the content of the capture
+* the DAC words at full scale and the share of E within -4 to +11 samples
+  of them
+* for a written bank, the largest coefficient difference from the model's
+  fixed-point round on the same capture
+
+A decision that differs from the rule of step 3 on the E and P stored by the
+RTL fails the case. ``check_adapt.py --model CASE`` runs the model's own
+closed loop on the stimulus, amplifier, registers and knot range of a case,
+in floating point by default, with ``--saturate`` for the DAC saturation of
+the floating-point DPD output and ``--fixed`` for the fixed-point loop.
+
+``loop_a3_cubic`` drives the cubic amplifier with the limiter clip at full
+scale and the rms 8 dB below it. The amplifier gives 0.85 at an input of full
+scale and at most 0.994, at an input of 1.49. Its inverse at unit gain
+therefore needs a DPD output above full scale wherever x exceeds 0.85 of full
+scale (1.24 times full scale at 0.95) and has no value above 0.994, while the
+DPD output saturates each part at the 16-bit DAC code range. Its run
+on the RTL of commit 6433f92 logged the captures below. The bank column is
+the bank in use during the capture, and the E/P change is that of step 3,
+against the stored E/P of the previous bank.
+
+.. list-table:: Sequencer log of loop_a3_cubic
+   :header-rows: 1
+   :widths: 7 6 21 10 10 10 14 10 12
+
+   * - Capture
+     - Bank
+     - Decision
+     - E/P RTL
+     - E/P model
+     - Change
+     - Same x, in use and other bank
+     - Words at full scale
+     - E next to them
+   * - 1
+     - 1
+     - round 1 written, no check
+     - -29.33 dB
+     - -29.33 dB
+     -
+     - -29.32, -29.32 dB
+     - 0
+     - 0.0%
+   * - 2
+     - 0
+     - round 2 written
+     - -39.83 dB
+     - -39.83 dB
+     - -10.50 dB
+     - -39.84, -30.33 dB
+     - 16
+     - 44.4%
+   * - 3
+     - 1
+     - round 3 written
+     - -40.53 dB
+     - -40.53 dB
+     - -0.71 dB
+     - -40.50, -37.86 dB
+     - 49
+     - 85.3%
+   * - 4
+     - 0
+     - round 4 written
+     - -42.53 dB
+     - -42.53 dB
+     - -2.00 dB
+     - -42.46, -42.13 dB
+     - 56
+     - 94.1%
+   * - 5
+     - 1
+     - round 5 written
+     - -42.35 dB
+     - -42.35 dB
+     - +0.18 dB
+     - -42.28, -42.21 dB
+     - 42
+     - 94.5%
+   * - 6
+     - 0
+     - rolled back
+     - -41.71 dB
+     - -41.71 dB
+     - +0.64 dB
+     - -41.70, -41.66 dB
+     - 55
+     - 94.6%
+   * - 7
+     - 1
+     - round 6 written, no check
+     - -49.24 dB
+     - -49.24 dB
+     -
+     - -49.25, -49.61 dB
+     - 15
+     - 61.8%
+   * - 8
+     - 0
+     - rolled back
+     - -48.14 dB
+     - -48.14 dB
+     - +1.10 dB
+     - -48.10, -48.01 dB
+     - 31
+     - 84.0%
+   * - 9
+     - 1
+     - round 7 written, no check
+     - -41.86 dB
+     - -41.86 dB
+     -
+     - -41.80, -41.74 dB
+     - 40
+     - 94.5%
+   * - 10
+     - 0
+     - rolled back
+     - -41.19 dB
+     - -41.19 dB
+     - +0.67 dB
+     - -41.18, -41.14 dB
+     - 47
+     - 95.3%
+   * - 11
+     - 1
+     - round 8 written, no check
+     - -42.43 dB
+     - -42.43 dB
+     -
+     - -42.40, -42.47 dB
+     - 51
+     - 92.9%
+   * - 12
+     - 0
+     - kept by the final check
+     - -42.20 dB
+     - -42.20 dB
+     - +0.24 dB
+     - -42.16, -42.10 dB
+     - 59
+     - 95.0%
+
+The RTL and the model agree on every capture. The E/P of the RTL equals that
+of the model's alignment on the same words to 0.01 dB, every decision follows
+the rule of step 3 on the stored E and P, and every written bank lies within 8
+to 41 LSB of the model's fixed-point round on the same capture and gives the
+same E/P on its x to 0.01 dB. Round 5's bank is rolled back, and rounds 6, 7
+and 8 each start again from round 4's bank. Rounds 6 and 7 are rolled back in
+turn, and the final check keeps round 8's bank.
+
+The stall comes from the saturation of the DPD output at the DAC full scale.
+From capture 3 on, 15 to 59 words of each capture sit at full scale, and
+the samples from 4 before to 11 after them carry 62 to 95% of E (84 to 95%
+in every capture but the one with 15 such words). From capture 4 on the
+other samples give -53.4 to -56.1 dB. The E/P of a capture is therefore set
+by how many peaks it holds. Over captures 4 to 12 it lies between -41.19 and -49.24 dB,
+whereas the bank in use and the other bank differ by 0.04 to 0.36 dB on the
+same x. With this case's ``NMSE_MARGIN`` of 0x80 (0.26 dB), step 3 compares
+the content of two captures rather than two banks, and rolls back rounds 5,
+6 and 7 with rises of +0.64, +1.10 and +0.67 dB between captures whose banks
+are within 0.09 dB of each other. The final software capture holds 104 words
+at full scale, 95.7% of its E lies next to them, and its E/P of -39.78 dB
+misses -40 dB, while the rest of its samples give -53.45 dB.
+
+The model's floating-point loop shows the same. ``check_adapt.py --model``
+ran it on the case's stimulus settings, registers and knot range of 1.03, and
+gave the results below (seed 1, and seeds 2 to 4 where listed).
+
+.. list-table:: Model loop on the settings of loop_a3_cubic
+   :header-rows: 1
+   :widths: 30 16 18 36
+
+   * - Loop
+     - DAC saturation
+     - Rollbacks, seed 1
+     - Final E/P
+   * - floating point
+     - no
+     - none
+     - -56.43 dB, -56.43 dB with seed 2
+   * - floating point
+     - yes
+     - 3
+     - -42.37 dB, -42.86, -44.26 and -47.15 dB with seeds 2 to 4
+   * - fixed point
+     - yes
+     - 3
+     - -42.38 dB
+   * - floating point, ``NMSE_MARGIN`` 0xA000
+     - yes
+     - none
+     - -40.66 dB, -42.29 dB with seed 2
+
+With the saturation the floating-point loop follows the fixed-point loop
+capture by capture and stalls with captures between -39.7 and -48.7 dB, and
+without it the loop reaches -56.4 dB. With the reset margin no bank is
+rolled back, but the captures still lie between -39.7 and -48.7 dB. The
+``ROUND`` lines of ``check_adapt.py`` run the floating-point ALS bank of each
+round on the RTL's capture, once without and once with the DAC saturation.
+From round 4 on that bank gives -52.08 to -55.87 dB without it (-52.83 dB at
+round 8) and -42.15 to -49.25 dB with it, within 0.07 dB of the RTL bank on
+every capture. The stall therefore belongs to the amplifier and the drive of this case, and the
+rule of step 3 adds the rollbacks because the case's margin lies below the
+scatter that the saturation causes.
+
+``loop_a3_backoff`` is ``loop_a3_cubic`` with the limiter clip and the rms
+lowered to 0.75 of their values (``LIM_CLIP`` 0x6000, rms 0.2986), with the
+same amplifier, knot range, registers and stream seed, and the noise
+reference of its own bypass output. ``gen_loop_cases.py backoff`` writes it
+from ``loop_a3_cubic``. The inverse of the amplifier then peaks at 0.84 of
+full scale. In the model's loop the DPD output peaks at 0.81 and no word
+reaches full scale, and the final E/P is -56.48 dB in floating point and
+-56.46 dB in fixed point. Its run on the RTL of commit 6433f92 wrote eight rounds
+with no rollback, and no DAC word of any capture reached full scale. The E/P
+of the RTL went from -34.53 dB on the starting bank to -56.16 dB at the fourth capture
+and stayed within -56.17 and -56.59 dB after it, within 0.02 dB of the
+model's alignment on every capture, and every written bank lay within 4 to 18
+LSB of the model's fixed-point round. The final check kept round 8's bank at
+-56.28 dB, and the final capture gave -56.15 dB. Over the four windows the
+output NMSE was -75.95 dB against -40 dB, and the floating-point ALS bank
+-76.92 dB, 0.97 dB apart. The adjacent-channel figure is printed and not
+judged in this case, because the DPD input's own adjacent power sets its
+bound at 1.39 dB, and the adapted output reaches that bound.
 
 3 Correctness Properties
 ========================
