@@ -445,7 +445,8 @@ The five cases of ``make test`` passed in the clean-clone CI run of section 5.
      - ``LOOP_LONG=1``
      - 6433f92
      - loop checker passes, NMSE -75.95 dB, final capture E/P -56.15 dB,
-       figures below
+       figures below; listed as known failing while its whole-stream check
+       has not completed
    * - ``loop_aclr_periodic``
      - ``LOOP_LONG=1``
      - 905720e
