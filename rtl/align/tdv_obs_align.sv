@@ -19,6 +19,7 @@ module tdv_obs_align
     input  logic                            i_abort,
     input  logic                            i_capture_start,
     output logic                            o_busy,
+    output logic                            o_aligning,
     output logic                            o_capture_done,
     output capture_result_t                 o_result,
     input  logic                            i_replay_start,
@@ -193,6 +194,10 @@ module tdv_obs_align
   end
 
   assign o_busy = state_r != ALIGN_IDLE;
+
+  // Capture memories full, delay and gain being fitted
+  assign o_aligning = state_r inside {ALIGN_CORRELATE, ALIGN_FIT, ALIGN_GAIN_PASS, ALIGN_GAIN_SOLVE,
+                                      ALIGN_ERROR_PASS};
 
   // ---------------------------------------------------------------------------
   // Capture
@@ -575,6 +580,8 @@ module tdv_obs_align
   a_shared_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(gain_solving ? fit_recip_start : gain_recip_start));
+  a_aligning_no_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aligning |-> o_busy && !cap_xu_wr);
   a_single_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != ALIGN_CAPTURE |-> !cap_xu_wr && !cap_y_wr);

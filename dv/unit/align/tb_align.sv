@@ -60,6 +60,7 @@ module tb_align;
   logic                            abort;
   logic                            capture_start;
   logic                            busy;
+  logic                            aligning;
   logic                            capture_done;
   capture_result_t                 result;
   logic                            replay_start;
@@ -85,6 +86,7 @@ module tb_align;
       .i_abort        (abort),
       .i_capture_start(capture_start),
       .o_busy         (busy),
+      .o_aligning     (aligning),
       .o_capture_done (capture_done),
       .o_result       (result),
       .i_replay_start (replay_start),
@@ -305,6 +307,14 @@ module tb_align;
 
   always @(negedge clk) begin
     if (rst_n && capture_done) done_pulses++;
+  end
+
+  // Alignment flag of the last capture
+  bit aligning_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || (capture_start && !busy)) aligning_seen <= 1'b0;
+    else if (aligning) aligning_seen <= 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -533,6 +543,8 @@ module tb_align;
     if (done_pulses != pulses_before + 1)
       fail($sformatf("%s: %0d done pulses", case_name[index], done_pulses - pulses_before));
     if (busy) fail($sformatf("%s: busy after done", case_name[index]));
+    if (aligning_seen != (exp_cause[index] == 0))
+      fail($sformatf("%s: alignment flag seen %0d", case_name[index], aligning_seen));
     if (exp_cause[index] == 0) begin
       run_replay(index, ready_percent);
     end
