@@ -40,6 +40,7 @@ module tdv_adapt
     // Capture and alignment
     output logic            o_capture_start,
     input  logic            i_capture_busy,
+    input  logic            i_capture_aligning,
     input  logic            i_capture_done,
     // Only the cause, the bank, E and P of a capture decide anything here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -70,11 +71,12 @@ module tdv_adapt
     input  csolution_t                     i_sol,
 
     // Status
-    output adapt_step_e                o_step,
-    output logic        [ROUNDS_W-1:0] o_round_count,
-    output logic                       o_busy,
-    output logic                       o_unchecked,
-    output logic                       o_prev_bank,
+    output adapt_step_e                 o_step,
+    output logic         [ROUNDS_W-1:0] o_round_count,
+    output logic                        o_busy,
+    output logic                        o_unchecked,
+    output logic                        o_prev_bank,
+    output adapt_phase_e                o_phase,
 
     // One-cycle events
     output logic o_evt_capture_done,
@@ -186,6 +188,7 @@ module tdv_adapt
       .i_sw_wr_en          (i_sw_wr_en),
       .i_sw_wr_bank        (i_sw_wr_bank),
       .i_capture_free      (capture_free),
+      .i_capture_aligning  (i_capture_aligning),
       .i_capture_done      (i_capture_done),
       .i_capture_accepted  (capture_accepted),
       .i_new_ep_valid      (ep_valid_r[new_bank]),
@@ -206,6 +209,7 @@ module tdv_adapt
       .o_prev_bank         (prev_bank),
       .o_live_bank         (live_bank),
       .o_pending           (pending),
+      .o_phase             (o_phase),
       .o_capture_start     (capture_start),
       .o_regress_start     (regress_start),
       .o_solver_start      (solver_start),
@@ -375,6 +379,20 @@ module tdv_adapt
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  function automatic logic phase_in_step(input adapt_phase_e phase, input adapt_step_e step);
+    case (phase)
+      PHASE_IDLE:                 return step == STEP_IDLE;
+      PHASE_SETTLE:               return step == STEP_SETTLE;
+      PHASE_CAPTURE, PHASE_ALIGN: return step == STEP_CAPTURE;
+      PHASE_CHECK:                return step inside {STEP_CHECK, STEP_ROLLBACK};
+      PHASE_REGRESS, PHASE_SOLVE, PHASE_UPDATE: begin
+        return step inside {STEP_KNOTS, STEP_HOUT, STEP_HIN};
+      end
+      PHASE_WRITE:                return step inside {STEP_DAMP, STEP_WRITE, STEP_SWITCH};
+      default:                    return 1'b0;
+    endcase
+  endfunction
+
   // The shadow is never written while the bank in use is unjudged
   a_no_write_unchecked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coef_wr_en |-> !unchecked);
@@ -389,6 +407,12 @@ module tdv_adapt
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_coef_wr_en && !o_switch_req && !o_regress_start && !o_solver_start);
+
+  // Phase idle exactly when the sequencer is, and only in the steps that allow it
+  a_phase_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy == (o_phase != PHASE_IDLE));
+  a_phase_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_in_step(o_phase, o_step));
 `endif
 
 endmodule

@@ -74,9 +74,9 @@ module tdv_adapt_compare
     worse_nxt        = worse_r;
 
     case (phase_r)
-      PHASE_IDLE: begin
+      COMPARE_IDLE: begin
         if (i_start) begin
-          phase_nxt        = PHASE_PRODUCT;
+          phase_nxt        = COMPARE_PRODUCT;
           count_nxt        = COUNT_W'(EP_W);
           left_addend_nxt  = WIDE_W'(i_err_new);
           left_bits_nxt    = i_pwr_prev;
@@ -87,7 +87,7 @@ module tdv_adapt_compare
         end
       end
 
-      PHASE_PRODUCT: begin
+      COMPARE_PRODUCT: begin
         if (left_bits_r[0]) begin
           left_sum_nxt = left_sum_r + left_addend_r;
         end
@@ -101,7 +101,7 @@ module tdv_adapt_compare
         count_nxt        = count_r - 1'b1;
 
         if (count_r == COUNT_W'(1)) begin
-          phase_nxt        = PHASE_SCALE;
+          phase_nxt        = COMPARE_SCALE;
           count_nxt        = COUNT_W'(SCALE_W);
           right_addend_nxt = right_sum_nxt;
           right_bits_nxt   = EP_W'((SCALE_W)'(1 << UNITY_SHIFT) + SCALE_W'(i_margin));
@@ -109,7 +109,7 @@ module tdv_adapt_compare
         end
       end
 
-      PHASE_SCALE: begin
+      COMPARE_SCALE: begin
         if (right_bits_r[0]) begin
           right_sum_nxt = right_sum_r + right_addend_r;
         end
@@ -118,23 +118,23 @@ module tdv_adapt_compare
         count_nxt        = count_r - 1'b1;
 
         if (count_r == COUNT_W'(1)) begin
-          phase_nxt = PHASE_DECIDE;
+          phase_nxt = COMPARE_DECIDE;
         end
       end
 
-      PHASE_DECIDE: begin
-        phase_nxt = PHASE_IDLE;
+      COMPARE_DECIDE: begin
+        phase_nxt = COMPARE_IDLE;
         done_nxt  = 1'b1;
         worse_nxt = (left_sum_r << UNITY_SHIFT) > right_sum_r;
       end
 
-      default: phase_nxt = PHASE_IDLE;
+      default: phase_nxt = COMPARE_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r        <= PHASE_IDLE;
+      phase_r        <= COMPARE_IDLE;
       count_r        <= '0;
       left_addend_r  <= '0;
       left_bits_r    <= '0;
@@ -145,7 +145,7 @@ module tdv_adapt_compare
       done_r         <= 1'b0;
       worse_r        <= 1'b0;
     end else if (i_abort) begin
-      phase_r <= PHASE_IDLE;
+      phase_r <= COMPARE_IDLE;
       done_r  <= 1'b0;
     end else begin
       phase_r        <= phase_nxt;
@@ -169,12 +169,12 @@ module tdv_adapt_compare
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == PHASE_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == COMPARE_IDLE);
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
   a_left_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_DECIDE |-> left_sum_r[WIDE_W-1-:UNITY_SHIFT] == '0);
+      phase_r == COMPARE_DECIDE |-> left_sum_r[WIDE_W-1-:UNITY_SHIFT] == '0);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ module tdv_adapt_round
 
     // Neighbouring units
     input logic i_capture_free,
+    input logic i_capture_aligning,
     input logic i_capture_done,
     input logic i_capture_accepted,
     input logic i_new_ep_valid,
@@ -52,6 +53,9 @@ module tdv_adapt_round
     output logic                      o_prev_bank,
     output logic                      o_live_bank,
     output logic                      o_pending,
+
+    // Phase of the round, registered
+    output adapt_phase_e o_phase,
 
     // Starts and requests, one cycle each
     output logic o_capture_start,
@@ -557,6 +561,39 @@ module tdv_adapt_round
   end
 
   // ---------------------------------------------------------------------------
+  // Phase
+  // ---------------------------------------------------------------------------
+  // Taken from the next state, so the phase register changes with the state
+  // register and reads idle exactly when the sequencer does. Alignment shows
+  // one cycle after the capture unit reports it.
+  adapt_phase_e phase_r;
+  adapt_phase_e phase_nxt;
+
+  always_comb begin
+    case (state_nxt)
+      SEQ_IDLE:              phase_nxt = PHASE_IDLE;
+      SEQ_SETTLE:            phase_nxt = PHASE_SETTLE;
+      SEQ_CAP_START:         phase_nxt = PHASE_CAPTURE;
+      SEQ_CAP_WAIT:          phase_nxt = i_capture_aligning ? PHASE_ALIGN : PHASE_CAPTURE;
+      SEQ_CHECK_START, SEQ_CHECK_WAIT, SEQ_ROLLBACK_REQ, SEQ_ROLLBACK_WAIT: begin
+        phase_nxt = PHASE_CHECK;
+      end
+      SEQ_COPY, SEQ_REGRESS: phase_nxt = PHASE_REGRESS;
+      SEQ_SOLVE:             phase_nxt = PHASE_SOLVE;
+      SEQ_UPDATE:            phase_nxt = PHASE_UPDATE;
+      default:               phase_nxt = PHASE_WRITE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PHASE_IDLE;
+    end else begin
+      phase_r <= phase_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -583,6 +620,7 @@ module tdv_adapt_round
   // Outputs
   // ---------------------------------------------------------------------------
   assign o_state             = state_r;
+  assign o_phase             = phase_r;
   assign o_problem           = problem_r;
   assign o_round_count       = round_r;
   assign o_unchecked         = unchecked_r;
@@ -633,6 +671,9 @@ module tdv_adapt_round
   a_pending_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r |-> state_r == SEQ_IDLE || state_r == SEQ_SETTLE);
+  a_phase_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PHASE_ALIGN |-> state_r == SEQ_CAP_WAIT);
 `endif
 
 endmodule

@@ -41,10 +41,10 @@ package tdv_adapt_seq_pkg;
   // Comparison
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    PHASE_IDLE    = 2'd0,
-    PHASE_PRODUCT = 2'd1,
-    PHASE_SCALE   = 2'd2,
-    PHASE_DECIDE  = 2'd3
+    COMPARE_IDLE    = 2'd0,
+    COMPARE_PRODUCT = 2'd1,
+    COMPARE_SCALE   = 2'd2,
+    COMPARE_DECIDE  = 2'd3
   } compare_phase_e;
 
   // ---------------------------------------------------------------------------

@@ -156,4 +156,19 @@ package tdv_adapt_pkg;
     STEP_SWITCH   = 4'd10
   } adapt_step_e;
 
+  // Sequencer phase within its step, as read in ADAPT_STATUS
+  localparam int ADAPT_PHASE_W = 4;
+
+  typedef enum logic [ADAPT_PHASE_W-1:0] {
+    PHASE_IDLE    = 4'd0,
+    PHASE_SETTLE  = 4'd1,
+    PHASE_CAPTURE = 4'd2,
+    PHASE_ALIGN   = 4'd3,
+    PHASE_REGRESS = 4'd4,
+    PHASE_SOLVE   = 4'd5,
+    PHASE_UPDATE  = 4'd6,
+    PHASE_WRITE   = 4'd7,
+    PHASE_CHECK   = 4'd8
+  } adapt_phase_e;
+
 endpackage

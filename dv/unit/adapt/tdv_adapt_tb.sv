@@ -13,6 +13,8 @@ module tdv_adapt_tb;
   localparam int SETTLE_EXTRA = 5;
   localparam int SETTLE_TOTAL = 35 + 64 + 4 + COARSE + SETTLE_EXTRA;
   localparam int CAPTURE_CYCLES = 60;
+  // Alignment takes the last cycles of an accepted capture
+  localparam int ALIGN_CYCLES = 30;
   localparam int REGRESS_CYCLES = 40;
   localparam int SOLVER_CYCLES = 25;
   localparam int MARGIN_DEFAULT = 16'hA000;
@@ -56,6 +58,7 @@ module tdv_adapt_tb;
   logic                                switch_req;
   logic                                capture_start;
   logic                                capture_busy;
+  logic                                capture_aligning;
   logic                                capture_done;
   capture_result_t                     capture_result;
   logic                                read_active = 1'b0;
@@ -79,6 +82,7 @@ module tdv_adapt_tb;
   logic                                busy;
   logic                                unchecked;
   logic                                prev_bank;
+  adapt_phase_e                        phase;
   logic                                evt_capture_done;
   logic                                evt_capture_reject;
   logic                                evt_knot_reject;
@@ -113,6 +117,7 @@ module tdv_adapt_tb;
       .o_switch_req        (switch_req),
       .o_capture_start     (capture_start),
       .i_capture_busy      (capture_busy),
+      .i_capture_aligning  (capture_aligning),
       .i_capture_done      (capture_done),
       .i_capture_result    (capture_result),
       .i_read_active       (read_active),
@@ -137,6 +142,7 @@ module tdv_adapt_tb;
       .o_busy              (busy),
       .o_unchecked         (unchecked),
       .o_prev_bank         (prev_bank),
+      .o_phase             (phase),
       .o_evt_capture_done  (evt_capture_done),
       .o_evt_capture_reject(evt_capture_reject),
       .o_evt_knot_reject   (evt_knot_reject),
@@ -295,6 +301,7 @@ module tdv_adapt_tb;
   int              capture_wait;
   int              captures_started = 0;
   bit              capture_bank_m;
+  bit              capture_accept_m;
   bit              capture_hang = 1'b0;
   bit              capture_other_bank = 1'b0;
   int              capture_abort_wait;
@@ -323,9 +330,10 @@ module tdv_adapt_tb;
         else capture_busy <= 1'b0;
       end else if (capture_start && !capture_busy && !abort) begin
         captures_started++;
-        capture_busy   <= 1'b1;
-        capture_wait   <= CAPTURE_CYCLES;
-        capture_bank_m <= active_bank;
+        capture_busy     <= 1'b1;
+        capture_wait     <= CAPTURE_CYCLES;
+        capture_bank_m   <= active_bank;
+        capture_accept_m <= capture_queue.size() == 0 || capture_queue[0].cause == '0;
       end else if (capture_busy) begin
         if (capture_wait > 0 || capture_hang) begin
           capture_wait <= capture_hang ? capture_wait : capture_wait - 1;
@@ -348,6 +356,10 @@ module tdv_adapt_tb;
       end
     end
   end
+
+  // A rejected capture ends when its memories are full, with no alignment
+  assign capture_aligning = capture_busy && capture_accept_m && capture_wait >= 0 &&
+      capture_wait < ALIGN_CYCLES;
 
   // ---------------------------------------------------------------------------
   // Regression and solver stand-ins
@@ -542,6 +554,95 @@ module tdv_adapt_tb;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Phase monitor
+  // ---------------------------------------------------------------------------
+  // The phase expected in every cycle from the step and the handshakes of the
+  // stand-ins: REGRESS from the copy through the regression's done, SOLVE from
+  // the solver start through its done, UPDATE after that, and ALIGN one cycle
+  // after the capture unit reports alignment of the sequencer's own capture.
+  localparam int NUM_STATES = 1 << tdv_adapt_seq_pkg::SEQ_STATE_W;
+  localparam int NUM_PHASES = int'(PHASE_CHECK) + 1;
+
+  adapt_phase_e work_phase;
+  bit           own_capture_m;
+  bit           aligning_past;
+  bit           reset_edge;
+  bit           state_seen       [NUM_STATES];
+  bit           phase_seen       [NUM_PHASES];
+  int           phase_mismatches = 0;
+  longint       phase_checks = 0;
+
+  function automatic bit problem_step(input adapt_step_e which);
+    return which inside {STEP_KNOTS, STEP_HOUT, STEP_HIN};
+  endfunction
+
+  function automatic adapt_phase_e expected_phase();
+    if (!busy) return PHASE_IDLE;
+    case (step)
+      STEP_SETTLE:                      return PHASE_SETTLE;
+      STEP_CAPTURE:                     return aligning_past ? PHASE_ALIGN : PHASE_CAPTURE;
+      STEP_CHECK, STEP_ROLLBACK:        return PHASE_CHECK;
+      STEP_KNOTS, STEP_HOUT, STEP_HIN: begin
+        if (regress_start) return PHASE_REGRESS;
+        if (solver_start) return PHASE_SOLVE;
+        return work_phase;
+      end
+      STEP_DAMP, STEP_WRITE, STEP_SWITCH: return PHASE_WRITE;
+      default:                          return PHASE_IDLE;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    reset_edge <= !rst_n;
+    if (!rst_n) begin
+      own_capture_m <= 1'b0;
+      aligning_past <= 1'b0;
+      work_phase    <= PHASE_REGRESS;
+    end else begin
+      if (capture_start && !capture_busy) own_capture_m <= busy;
+      aligning_past <= capture_aligning && own_capture_m;
+      if (!problem_step(step)) work_phase <= PHASE_REGRESS;
+      else if (solver_done) work_phase <= PHASE_UPDATE;
+      else if (solver_start) work_phase <= PHASE_SOLVE;
+      else if (regress_start) work_phase <= PHASE_REGRESS;
+    end
+  end
+
+  always @(negedge clk) begin
+    adapt_phase_e expected;
+    if (!rst_n && reset_edge) begin
+      check(phase == PHASE_IDLE, "phase not IDLE in reset");
+    end else if (rst_n) begin
+      expected = expected_phase();
+      phase_checks++;
+      state_seen[u_dut.u_round.state_r] = 1'b1;
+      if (int'(phase) < NUM_PHASES) phase_seen[phase] = 1'b1;
+      if (phase != expected) begin
+        phase_mismatches++;
+        if (phase_mismatches <= 10) begin
+          check(1'b0, $sformatf("phase %s in state %s, step %s, expected %s", phase.name(),
+                                u_dut.u_round.state_r.name(), step.name(), expected.name()));
+        end else begin
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Every state reached and every phase value shown
+  task automatic check_phase_tally();
+    for (int k = 0; k < NUM_STATES; k++) begin
+      if (k <= int'(tdv_adapt_seq_pkg::SEQ_SWITCH_WAIT)) begin
+        check(state_seen[k], $sformatf("state %0d never reached, its phase unchecked", k));
+      end
+    end
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      check(phase_seen[k], $sformatf("phase %s never shown", adapt_phase_e'(k)));
+    end
+    $display("INFO phase checked in %0d cycles, %0d mismatches", phase_checks, phase_mismatches);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Reference model of one round's coefficients
@@ -1310,6 +1411,7 @@ module tdv_adapt_tb;
     rst_n = 1'b0;
     cycles(3);
     check(!busy && !capture_start && !regress_start && !switch_req, "outputs active in reset");
+    check(phase == PHASE_IDLE, "phase not IDLE in reset");
     clear_counts();
     problem_queue.delete();
     current_problem = default_problem();
@@ -1424,6 +1526,9 @@ module tdv_adapt_tb;
     case_capture_other_bank();
     case_start_during_switch();
     case_watchdog();
+    open_case();
+    check_phase_tally();
+    close_case("phase_every_state");
     if (failed_tests == 0) begin
       $display("PASS all");
     end else begin
