@@ -33,11 +33,12 @@ module tdv_regs_adapt
     output logic         o_cmd_capture,
 
     // Sequencer state
-    input adapt_step_e                i_step,
-    input logic        [ROUNDS_W-1:0] i_round_count,
-    input logic                       i_busy,
-    input logic                       i_unchecked,
-    input logic                       i_prev_bank,
+    input adapt_step_e                 i_step,
+    input logic         [ROUNDS_W-1:0] i_round_count,
+    input logic                        i_busy,
+    input logic                        i_unchecked,
+    input logic                        i_prev_bank,
+    input adapt_phase_e                i_phase,
 
     // Capture results and readback index
     input  logic                               i_capture_busy,
@@ -278,11 +279,12 @@ module tdv_regs_adapt
     o_read_value = '0;
     case (which)
       AREG_ADAPT_STATUS: begin
-        o_read_value[ADAPT_STATUS_STEP_LSB+:STEP_W]    = i_step;
-        o_read_value[ADAPT_STATUS_ROUND_LSB+:ROUNDS_W] = i_round_count;
-        o_read_value[ADAPT_STATUS_BUSY_BIT]            = i_busy;
-        o_read_value[ADAPT_STATUS_UNCHECKED_BIT]       = i_unchecked;
-        o_read_value[ADAPT_STATUS_PREV_BANK_BIT]       = i_prev_bank;
+        o_read_value[ADAPT_STATUS_STEP_LSB+:STEP_W]         = i_step;
+        o_read_value[ADAPT_STATUS_PHASE_LSB+:ADAPT_PHASE_W] = i_phase;
+        o_read_value[ADAPT_STATUS_ROUND_LSB+:ROUNDS_W]      = i_round_count;
+        o_read_value[ADAPT_STATUS_BUSY_BIT]                 = i_busy;
+        o_read_value[ADAPT_STATUS_UNCHECKED_BIT]            = i_unchecked;
+        o_read_value[ADAPT_STATUS_PREV_BANK_BIT]            = i_prev_bank;
       end
       AREG_ADAPT_ROUNDS:       o_read_value[ROUNDS_W-1:0] = cfg_r.rounds;
       AREG_ADAPT_ITERS:        o_read_value[ITERS_W-1:0] = cfg_r.iters;

@@ -223,6 +223,7 @@ package tdv_regs_pkg;
   localparam int ADAPT_CAPTURE_BIT = 2;
 
   localparam int ADAPT_STATUS_STEP_LSB = 0;
+  localparam int ADAPT_STATUS_PHASE_LSB = 4;
   localparam int ADAPT_STATUS_ROUND_LSB = 8;
   localparam int ADAPT_STATUS_BUSY_BIT = 16;
   localparam int ADAPT_STATUS_UNCHECKED_BIT = 17;

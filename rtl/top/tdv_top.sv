@@ -414,6 +414,7 @@ module tdv_top
   logic                                             adapt_busy;
   logic                                             adapt_unchecked;
   logic                                             adapt_prev_bank;
+  adapt_phase_e                                     adapt_phase;
   logic                                             evt_capture_done;
   logic                                             evt_capture_reject;
   logic                                             evt_knot_reject;
@@ -426,6 +427,7 @@ module tdv_top
 
   logic                                             capture_start;
   logic                                             capture_busy;
+  logic                                             capture_aligning;
   logic                                             capture_done;
   capture_result_t                                  capture_result;
   logic                                             cap_rd_en;
@@ -478,6 +480,7 @@ module tdv_top
       .i_cfg          (capture_cfg),
       .i_capture_start(capture_start),
       .o_busy         (capture_busy),
+      .o_aligning     (capture_aligning),
       .o_capture_done (capture_done),
       .o_result       (capture_result),
       .i_replay_start (replay_start),
@@ -562,6 +565,7 @@ module tdv_top
       .o_switch_req        (adapt_switch_req),
       .o_capture_start     (capture_start),
       .i_capture_busy      (capture_busy),
+      .i_capture_aligning  (capture_aligning),
       .i_capture_done      (capture_done),
       .i_capture_result    (capture_result),
       .i_read_active       (cap_read_active),
@@ -586,6 +590,7 @@ module tdv_top
       .o_busy              (adapt_busy),
       .o_unchecked         (adapt_unchecked),
       .o_prev_bank         (adapt_prev_bank),
+      .o_phase             (adapt_phase),
       .o_evt_capture_done  (evt_capture_done),
       .o_evt_capture_reject(evt_capture_reject),
       .o_evt_knot_reject   (evt_knot_reject),
@@ -683,6 +688,7 @@ module tdv_top
       .i_adapt_busy         (adapt_busy),
       .i_adapt_unchecked    (adapt_unchecked),
       .i_adapt_prev_bank    (adapt_prev_bank),
+      .i_adapt_phase        (adapt_phase),
       .i_evt_capture_done   (evt_capture_done),
       .i_evt_capture_reject (evt_capture_reject),
       .i_evt_knot_reject    (evt_knot_reject),

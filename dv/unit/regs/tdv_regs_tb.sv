@@ -161,6 +161,7 @@ module tdv_regs_tb;
   logic                       adapt_busy = 1'b0;
   logic                       adapt_unchecked = 1'b0;
   logic                       adapt_prev_bank = 1'b0;
+  adapt_phase_e               adapt_phase = PHASE_IDLE;
   logic [              7:0]   adapt_events = '0;
   logic                       capture_busy = 1'b0;
   logic                       capture_done = 1'b0;
@@ -457,6 +458,7 @@ module tdv_regs_tb;
       .i_adapt_busy         (adapt_busy),
       .i_adapt_unchecked    (adapt_unchecked),
       .i_adapt_prev_bank    (adapt_prev_bank),
+      .i_adapt_phase        (adapt_phase),
       .i_evt_capture_done   (adapt_events[0]),
       .i_evt_capture_reject (adapt_events[1]),
       .i_evt_knot_reject    (adapt_events[2]),
@@ -1379,8 +1381,17 @@ module tdv_regs_tb;
     adapt_busy        = 1'b1;
     adapt_unchecked   = 1'b1;
     adapt_prev_bank   = 1'b1;
-    read(A_ADAPT_STATUS, 32'h0007_2509);
+    adapt_phase       = PHASE_WRITE;
+    read(A_ADAPT_STATUS, 32'h0007_2579);
+
+    // Every phase value in bits 7:4, next to the step and the round count
+    adapt_step = STEP_SWITCH;
+    for (int value = PHASE_IDLE; value <= PHASE_CHECK; value++) begin
+      adapt_phase = adapt_phase_e'(value);
+      read(A_ADAPT_STATUS, 32'h0007_250A | (32'(value) << 4));
+    end
     adapt_step        = STEP_IDLE;
+    adapt_phase       = PHASE_IDLE;
     adapt_round_count = '0;
     adapt_busy        = 1'b0;
     adapt_unchecked   = 1'b0;
