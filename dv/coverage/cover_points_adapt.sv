@@ -5,29 +5,30 @@ module tdv_cover_points_adapt
   import tdv_pkg::*;
   import tdv_adapt_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input dpd_mode_e                 i_mode,
-    input logic                      i_cmd_stop,
-    input logic                      i_busy,
-    input adapt_step_e               i_step,
-    input logic                      i_capture_start,
-    input logic                      i_capture_done,
-    input logic                      i_capture_bank,
-    input logic                      i_active_bank,
-    input logic                      i_switch_timeout,
-    input logic        [CAUSE_W-1:0] i_cause,
-    input logic                      i_regress_start,
-    input problem_e                  i_problem,
-    input logic                      i_coef_wr_en,
-    input logic                      i_evt_knot_reject,
-    input logic                      i_evt_solver_reject,
-    input logic                      i_evt_round_done,
-    input logic                      i_evt_rollback,
-    input logic                      i_evt_adapt_done,
-    input logic                      i_evt_check_failed,
-    input logic                      i_abort,
-    input logic                      i_evt_timeout
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input dpd_mode_e                  i_mode,
+    input logic                       i_cmd_stop,
+    input logic                       i_busy,
+    input adapt_step_e                i_step,
+    input adapt_phase_e               i_phase,
+    input logic                       i_capture_start,
+    input logic                       i_capture_done,
+    input logic                       i_capture_bank,
+    input logic                       i_active_bank,
+    input logic                       i_switch_timeout,
+    input logic         [CAUSE_W-1:0] i_cause,
+    input logic                       i_regress_start,
+    input problem_e                   i_problem,
+    input logic                       i_coef_wr_en,
+    input logic                       i_evt_knot_reject,
+    input logic                       i_evt_solver_reject,
+    input logic                       i_evt_round_done,
+    input logic                       i_evt_rollback,
+    input logic                       i_evt_adapt_done,
+    input logic                       i_evt_check_failed,
+    input logic                       i_abort,
+    input logic                       i_evt_timeout
 );
 
   logic mid_round;
@@ -86,6 +87,33 @@ module tdv_cover_points_adapt
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_adapt_done && i_evt_rollback);
 
   // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  c_adapt_phase_idle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_IDLE && $past(
+      i_phase != PHASE_IDLE
+  ));
+  c_adapt_phase_settle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_SETTLE);
+  c_adapt_phase_capture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_CAPTURE);
+  c_adapt_phase_align :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_ALIGN);
+  c_adapt_phase_regress :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_REGRESS);
+  c_adapt_phase_solve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_SOLVE);
+  c_adapt_phase_update :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_UPDATE);
+  c_adapt_phase_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_WRITE);
+  c_adapt_phase_check :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_CHECK);
+  c_adapt_halt_in_solve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cmd_stop || i_mode != DPD_ADAPTIVE) && i_phase == PHASE_SOLVE);
+
+  // ---------------------------------------------------------------------------
   // Interruptions
   // ---------------------------------------------------------------------------
   c_adapt_stop_mid_round :
@@ -99,11 +127,11 @@ module tdv_cover_points_adapt
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_switch_timeout && i_busy && (i_step == STEP_SWITCH || i_step == STEP_ROLLBACK));
   c_adapt_abort_capture :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort && $past(i_step == STEP_CAPTURE));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_abort && $past(i_step == STEP_CAPTURE));
   c_adapt_abort_problem :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort && $past(i_step == STEP_KNOTS || i_step == STEP_HOUT || i_step == STEP_HIN));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_abort && $past(
+      i_step == STEP_KNOTS || i_step == STEP_HOUT || i_step == STEP_HIN
+  ));
   c_adapt_round_after_exit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_round_done && !i_busy);
   c_adapt_watchdog :
@@ -120,6 +148,7 @@ bind tdv_adapt tdv_cover_points_adapt u_cover_points_adapt (
     .i_cmd_stop         (i_cmd_stop),
     .i_busy             (o_busy),
     .i_step             (o_step),
+    .i_phase            (o_phase),
     .i_capture_start    (o_capture_start),
     .i_capture_done     (i_capture_done),
     .i_capture_bank     (i_capture_result.bank),

@@ -35,6 +35,7 @@ module tdv_adapt_formal
 
     // Capture, regression and solver choices
     input logic                                               i_capture_finish,
+    input logic                                               i_capture_aligning,
     input capture_result_t                                    i_capture_result,
     input logic                                               i_read_active,
     input logic                                               i_regress_finish,
@@ -199,28 +200,29 @@ module tdv_adapt_formal
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  logic                            coef_wr_en;
-  logic                            coef_wr_bank;
-  logic        [ BANK_INDEX_W-1:0] coef_wr_index;
-  logic        [  COEF_DATA_W-1:0] coef_wr_data;
-  problem_e                        problem;
-  dpd_bank_t                       work;
-  logic        [UNKNOWN_CNT_W-1:0] solver_size;
-  logic        [UNKNOWN_IDX_W-1:0] sol_idx;
-  adapt_step_e                     step;
-  logic        [     ROUNDS_W-1:0] round_count;
-  logic                            busy;
-  logic                            unchecked;
-  logic                            prev_bank;
-  logic                            evt_capture_done;
-  logic                            evt_capture_reject;
-  logic                            evt_knot_reject;
-  logic                            evt_solver_reject;
-  logic                            evt_round_done;
-  logic                            evt_rollback;
-  logic                            evt_adapt_done;
-  logic                            evt_check_failed;
-  logic                            evt_timeout;
+  logic                             coef_wr_en;
+  logic                             coef_wr_bank;
+  logic         [ BANK_INDEX_W-1:0] coef_wr_index;
+  logic         [  COEF_DATA_W-1:0] coef_wr_data;
+  problem_e                         problem;
+  dpd_bank_t                        work;
+  logic         [UNKNOWN_CNT_W-1:0] solver_size;
+  logic         [UNKNOWN_IDX_W-1:0] sol_idx;
+  adapt_step_e                      step;
+  logic         [     ROUNDS_W-1:0] round_count;
+  logic                             busy;
+  logic                             unchecked;
+  logic                             prev_bank;
+  adapt_phase_e                     phase;
+  logic                             evt_capture_done;
+  logic                             evt_capture_reject;
+  logic                             evt_knot_reject;
+  logic                             evt_solver_reject;
+  logic                             evt_round_done;
+  logic                             evt_rollback;
+  logic                             evt_adapt_done;
+  logic                             evt_check_failed;
+  logic                             evt_timeout;
 
   tdv_adapt #(
       .WATCHDOG_BITS(WATCHDOG)
@@ -247,6 +249,7 @@ module tdv_adapt_formal
       .o_switch_req        (seq_request),
       .o_capture_start     (capture_start),
       .i_capture_busy      (capture_busy_r),
+      .i_capture_aligning  (capture_busy_r && i_capture_aligning),
       .i_capture_done      (capture_done),
       .i_capture_result    (result),
       .i_read_active       (i_read_active),
@@ -271,6 +274,7 @@ module tdv_adapt_formal
       .o_busy              (busy),
       .o_unchecked         (unchecked),
       .o_prev_bank         (prev_bank),
+      .o_phase             (phase),
       .o_evt_capture_done  (evt_capture_done),
       .o_evt_capture_reject(evt_capture_reject),
       .o_evt_knot_reject   (evt_knot_reject),
@@ -376,6 +380,25 @@ module tdv_adapt_formal
   logic [AGE_W-1:0] dwell;
   assign dwell = (state != state_prev_r || !prev_valid_r) ? '0 : dwell_r;
 
+  // Phase values allowed in each step
+  logic phase_allowed;
+
+  always_comb begin
+    case (phase)
+      PHASE_IDLE:                 phase_allowed = step == STEP_IDLE;
+      PHASE_SETTLE:               phase_allowed = step == STEP_SETTLE;
+      PHASE_CAPTURE, PHASE_ALIGN: phase_allowed = step == STEP_CAPTURE;
+      PHASE_CHECK:                phase_allowed = step == STEP_CHECK || step == STEP_ROLLBACK;
+      PHASE_REGRESS, PHASE_SOLVE, PHASE_UPDATE: begin
+        phase_allowed = step == STEP_KNOTS || step == STEP_HOUT || step == STEP_HIN;
+      end
+      PHASE_WRITE: begin
+        phase_allowed = step == STEP_DAMP || step == STEP_WRITE || step == STEP_SWITCH;
+      end
+      default:                    phase_allowed = 1'b0;
+    endcase
+  end
+
   // ---------------------------------------------------------------------------
   // Properties for the proof
   // ---------------------------------------------------------------------------
@@ -423,13 +446,16 @@ module tdv_adapt_formal
       p_capture_settled : assert (!seq_capture || ((SETTLE_COUNT_W + 1)'(since_r) >= settle_need));
       p_exit_bound : assert (!exiting_r || exit_age_r <= AGE_W'(EXIT_LIMIT));
       p_abort_on_exit : assert (!abort || !busy);
+      p_phase_idle : assert (busy == (phase != PHASE_IDLE));
+      p_phase_step : assert (phase_allowed);
     end
   end
 
   // Lemmas that make the proof inductive
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      l_total : assert (!prev_valid_r || u_adapt.u_round.settle_total_r == SETTLE_COUNT_W'(settle_need));
+      l_total :
+      assert (!prev_valid_r || u_adapt.u_round.settle_total_r == SETTLE_COUNT_W'(settle_need));
       l_settle :
       assert (state != SEQ_SETTLE || ((SETTLE_COUNT_W + 1)'(u_adapt.u_round.settle_r) <= settle_need
           && (SETTLE_COUNT_W + 1)'(u_adapt.u_round.settle_r) + (SETTLE_COUNT_W + 1)'(since_r)
@@ -450,7 +476,8 @@ module tdv_adapt_formal
       assert (!exiting_r || state != SEQ_WRITE || exit_age_r == 1
           || (exit_age_r == 2 && (u_adapt.u_writer.abandoned_r || u_adapt.u_writer.fetching_r
           || u_adapt.u_writer.word_valid_r)) || (exit_age_r == 3 && u_adapt.u_writer.abandoned_r));
-      l_pending_state : assert (!u_adapt.u_round.pending_r || state == SEQ_IDLE || state == SEQ_SETTLE);
+      l_pending_state :
+      assert (!u_adapt.u_round.pending_r || state == SEQ_IDLE || state == SEQ_SETTLE);
       l_abort_state : assert (!u_adapt.u_round.abort_r || state == SEQ_IDLE || state == SEQ_SETTLE);
       l_exit_stop : assert (!exiting_r || u_adapt.stop_r || state == SEQ_IDLE);
       l_own_busy : assert (!own_r || pending_r || switching_r);
@@ -609,6 +636,12 @@ module tdv_adapt_formal
       exiting_r |-> exit_age_r <= AGE_W'(EXIT_LIMIT));
   s_abort_on_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> !busy);
+
+  // Phase against the sequencer state
+  s_phase_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy == (phase != PHASE_IDLE));
+  s_phase_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_allowed);
 
   // Progress within the bound of each state
   s_dwell :

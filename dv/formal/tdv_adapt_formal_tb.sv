@@ -26,6 +26,7 @@ module tdv_adapt_formal_tb;
   logic                                               dpd_done;
   logic                                               dpd_timeout;
   logic                                               capture_finish;
+  logic                                               capture_aligning;
   capture_result_t                                    capture_result;
   logic                                               read_active;
   logic                                               regress_finish;
@@ -45,33 +46,34 @@ module tdv_adapt_formal_tb;
       .WORK_BOUND(4000),
       .AGE_W     (AGE_W)
   ) u_formal (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_cfg           (cfg),
-      .i_coarse_delay  (coarse_delay),
-      .i_mode          (mode),
-      .i_cmd_start     (cmd_start),
-      .i_cmd_stop      (cmd_stop),
-      .i_cmd_capture   (cmd_capture),
-      .i_banks         (banks),
-      .i_sw_wr_en      (sw_wr_en),
-      .i_sw_wr_bank    (sw_wr_bank),
-      .i_sw_switch_req (sw_switch_req),
-      .i_dpd_take      (dpd_take),
-      .i_dpd_done      (dpd_done),
-      .i_dpd_timeout   (dpd_timeout),
-      .i_capture_finish(capture_finish),
-      .i_capture_result(capture_result),
-      .i_read_active   (read_active),
-      .i_regress_finish(regress_finish),
-      .i_knot_reject   (knot_reject),
-      .i_regress_size  (regress_size),
-      .i_trained       (trained),
-      .i_col_exp       (col_exp),
-      .i_rhs_exp       (rhs_exp),
-      .i_solver_finish (solver_finish),
-      .i_solver_reject (solver_reject),
-      .i_sol           (sol)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_coarse_delay    (coarse_delay),
+      .i_mode            (mode),
+      .i_cmd_start       (cmd_start),
+      .i_cmd_stop        (cmd_stop),
+      .i_cmd_capture     (cmd_capture),
+      .i_banks           (banks),
+      .i_sw_wr_en        (sw_wr_en),
+      .i_sw_wr_bank      (sw_wr_bank),
+      .i_sw_switch_req   (sw_switch_req),
+      .i_dpd_take        (dpd_take),
+      .i_dpd_done        (dpd_done),
+      .i_dpd_timeout     (dpd_timeout),
+      .i_capture_finish  (capture_finish),
+      .i_capture_aligning(capture_aligning),
+      .i_capture_result  (capture_result),
+      .i_read_active     (read_active),
+      .i_regress_finish  (regress_finish),
+      .i_knot_reject     (knot_reject),
+      .i_regress_size    (regress_size),
+      .i_trained         (trained),
+      .i_col_exp         (col_exp),
+      .i_rhs_exp         (rhs_exp),
+      .i_solver_finish   (solver_finish),
+      .i_solver_reject   (solver_reject),
+      .i_sol             (sol)
   );
 
   initial begin
@@ -141,30 +143,31 @@ module tdv_adapt_formal_tb;
   int mode_hold;
 
   initial begin
-    mode_hold      = 0;
-    rst_n          = 1'b0;
-    mode           = DPD_BYPASS;
-    cmd_start      = 1'b0;
-    cmd_stop       = 1'b0;
-    cmd_capture    = 1'b0;
-    sw_wr_en       = 1'b0;
-    sw_wr_bank     = 1'b0;
-    sw_switch_req  = 1'b0;
-    dpd_take       = 1'b0;
-    dpd_done       = 1'b0;
-    dpd_timeout    = 1'b0;
-    capture_finish = 1'b0;
-    capture_result = '0;
-    read_active    = 1'b0;
-    regress_finish = 1'b0;
-    knot_reject    = 1'b0;
-    regress_size   = '0;
-    trained        = '0;
-    col_exp        = '0;
-    rhs_exp        = '0;
-    solver_finish  = 1'b0;
-    solver_reject  = 1'b0;
-    sol            = '0;
+    mode_hold        = 0;
+    rst_n            = 1'b0;
+    mode             = DPD_BYPASS;
+    cmd_start        = 1'b0;
+    cmd_stop         = 1'b0;
+    cmd_capture      = 1'b0;
+    sw_wr_en         = 1'b0;
+    sw_wr_bank       = 1'b0;
+    sw_switch_req    = 1'b0;
+    dpd_take         = 1'b0;
+    dpd_done         = 1'b0;
+    dpd_timeout      = 1'b0;
+    capture_finish   = 1'b0;
+    capture_aligning = 1'b0;
+    capture_result   = '0;
+    read_active      = 1'b0;
+    regress_finish   = 1'b0;
+    knot_reject      = 1'b0;
+    regress_size     = '0;
+    trained          = '0;
+    col_exp          = '0;
+    rhs_exp          = '0;
+    solver_finish    = 1'b0;
+    solver_reject    = 1'b0;
+    sol              = '0;
     void'($urandom(31));
     randomize_settings();
     repeat (3) @(negedge clk);
@@ -203,6 +206,7 @@ module tdv_adapt_formal_tb;
 
       // Capture unit
       capture_finish = chance(3) || u_formal.capture_age_r == AGE_W'(RESPONSE);
+      capture_aligning = chance(2);
       capture_result = '0;
       if (chance(5)) capture_result.cause = CAUSE_W'($urandom_range(15, 1));
       capture_result.bank = chance(8) ? !u_formal.active_r : u_formal.active_r;
