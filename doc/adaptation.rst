@@ -1207,6 +1207,42 @@ cycles. It reads ``IDLE`` whenever ``BUSY`` reads zero.
      - ``CHECK``
      - E/P comparison of step 3, and a rollback with its switch-done
 
+The phase register is loaded from the sequencer's next state, so the phase
+changes in the same cycle as ``STEP`` and ``BUSY``, and a ``STOP``, a mode
+change, a timeout or a reset brings it to ``IDLE`` together with ``BUSY``. Its
+edges within a round are listed below.
+
+.. list-table:: Phase edges
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - First and last cycle
+   * - ``CAPTURE``
+     - from the end of the settling time, through the wait for a free capture
+       unit, until ``ALIGN`` begins. A rejected capture ends in this phase,
+       because its alignment never starts
+   * - ``ALIGN``
+     - from the cycle after the capture unit reports its memories full and
+       alignment running, through the capture's done
+   * - ``REGRESS``
+     - from the copy of the bank in use into the working coefficients (the
+       first cycle of ``KNOTS``), or from a regression start, through the
+       cycle of the regression's done, which follows the load of the solver
+   * - ``SOLVE``
+     - from the solver start, in the cycle after the regression's done,
+       through the solver's done. No cycle lies between a regression and its
+       solve
+   * - ``UPDATE``
+     - from the cycle after the solver's done until the next regression start
+       or the damping
+   * - ``WRITE``
+     - from the damping start through the switch-done of the new bank
+   * - ``CHECK``
+     - from the cycle after the capture's done, while the bank in use is
+       unchecked, through the comparison's verdict, and through the
+       switch-done of a rollback
+
 5.2 Coefficient arithmetic
 --------------------------
 
@@ -1452,6 +1488,11 @@ The ports of ``tdv_obs_align`` are listed below. Types are those of
      - out
      - logic
      - capture, alignment or replay running
+   * - ``o_aligning``
+     - out
+     - logic
+     - capture memories full and the delay and gain being fitted, low for a
+       rejected capture and during replay
    * - ``o_capture_done``
      - out
      - logic
@@ -1636,7 +1677,7 @@ pulse from a register.
    * - ``o_coef_wr_*``, ``o_switch_req``
      - out
      - shadow bank write port and switch request
-   * - ``o_capture_start``, ``i_capture_busy``, ``i_capture_done``, ``i_capture_result``
+   * - ``o_capture_start``, ``i_capture_busy``, ``i_capture_aligning``, ``i_capture_done``, ``i_capture_result``
      - out, in
      - capture control of ``tdv_obs_align``
    * - ``o_abort``
@@ -1657,7 +1698,7 @@ pulse from a register.
    * - ``i_solver_done``, ``i_solver_reject``, ``i_sol``
      - in
      - solver results
-   * - ``o_step``, ``o_round_count``, ``o_busy``, ``o_unchecked``, ``o_prev_bank``
+   * - ``o_step``, ``o_phase``, ``o_round_count``, ``o_busy``, ``o_unchecked``, ``o_prev_bank``
      - out
      - ``ADAPT_STATUS`` fields
    * - ``o_evt_*``

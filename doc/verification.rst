@@ -97,7 +97,8 @@ below with the make target that runs them.
        abort pulse, the bank in use and a new sequence, a switch left
        outstanding by an exit, a capture of the other bank, switch timeouts of
        a round switch and a rollback, the watchdog on each of the four waits,
-       reset
+       reset, and the phase against the step and the stand-ins' handshakes in
+       every cycle, every sequencer state and every phase value reached
      - ``make test``
 
 2.2 Top-level tests
@@ -665,8 +666,8 @@ as well, and are read from the coverage database. They cover every FFT size
 and guard, the input errors, the schedule, the bank switch and modes, the
 limiter and TR exits, and on the adaptation path the accepted capture and each
 rejection cause, each problem, knot and solver rejection, rollback, failed
-check, round and sequence done, and ``STOP``, mode changes and reset in
-mid-round. A cover point that no test reaches yet is listed with its reason in
+check, round and sequence done, every sequencer phase, and ``STOP``, mode
+changes and reset in mid-round and in the solve. A cover point that no test reaches yet is listed with its reason in
 ``dv/coverage/known_missed.txt`` and reported as known failing. The run fails
 below 90% of lines or of branches, on any other missed cover point, on an
 exclusion that does not resolve, and on a failed build or run.
@@ -986,6 +987,11 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
    * - ``STOP`` or a mode change ends a running sequence within 3 cycles in
        every state, and the abort pulse comes only with that exit or a
        timeout
+     - k-induction
+     - 4
+     - proved
+   * - The sequencer phase is ``IDLE`` exactly when the sequencer is idle,
+       and each phase value appears only in the steps that allow it
      - k-induction
      - 4
      - proved
