@@ -273,3 +273,13 @@ lines of M49, M51 and M53 stayed in that file. The six rows were then run
 with `MUTANT_IDS="M41 M42 M49 M51 M53 M60" MUTANT_JOBS=3
 dv/mutants/run_mutants.sh adapt solver`, and all six were killed (552 s of
 wall time).
+
+The sequencer phase in `ADAPT_STATUS` added lines to the round control, the
+register file, the top level and the alignment unit. Every row kept its old
+text, the rows of those files now sit a few lines below their drawn line
+numbers, and `draw_mutants.py --fill 3 --units adapt regs align top
+--dry-run` found every row of these units current, so no row left the table
+and none was drawn. The rows of the four units were then run again with
+`MUTANT_JOBS=2 dv/mutants/run_mutants.sh adapt regs align` (12 killed, 2,055 s
+of wall time) and `MUTANT_JOBS=2 dv/mutants/run_mutants.sh top` (3 killed,
+843 s).
