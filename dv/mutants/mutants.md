@@ -275,11 +275,10 @@ dv/mutants/run_mutants.sh adapt solver`, and all six were killed (552 s of
 wall time).
 
 The sequencer phase in `ADAPT_STATUS` added lines to the round control, the
-register file, the top level and the alignment unit. Every row kept its old
-text, the rows of those files now sit a few lines below their drawn line
-numbers, and `draw_mutants.py --fill 3 --units adapt regs align top
---dry-run` found every row of these units current, so no row left the table
-and none was drawn. The rows of the four units were then run again with
+register file, the top level and the alignment unit. Every row in those
+files kept its old text and moved by at most four lines, and
+`draw_mutants.py --fill 3 --units adapt regs align top --dry-run` found every
+row of these units current, so no row left the table and none was drawn. The rows of the four units were then run again with
 `MUTANT_JOBS=2 dv/mutants/run_mutants.sh adapt regs align` (12 killed, 2,055 s
 of wall time) and `MUTANT_JOBS=2 dv/mutants/run_mutants.sh top` (3 killed,
 843 s).
