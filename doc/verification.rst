@@ -52,7 +52,8 @@ below with the make target that runs them.
      - ``make test``
    * - ``unit_regs``
      - Reset values, access types, every PSLVERR case, wait states, locks,
-       events, counters and interrupt
+       events, counters and interrupt, and every phase value in
+       ``ADAPT_STATUS``
      - ``make test``
    * - ``unit_tr``
      - TR engine and step control bit-exact against the model on 140 symbols
@@ -74,7 +75,9 @@ below with the make target that runs them.
      - Capture and alignment against a double-precision evaluation of the
        specification's equations: full 16K captures at d0 = 0 and 63, fractions
        across [0, 1), gain and phase, every rejection cause and the clip limit,
-       correlation ties, replay under random back-pressure, reset in mid-capture
+       correlation ties, replay under random back-pressure, reset in mid-capture,
+       and the alignment flag raised for every accepted capture and for no
+       rejected one
      - ``make test``
    * - ``unit_regress``
      - Loaded Gram and cross entries, block exponents, size, trained mask and
