@@ -52,7 +52,8 @@ below with the make target that runs them.
      - ``make test``
    * - ``unit_regs``
      - Reset values, access types, every PSLVERR case, wait states, locks,
-       events, counters and interrupt
+       events, counters and interrupt, and every phase value in
+       ``ADAPT_STATUS``
      - ``make test``
    * - ``unit_tr``
      - TR engine and step control bit-exact against the model on 140 symbols
@@ -74,7 +75,9 @@ below with the make target that runs them.
      - Capture and alignment against a double-precision evaluation of the
        specification's equations: full 16K captures at d0 = 0 and 63, fractions
        across [0, 1), gain and phase, every rejection cause and the clip limit,
-       correlation ties, replay under random back-pressure, reset in mid-capture
+       correlation ties, replay under random back-pressure, reset in mid-capture,
+       and the alignment flag raised for every accepted capture and for no
+       rejected one
      - ``make test``
    * - ``unit_regress``
      - Loaded Gram and cross entries, block exponents, size, trained mask and
@@ -97,7 +100,8 @@ below with the make target that runs them.
        abort pulse, the bank in use and a new sequence, a switch left
        outstanding by an exit, a capture of the other bank, switch timeouts of
        a round switch and a rollback, the watchdog on each of the four waits,
-       reset
+       reset, and the phase against the step and the stand-ins' handshakes in
+       every cycle, every sequencer state and every phase value reached
      - ``make test``
 
 2.2 Top-level tests
@@ -665,8 +669,8 @@ as well, and are read from the coverage database. They cover every FFT size
 and guard, the input errors, the schedule, the bank switch and modes, the
 limiter and TR exits, and on the adaptation path the accepted capture and each
 rejection cause, each problem, knot and solver rejection, rollback, failed
-check, round and sequence done, and ``STOP``, mode changes and reset in
-mid-round. A cover point that no test reaches yet is listed with its reason in
+check, round and sequence done, every sequencer phase, and ``STOP``, mode
+changes and reset in mid-round and in the solve. A cover point that no test reaches yet is listed with its reason in
 ``dv/coverage/known_missed.txt`` and reported as known failing. The run fails
 below 90% of lines or of branches, on any other missed cover point, on an
 exclusion that does not resolve, and on a failed build or run.
@@ -986,6 +990,11 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
    * - ``STOP`` or a mode change ends a running sequence within 3 cycles in
        every state, and the abort pulse comes only with that exit or a
        timeout
+     - k-induction
+     - 4
+     - proved
+   * - The sequencer phase is ``IDLE`` exactly when the sequencer is idle,
+       and each phase value appears only in the steps that allow it
      - k-induction
      - 4
      - proved
