@@ -275,6 +275,18 @@ the model.
    * - ``adapt_reset_mid_round``
      - reset during the regression of a round with an access on every port
        in the first cycle after it, then one round and its final check
+   * - ``adapt_stop_phases``
+     - ``STOP`` in mid-regression and mid-solve of the knot, output-filter and
+       input-filter problems at a 64-pair capture, each written once
+       ``ADAPT_STATUS`` has shown the step and phase for a set time, with
+       ``BUSY`` read as zero within 32 cycles of every ``STOP``, both banks
+       read back unchanged across every stopped round, and a new ``START``
+       whose round and final check end with ``ROUND_DONE`` and
+       ``ADAPT_DONE`` and no rejection or rollback
+
+Every ``ADAPT_STATUS`` read of every case is also held to the phase rule of
+section 5.1 of the adaptation specification: ``PHASE`` is one of the defined
+values and reads ``IDLE`` whenever ``BUSY`` reads zero.
 
 ``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
 ``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol
@@ -642,8 +654,11 @@ up to 0.3 dB at that noise level.
 ``make coverage`` builds the top-level testbench and every unit testbench
 listed in ``dv/coverage/builds.txt``, ``unit_align``, ``unit_regress``,
 ``unit_solver`` and ``unit_adapt`` included, with Verilator line and branch
-coverage. It runs each test with the pass rule of its own run script, merges
-the passing runs and counts ``rtl/`` only. These instrumented runs are also the
+coverage, merges the passing runs and counts ``rtl/`` only. The pass rule of
+each unit test, and a final check that compares the runs of one build, are
+written only in the build list. The coverage runner and the unit's own run
+script both read them through ``dv/coverage/build_list.sh``, so a unit gives
+the same verdict either way. These instrumented runs are also the
 unit and top-level tests of ``make test``, so in ``make ci`` every simulation
 runs once and its result serves both steps. Every top-level case runs, the
 short closed-loop cases included, except the closed-loop cases marked long,

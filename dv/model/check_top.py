@@ -49,10 +49,21 @@ STATUS_BITS = {
     "TR_DEADLINE": 8, "KERNEL_REFUSED": 9,
 }
 ADAPT_STATUS_MASK = 0x00FF0000
-REACTIVE_KINDS = ("wait_status", "wait_register", "dump_capture", "dump_banks", "obs_gap", "dac_stall", "idle",
-                  "amplifier")
+REACTIVE_KINDS = ("wait_status", "wait_register", "poll_write", "dump_capture", "dump_banks", "obs_gap",
+                  "dac_stall", "idle", "amplifier")
 CAPTURE_START = 1 << 2
 ADAPT_START = 1 << 0
+ADAPT_STOP = 1 << 1
+
+# ADAPT_STATUS fields
+ADAPT_BUSY = 1 << 16
+PHASE_SHIFT = 4
+PHASE_MASK = 0xF
+PHASE_LAST = 8
+
+# A poll of ADAPT_STATUS at one read per three cycles may see BUSY low up to
+# this many cycles after it fell
+EXIT_POLL_SLACK = 4
 
 # DPD history that a segment model needs ahead of its first sample
 DPD_REACH = 16
@@ -93,6 +104,7 @@ SWITCH_TIMEOUT = model.REGISTERS["SWITCH_TIMEOUT"][0]
 STATUS = model.REGISTERS["STATUS"][0]
 KDATA = model.REGISTERS["KDATA"][0]
 ADAPT_CTRL = model.REGISTERS["ADAPT_CTRL"][0]
+ADAPT_STATUS = model.REGISTERS["ADAPT_STATUS"][0]
 
 
 def time_base(run_cycle, dac_cycles, cycles):
@@ -561,6 +573,86 @@ class AdaptChecks:
                              f"DPD_SWITCH {start_switch if start_switch is None else f'{start_switch:08x}'}, "
                              f"CNT_SWITCH {count}")
 
+    # Sequencer phase and exit
+    def status_reads(self):
+        """ADAPT_STATUS reads and ADAPT_CTRL or CTRL writes of the epoch in cycle order."""
+        transfers = [transfer for transfer in self.events["apb"] + self.events["reactive"]
+                     if not transfer["pslverr"] and transfer["addr"] in (ADAPT_STATUS, ADAPT_CTRL, CTRL)]
+        return sorted(transfers, key=lambda transfer: transfer["cycle"])
+
+    def check_phase_reads(self):
+        """PHASE names a defined phase, and reads IDLE whenever BUSY reads zero."""
+        for transfer in self.status_reads():
+            if transfer["write"] or transfer["addr"] != ADAPT_STATUS:
+                continue
+            phase = (transfer["data"] >> PHASE_SHIFT) & PHASE_MASK
+            label = f"{self.tag}: ADAPT_STATUS read {transfer['data']:08x} at cycle {transfer['cycle']}"
+            if phase > PHASE_LAST:
+                self.report.error(f"{label}: PHASE {phase} is not defined")
+            elif not transfer["data"] & ADAPT_BUSY and phase:
+                self.report.error(f"{label}: PHASE {phase} with BUSY zero")
+
+    def check_stop_exit(self):
+        """BUSY reads zero within the exit bound of every STOP write."""
+        bound = self.checker.expected.get("stop_exit_bound")
+        if bound is None:
+            return
+        transfers = self.status_reads()
+        stops = 0
+        worst = 0
+        for position, stop in enumerate(transfers):
+            if not (stop["write"] and stop["addr"] == ADAPT_CTRL and stop["data"] & ADAPT_STOP):
+                continue
+            stops += 1
+            label = f"{self.tag}: STOP written at cycle {stop['cycle']}"
+            cleared = None
+            for transfer in transfers[position + 1:]:
+                if transfer["write"]:
+                    break
+                late = transfer["cycle"] - stop["cycle"]
+                if not transfer["data"] & ADAPT_BUSY:
+                    cleared = late
+                    break
+                if late > bound:
+                    self.report.error(f"{label}: BUSY still read one {late} cycles later, bound {bound}")
+                    break
+            if cleared is None:
+                self.report.error(f"{label}: no ADAPT_STATUS read with BUSY zero followed")
+                continue
+            if cleared > bound + EXIT_POLL_SLACK:
+                self.report.error(f"{label}: first read with BUSY zero {cleared} cycles later, bound {bound}")
+            worst = max(worst, cleared)
+        if not stops:
+            self.report.error(f"{self.tag}: the case sets an exit bound but no STOP was written")
+            return
+        self.report.note(f"{self.tag}: {stops} STOP writes, BUSY read zero at most {worst} cycles after "
+                         f"the write (bound {bound})")
+
+    def check_banks_unchanged(self):
+        """Both banks, the bank in use and the switch count equal in each named pair of dumps."""
+        dumps = {dump["tag"]: dump for dump in self.bank_dumps}
+        for before_tag, after_tag in self.checker.expected.get("banks_unchanged", []):
+            label = f"{self.tag}: banks {before_tag} to {after_tag}"
+            before, after = dumps.get(before_tag), dumps.get(after_tag)
+            if before is None or after is None:
+                self.report.error(f"{label}: dump {before_tag if before is None else after_tag} missing")
+                continue
+            for bank in range(2):
+                changed = [index for index in range(model.BANK_WORDS)
+                           if before["banks"][bank][index] is None
+                           or before["banks"][bank][index] != after["banks"][bank][index]]
+                if changed:
+                    index = changed[0]
+                    old, new = before["banks"][bank][index], after["banks"][bank][index]
+                    self.report.error(f"{label}: {len(changed)} words of bank {bank} differ or failed, "
+                                      f"first BANK{bank}[{index}] {old if old is None else f'{old:08x}'} to "
+                                      f"{new if new is None else f'{new:08x}'}")
+            for name, mask in (("DPD_SWITCH", 0x100), ("CNT_SWITCH", 0xFFFFFFFF)):
+                old, new = before["regs"].get(name), after["regs"].get(name)
+                if old is None or new is None or (old ^ new) & mask:
+                    self.report.error(f"{label}: {name} {old} then {new}")
+            self.report.note(f"{label}: both banks unchanged")
+
     def check_switch_events(self):
         """Every ROUND_DONE and ROLLBACK seen follows a switch found in the stream."""
         if not self.sequencer or not self.plan or self.expected_dac is None:
@@ -873,6 +965,9 @@ class Epoch(AdaptChecks):
         self.check_bank_dumps()
         self.check_captures()
         self.check_switch_events()
+        self.check_phase_reads()
+        self.check_stop_exit()
+        self.check_banks_unchanged()
 
     # APB transfers against the operations
     def match_apb(self):

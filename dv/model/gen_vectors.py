@@ -51,7 +51,12 @@ Test case (dv/tests/cases/NAME.json)
       ``CAPTURE_DONE`` and so on). No bit within ``timeout`` cycles (default
       4,000,000) fails the test.
     * ``wait_register``: polls ``addr`` every ``poll`` cycles until the
-      value under ``mask`` equals ``value``, with the same ``timeout``.
+      value under ``mask`` equals ``value``, with the same ``timeout``. On
+      ``STATUS`` the mask and value may be lists of bit names.
+    * ``poll_write``: polls like ``wait_register``, keeps reading for
+      ``hold`` cycles after the first match (default 0) with every read
+      matching, then writes ``write_data`` to ``write_addr`` at once. A read
+      that no longer matches fails the test.
     * ``dump_capture``: reads the capture results and memories into
       ``capture_<tag>.txt``.
     * ``dump_banks``: reads both banks, ``DPD_SWITCH``, ``ADAPT_STATUS`` and
@@ -111,6 +116,12 @@ Test case (dv/tests/cases/NAME.json)
     When true, the checker also holds the end of every capture, as seen by
     the STATUS wait that follows it, to the cycle counts of the adaptation
     specification.
+``stop_exit_bound``
+    Cycles after each ``STOP`` write within which the ADAPT_STATUS reads
+    that follow it must show ``BUSY`` zero.
+``banks_unchanged``
+    Pairs of ``dump_banks`` tags whose two banks, bank in use and
+    ``CNT_SWITCH`` must be equal.
 ``dac_ready_pct``, ``run_after_last``, ``reset_at_beat``, ``reset_cycles``, ``end_reads``
     DAC ready probability in percent, cycles to run after the last beat, an
     optional reset before that beat (a symbol that it cuts is abandoned and
@@ -135,7 +146,8 @@ Run folder, written here
     and sync 1 for an operation the source waits for. KIND and fields are
     ``W|R addr_hex data_hex8 expect_err strobe_hex`` (expect_err 0, 1 or
     ``-``), ``WAIT mask_hex8 timeout poll``,
-    ``WAITREG addr_hex mask_hex8 value_hex8 timeout poll``, ``DUMPCAP tag``,
+    ``WAITREG addr_hex mask_hex8 value_hex8 timeout poll``,
+    ``POLLW addr_hex mask_hex8 value_hex8 timeout poll hold waddr_hex wdata_hex8``, ``DUMPCAP tag``,
     ``DUMPBANKS tag``, ``OBSGAP delay length``, ``DACSTALL delay length``,
     ``IDLE cycles 0`` and ``AMP setting value``. Operations with at_beat
     equal to the number of beats run after ``run_after_last`` cycles.
@@ -255,6 +267,7 @@ STATUS_BITS = {
 REACTIVE_OPS = {
     "wait_status": "WAIT",
     "wait_register": "WAITREG",
+    "poll_write": "POLLW",
     "dump_capture": "DUMPCAP",
     "dump_banks": "DUMPBANKS",
     "obs_gap": "OBSGAP",
@@ -306,6 +319,13 @@ def status_mask(value):
         return sum(1 << STATUS_BITS[name.upper()] for name in value)
     if isinstance(value, str) and value.upper() in STATUS_BITS:
         return 1 << STATUS_BITS[value.upper()]
+    return parse_int(value)
+
+
+def register_value(addr, value):
+    """A number, or on STATUS a list of bit names."""
+    if model.register_name(addr) == "STATUS" and isinstance(value, list):
+        return status_mask(value)
     return parse_int(value)
 
 
@@ -392,13 +412,24 @@ def _expand_entry(entry, order, rng, kernels, inherited_beat, suffix):
             operation["mask"] = status_mask(entry["mask"])
             operation["timeout"] = int(entry.get("timeout", WAIT_TIMEOUT))
             operation["poll"] = int(entry.get("poll", WAIT_POLL))
-        elif op == "wait_register":
+        elif op in ("wait_register", "poll_write"):
             addr = entry["addr"]
             operation["addr"] = model.register_address(addr) if isinstance(addr, str) else parse_int(addr)
-            operation["mask"] = parse_int(entry.get("mask", 0xFFFFFFFF))
-            operation["value"] = parse_int(entry["value"])
+            operation["mask"] = register_value(operation["addr"], entry.get("mask", 0xFFFFFFFF))
+            operation["value"] = register_value(operation["addr"], entry["value"])
             operation["timeout"] = int(entry.get("timeout", WAIT_TIMEOUT))
             operation["poll"] = int(entry.get("poll", WAIT_POLL))
+            if op == "poll_write":
+                target = entry["write_addr"]
+                operation["hold"] = int(entry.get("hold", 0))
+                operation["write_addr"] = (model.register_address(target) if isinstance(target, str)
+                                           else parse_int(target))
+                operation["write_data"] = parse_int(entry["write_data"]) & 0xFFFFFFFF
+                target_name = model.register_name(operation["write_addr"]) or ""
+                if target_name in SYMBOL_FIELDS or target_name in ("KADDR", "KDATA") or \
+                        target_name.startswith(("SLOT[", "BANK")):
+                    raise ValueError(f"poll_write cannot write {target_name}, which the checker "
+                                     f"models from plain writes")
         elif op in ("dump_capture", "dump_banks"):
             operation["tag"] = str(entry.get("tag", "dump")) + suffix
         elif op in ("obs_gap", "dac_stall"):
@@ -934,8 +965,8 @@ class Generator:
         cycles += 12 * len(self.operations)
         for operation in self.operations:
             kind = operation.get("kind")
-            if kind in ("wait_status", "wait_register"):
-                cycles += operation["timeout"]
+            if kind in ("wait_status", "wait_register", "poll_write"):
+                cycles += operation["timeout"] + operation.get("hold", 0)
             elif kind == "dump_capture":
                 cycles += DUMP_CAPTURE_CYCLES
             elif kind == "dump_banks":
@@ -982,6 +1013,8 @@ class Generator:
             "kernels": self.kernels,
             "tr_targets": bool(self.case.get("tr_targets", False)),
             "check_capture_time": bool(self.case.get("check_capture_time", False)),
+            "stop_exit_bound": self.case.get("stop_exit_bound"),
+            "banks_unchanged": self.case.get("banks_unchanged", []),
             "observation": self.case.get("observation", {}),
             "amplifier": self.case.get("amplifier", {}),
             "apb": self.operations,
@@ -1003,6 +1036,10 @@ def apb_line(operation):
         elif kind == "wait_register":
             fields = (f"{operation['addr']:03x} {operation['mask']:08x} {operation['value']:08x} "
                       f"{operation['timeout']} {operation['poll']}")
+        elif kind == "poll_write":
+            fields = (f"{operation['addr']:03x} {operation['mask']:08x} {operation['value']:08x} "
+                      f"{operation['timeout']} {operation['poll']} {operation['hold']} "
+                      f"{operation['write_addr']:03x} {operation['write_data']:08x}")
         elif kind in ("dump_capture", "dump_banks"):
             fields = operation["tag"]
         elif kind in ("obs_gap", "dac_stall"):

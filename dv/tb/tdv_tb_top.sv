@@ -162,6 +162,7 @@ module tdv_tb_top;
     OP_WRITE,
     OP_WAIT_STATUS,
     OP_WAIT_REGISTER,
+    OP_POLL_WRITE,
     OP_DUMP_CAPTURE,
     OP_DUMP_BANKS,
     OP_OBS_GAP,
@@ -185,6 +186,9 @@ module tdv_tb_top;
     longint      amount;
     int          length;
     real         value;
+    longint      hold;
+    logic [11:0] write_addr;
+    logic [31:0] write_data;
   } apb_op_t;
 
   string                run_dir = ".";
@@ -289,10 +293,10 @@ module tdv_tb_top;
   task automatic load_apb();
     string line, kind, expect_err, tag;
     int index, at_beat, sync, fields;
-    longint at_cycle, amount;
+    longint at_cycle, amount, hold;
     int length;
     real value;
-    logic [31:0] addr, data, strb, mask;
+    logic [31:0] addr, data, strb, mask, write_addr, write_data;
     apb_op_t op;
     int fd = open_input("apb.txt");
     if (fd == 0) return;
@@ -353,6 +357,20 @@ module tdv_tb_top;
           op.mask = mask;
           op.amount = amount;
           op.length = length;
+        end
+        "POLLW": begin
+          fields = $sscanf(
+              line, "%d %d %d %d %s %h %h %h %d %d %d %h %h", index, at_beat, at_cycle, sync, kind,
+              addr, mask, data, amount, length, hold, write_addr, write_data) - 5;
+          op.kind = OP_POLL_WRITE;
+          op.addr = addr[11:0];
+          op.data = data;
+          op.mask = mask;
+          op.amount = amount;
+          op.length = length;
+          op.hold = hold;
+          op.write_addr = write_addr[11:0];
+          op.write_data = write_data;
         end
         "DUMPCAP", "DUMPBANKS": begin
           fields = $sscanf(line, "%d %d %d %d %s %s", index, at_beat, at_cycle, sync, kind, tag) + 2;
@@ -492,6 +510,51 @@ module tdv_tb_top;
     log_event($sformatf("regwait %0d %0d %08h", cycle, op.index, rdata));
   endtask
 
+  // Poll until the masked value matches, keep reading it for hold cycles,
+  // then write in the cycle after the last matching read. A value that
+  // changes during the hold fails, so the write is known to land inside the
+  // state that was polled for.
+  task automatic poll_write(input apb_op_t op);
+    logic [31:0] rdata;
+    bit matched, slverr;
+    int waits;
+    longint first, hold_end;
+    poll_register(op.addr, op.mask, op.data, 1'b0, op.amount, op.length, rdata, matched);
+    if (!matched) begin
+      log_event($sformatf("pollwrite %0d %0d timeout %08h", cycle, op.index, rdata));
+      tb_error($sformatf(
+               "poll_write %0d: 0x%03h & %08h never read %08h within %0d cycles",
+               op.index,
+               op.addr,
+               op.mask,
+               op.data,
+               op.amount
+               ));
+      return;
+    end
+    first = cycle;
+    hold_end = first + op.hold;
+    while (cycle < hold_end) begin
+      repeat (op.length) tick();
+      bus_read(op.addr, rdata, slverr, waits);
+      if (slverr || (rdata & op.mask) != op.data) begin
+        log_event($sformatf("pollwrite %0d %0d left %08h", cycle, op.index, rdata));
+        tb_error($sformatf(
+                 "poll_write %0d: 0x%03h read %08h %0d cycles after the first match, before the write",
+                 op.index,
+                 op.addr,
+                 rdata,
+                 cycle - first
+                 ));
+        return;
+      end
+    end
+    log_event($sformatf("pollwrite %0d %0d %0d %08h", cycle, op.index, first, rdata));
+    bus_write(op.write_addr, op.write_data, slverr);
+    if (slverr) tb_error($sformatf("poll_write %0d: write of 0x%03h answered PSLVERR", op.index,
+                                   op.write_addr));
+  endtask
+
   // Capture readback into capture_<tag>.txt
   localparam int CAPTURE_REGS = 12;
   localparam logic [11:0] CAPTURE_REG_ADDR[CAPTURE_REGS] = '{
@@ -628,6 +691,7 @@ module tdv_tb_top;
     case (op.kind)
       OP_WAIT_STATUS:  wait_status(op);
       OP_WAIT_REGISTER: wait_register(op);
+      OP_POLL_WRITE:   poll_write(op);
       OP_DUMP_CAPTURE: dump_capture(op);
       OP_DUMP_BANKS:   dump_banks(op);
       OP_OBS_GAP:      u_obs.schedule_gap(cycle + op.amount, op.length);
