@@ -39,29 +39,22 @@ read_list() {
 # -----------------------------------------------------------------------------
 # Build list
 # -----------------------------------------------------------------------------
+# shellcheck source=dv/coverage/build_list.sh
+source "$here/build_list.sh"
 declare -A entry
 builds=()
-name=
-[ -f "$here/builds.txt" ] || fail "$here/builds.txt not found"
-while read -r key value; do
-  case $key in
-    '' | '#'*) ;;
-    build)
-      read -r name top <<<"$value"
-      builds+=("$name")
-      entry[$name,top]=$top
-      ;;
-    stimulus | check)
-      [ -n "$name" ] || fail "entry before the first build in $here/builds.txt: $key $value"
-      entry[$name,$key]+="$value"$'\n'
-      ;;
-    threads | sources | runs | prepare | arguments | pass | known | timeout)
-      [ -n "$name" ] || fail "entry before the first build in $here/builds.txt: $key $value"
-      entry[$name,$key]="${entry[$name,$key]:+${entry[$name,$key]} }$value"
-      ;;
-    *) fail "unparsed line in $here/builds.txt: $key $value" ;;
-  esac
-done <"$here/builds.txt"
+read_build_list "$here/builds.txt" || fail "$build_list_error"
+
+# BUILDS names a subset to run, for a partial run without the report
+if [ -n "${BUILDS:-}" ]; then
+  selected=()
+  for name in "${builds[@]}"; do
+    [[ " $BUILDS " == *" $name "* ]] && selected+=("$name")
+  done
+  [ ${#selected[@]} -gt 0 ] || fail "BUILDS names no build of $here/builds.txt: $BUILDS"
+  builds=("${selected[@]}")
+  report=0
+fi
 for name in "${builds[@]}"; do
   [ -n "${entry[$name,top]}" ] && [ -n "${entry[$name,runs]:-}" ] && [ -n "${entry[$name,pass]:-}" ] ||
     fail "build $name in $here/builds.txt needs a top module, runs and a pass rule"
@@ -199,11 +192,24 @@ while :; do
 done
 wait
 
+# Final commands compare the runs of a build with each other
+for name in "${builds[@]}"; do
+  [ -n "${entry[$name,final]:-}" ] && [ "$(cat "$out/$name/build_result" 2>/dev/null)" = PASS ] || continue
+  number=0
+  while IFS= read -r command; do
+    [ -n "$command" ] || continue
+    number=$((number + 1))
+    (BUILD=$out/$name RUNS=${entry[$name,list]} && eval "$command") >"$out/$name/final_$number.log" 2>&1
+    echo $? >"$out/$name/final_$number.rc"
+  done <<<"${entry[$name,final]}"
+done
+
 # -----------------------------------------------------------------------------
 # Results
 # -----------------------------------------------------------------------------
 build_failures=()
 stimulus_failures=()
+final_failures=()
 for name in "${builds[@]}"; do
   result=$(cat "$out/$name/build_result" 2>/dev/null || echo "FAIL build: no result")
   if [ "$result" != PASS ]; then
@@ -224,6 +230,22 @@ for name in "${builds[@]}"; do
       echo "FAIL $name/check_$number: no result lines (log $log)"
     fi
   done <<<"${entry[$name,check]:-}"
+  number=0
+  while IFS= read -r command; do
+    [ -n "$command" ] || continue
+    number=$((number + 1))
+    log=$out/$name/final_$number.log
+    [ -f "$log" ] || continue
+    grep -E '^(PASS|FAIL) ' "$log"
+    rc=$(cat "$out/$name/final_$number.rc" 2>/dev/null || echo none)
+    if [ "$rc" != 0 ]; then
+      grep -qE '^FAIL ' "$log" || echo "FAIL $name/final_$number: exit $rc (log $log)"
+      final_failures+=("$name/final_$number")
+    elif ! grep -qE '^(PASS|FAIL) ' "$log"; then
+      echo "FAIL $name/final_$number: no result lines (log $log)"
+      final_failures+=("$name/final_$number")
+    fi
+  done <<<"${entry[$name,final]:-}"
 done
 [ ${#stimulus_failures[@]} -eq 0 ] ||
   echo "FAIL stimulus: vector generation failed for ${stimulus_failures[*]} (stimulus.log under $out)"
@@ -261,7 +283,7 @@ done
 echo "$passed_runs runs passed, ${#run_failures[@]} failed"
 if [ "$report" = 0 ]; then
   [ ${#run_failures[@]} -eq 0 ] && [ ${#build_failures[@]} -eq 0 ] && [ ${#stimulus_failures[@]} -eq 0 ] &&
-    [ $lists_ok -eq 1 ]
+    [ ${#final_failures[@]} -eq 0 ] && [ $lists_ok -eq 1 ]
   exit
 fi
 
@@ -286,6 +308,7 @@ fi
 [ ${#build_failures[@]} -gt 0 ] && reasons+=("builds failed: ${build_failures[*]}")
 [ ${#run_failures[@]} -gt 0 ] && reasons+=("runs failed: ${run_failures[*]}")
 [ ${#stimulus_failures[@]} -gt 0 ] && reasons+=("unit vector generation failed")
+[ ${#final_failures[@]} -gt 0 ] && reasons+=("final checks failed: ${final_failures[*]}")
 [ $lists_ok -eq 0 ] && reasons+=("a run list did not evaluate")
 [ ${#stale_skips[@]} -gt 0 ] && reasons+=("skip list names missing cases: ${stale_skips[*]}")
 

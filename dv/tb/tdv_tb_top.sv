@@ -540,7 +540,7 @@ module tdv_tb_top;
       if (slverr || (rdata & op.mask) != op.data) begin
         log_event($sformatf("pollwrite %0d %0d left %08h", cycle, op.index, rdata));
         tb_error($sformatf(
-                 "poll_write %0d: 0x%03h read %08h %0d cycles after the first match, before the write",
+                 "poll_write %0d: 0x%03h read %08h %0d cycles into the hold, before the write",
                  op.index,
                  op.addr,
                  rdata,

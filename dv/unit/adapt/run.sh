@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=${BUILD:-build}/unit_adapt
@@ -24,7 +25,4 @@ fi
 # Flops start from random values, so only reset brings the unit to order
 "$build/obj/tdv_adapt_tb" +verilator+rand+reset+2 +verilator+seed+11 | tee "$build/sim.log"
 rc=${PIPESTATUS[0]}
-if [ "$rc" -ne 0 ] || grep -qE '^FAIL' "$build/sim.log" || ! grep -qE '^PASS' "$build/sim.log"; then
-  exit 1
-fi
-exit 0
+RC=$rc LOG=$build/sim.log unit_pass unit_adapt

@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=${ALIGN_BUILD:-build/unit_align}
@@ -35,7 +36,7 @@ fi
   +verilator+seed+"$seed" >"$build/run.log" 2>&1
 rc=$?
 cat "$build/run.log"
-if [ $rc -ne 0 ] || ! grep -q '^PASS run' "$build/run.log" || grep -q '^FAIL' "$build/run.log"; then
+if ! RC=$rc LOG=$build/run.log unit_pass unit_align; then
   grep -q '^FAIL' "$build/run.log" || echo "FAIL run: simulation exit $rc"
   exit 1
 fi

@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=build/unit_dpd_tb
@@ -55,16 +56,20 @@ fi
 
 for test in $tests; do
   # Registers start from random values, so nothing may lean on them
-  if ! "$build/obj/tb_tdv_dpd" +plan="$build/$test.plan" +log="$build/$test.log" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" >"$build/$test.sim.log" 2>&1; then
-    tail -n 20 "$build/$test.sim.log"
-    echo "FAIL ${test}_sim: simulation stopped (log $build/$test.sim.log)"
-    status=1
-    continue
-  fi
+  "$build/obj/tb_tdv_dpd" +plan="$build/$test.plan" +log="$build/$test.log" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" >"$build/$test.sim.log" 2>&1
+  rc=$?
   grep -h "tb_tdv_dpd:" "$build/$test.sim.log" | sed 's/^/  /'
-  if ! python3 dv/unit/dpd/dpd_vectors.py check "$test" --dir "$build"; then
+  mkdir -p "$build/$test.run"
+  rm -f "$build/$test.run/check.log"
+  if ! RC=$rc RUN=$test BUILD=$build DIR=$build/$test.run unit_pass unit_dpd; then
     status=1
+  fi
+  if [ -f "$build/$test.run/check.log" ]; then
+    cat "$build/$test.run/check.log"
+  else
+    tail -n 20 "$build/$test.sim.log"
+    echo "FAIL ${test}_sim: simulation stopped with exit $rc (log $build/$test.sim.log)"
   fi
 done
 

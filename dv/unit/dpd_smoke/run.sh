@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 
 build=build/unit_dpd_smoke
 mkdir -p "$build"
@@ -19,7 +20,8 @@ if ! verilator --binary --timing --assert -Wno-fatal -j 2 \
 fi
 
 "$build/obj/tdv_dpd_smoke_tb" | tee "$build/run.log"
-if grep -q '^PASS dpd_smoke' "$build/run.log" && ! grep -qiE '^(FAIL|%Error|\[.*\] %Error)|Assertion failed' "$build/run.log"; then
+rc=${PIPESTATUS[0]}
+if RC=$rc LOG=$build/run.log unit_pass unit_dpd_smoke; then
   exit 0
 fi
 grep -q '^FAIL' "$build/run.log" || echo "FAIL dpd_smoke: no result or assertion failure"

@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 
 build=build/unit_guard
 mkdir -p "$build"
@@ -19,7 +20,7 @@ fi
 "$build/obj/tb_guard" >"$build/run.log" 2>&1
 rc=$?
 cat "$build/run.log"
-if [ $rc -ne 0 ] || ! grep -q '^PASS$' "$build/run.log"; then
+if ! RC=$rc LOG=$build/run.log unit_pass unit_guard; then
   grep -q '^FAIL' "$build/run.log" || echo "FAIL: simulation exit $rc"
   exit 1
 fi

@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 
 build=${BUILD:-build}/unit_intake
 mkdir -p "$build"
@@ -22,7 +23,7 @@ fi
 "$build/obj/tb_intake" +verilator+rand+reset+2 +verilator+seed+7 2>&1 | tee "$build/sim.log"
 status=${PIPESTATUS[0]}
 
-if [ "$status" -ne 0 ] || ! grep -qx "PASS" "$build/sim.log"; then
+if ! RC=$status LOG=$build/sim.log unit_pass unit_intake; then
   grep -q "^FAIL" "$build/sim.log" || echo "FAIL intake: simulation exit $status"
   exit 1
 fi

@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=build/unit_interp
@@ -39,7 +40,7 @@ for seed in $seeds; do
     +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
   rc=$?
   grep -E '^(PASS|FAIL) ' "$log"
-  if [ $rc -ne 0 ] || ! grep -q "^PASS interp_sim_seed$seed" "$log"; then
+  if ! RC=$rc RUN=$seed LOG=$log unit_pass unit_interp; then
     grep -E 'Assertion|%Error' "$log" | head -n 5
     echo "FAIL interp_sim_seed$seed: exit $rc, see $log"
     status=1

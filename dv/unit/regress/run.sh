@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=${BUILD:-build}/unit_regress
@@ -63,7 +64,10 @@ run_case() {
     return 1
   fi
   grep -h "tb_tdv_regress: .* passes" "$build/$name.sim.log" | sed 's/^/  /'
-  python3 dv/unit/regress/regress_ref.py check "$name" --dir "$build" --seed "$seed"
+  mkdir -p "$build/$name.run"
+  RC=0 RUN=$name LOG=$build/$name.sim.log BUILD=$build DIR=$build/$name.run REGRESS_SEED=$seed \
+    unit_pass unit_regress || echo "FAIL $name: pass rule not met"
+  cat "$build/$name.run/check.log"
 }
 
 # Cases run REGRESS_JOBS at a time, longest first as listed
@@ -90,7 +94,7 @@ done
 # Cycle formula
 # -----------------------------------------------------------------------------
 # shellcheck disable=SC2086
-if [ -z "${REGRESS_GAP:-}" ] && ! python3 dv/unit/regress/regress_ref.py overhead $cases --dir "$build"; then
+if [ -z "${REGRESS_GAP:-}" ] && ! BUILD=$build RUNS=$cases unit_final unit_regress; then
   status=1
 fi
 

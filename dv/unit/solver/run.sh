@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=${SOLVER_BUILD:-build/unit_solver}
@@ -37,10 +38,13 @@ echo "PASS solver_build"
   >"$build/run.log" 2>&1
 rc=$?
 grep -E '^(PASS|FAIL)' "$build/run.log"
-if [ $rc -ne 0 ] || ! grep -q '^PASS simulation' "$build/run.log"; then
+rm -f "$build/check.log"
+RC=$rc LOG=$build/run.log BUILD=$build DIR=$build unit_pass unit_solver
+status=$?
+if [ -f "$build/check.log" ]; then
+  cat "$build/check.log"
+else
   tail -n 20 "$build/run.log"
   grep -q '^FAIL' "$build/run.log" || echo "FAIL solver_simulation: exit $rc, see $build/run.log"
-  exit 1
 fi
-
-python3 dv/unit/solver/solver_vectors.py check "$build/vectors"
+exit $status

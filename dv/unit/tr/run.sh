@@ -4,6 +4,7 @@
 # =============================================================================
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/build_list.sh
 export TMPDIR=/tmp
 
 build=${BUILD:-build}/unit_tr
@@ -28,7 +29,7 @@ fi
 "$build/obj/tb_tr" +VECTORS="$build/vectors" >"$build/run.log" 2>&1
 rc=$?
 cat "$build/run.log"
-if [ $rc -ne 0 ] || ! grep -q '^PASS: ' "$build/run.log" || grep -q '^FAIL' "$build/run.log"; then
+if ! RC=$rc LOG=$build/run.log unit_pass unit_tr; then
   grep -q '^FAIL' "$build/run.log" || echo "FAIL: simulation exit $rc"
   exit 1
 fi
