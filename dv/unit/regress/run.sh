@@ -64,6 +64,7 @@ run_case() {
     return 1
   fi
   grep -h "tb_tdv_regress: .* passes" "$build/$name.sim.log" | sed 's/^/  /'
+  # A failed simulation returned above, so the rule sees exit 0
   mkdir -p "$build/$name.run"
   RC=0 RUN=$name LOG=$build/$name.sim.log BUILD=$build DIR=$build/$name.run REGRESS_SEED=$seed \
     unit_pass unit_regress || echo "FAIL $name: pass rule not met"
