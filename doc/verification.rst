@@ -285,9 +285,27 @@ the model.
        whose round and final check end with ``ROUND_DONE`` and
        ``ADAPT_DONE`` and no rejection or rollback
 
-Every ``ADAPT_STATUS`` read of every case is also held to the phase rule of
-section 5.1 of the adaptation specification: ``PHASE`` is one of the defined
-values and reads ``IDLE`` whenever ``BUSY`` reads zero.
+Every ``ADAPT_STATUS`` read of every case is also held to the phase rules of
+section 5.1 of the adaptation specification. ``PHASE`` reads ``IDLE`` whenever
+``BUSY`` reads zero, and otherwise a phase that the step read with it allows,
+because both change in the same cycle. The table below gives the pairs.
+
+.. list-table:: Step and phase pairs of a running sequence
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Phases
+   * - ``SETTLE``
+     - ``SETTLE``
+   * - ``CAPTURE``
+     - ``CAPTURE``, ``ALIGN``
+   * - ``CHECK``, ``ROLLBACK``
+     - ``CHECK``
+   * - ``KNOTS``, ``HOUT``, ``HIN``
+     - ``REGRESS``, ``SOLVE``, ``UPDATE``
+   * - ``DAMP``, ``WRITE``, ``SWITCH``
+     - ``WRITE``
 
 ``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
 ``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol

@@ -60,6 +60,22 @@ ADAPT_BUSY = 1 << 16
 PHASE_SHIFT = 4
 PHASE_MASK = 0xF
 PHASE_LAST = 8
+STEP_MASK = 0xF
+
+# Phases that each step of a running sequence may show, from the step and
+# phase tables and the phase edges of the adaptation specification
+STEP_PHASES = {
+    1: {1},
+    2: {2, 3},
+    3: {8},
+    4: {8},
+    5: {4, 5, 6},
+    6: {4, 5, 6},
+    7: {4, 5, 6},
+    8: {7},
+    9: {7},
+    10: {7},
+}
 
 # A poll of ADAPT_STATUS at one read per three cycles may see BUSY low up to
 # this many cycles after it fell
@@ -581,16 +597,20 @@ class AdaptChecks:
         return sorted(transfers, key=lambda transfer: transfer["cycle"])
 
     def check_phase_reads(self):
-        """PHASE names a defined phase, and reads IDLE whenever BUSY reads zero."""
+        """PHASE is IDLE exactly when BUSY is zero, and otherwise one that the step allows."""
         for transfer in self.status_reads():
             if transfer["write"] or transfer["addr"] != ADAPT_STATUS:
                 continue
             phase = (transfer["data"] >> PHASE_SHIFT) & PHASE_MASK
+            step = transfer["data"] & STEP_MASK
             label = f"{self.tag}: ADAPT_STATUS read {transfer['data']:08x} at cycle {transfer['cycle']}"
             if phase > PHASE_LAST:
                 self.report.error(f"{label}: PHASE {phase} is not defined")
-            elif not transfer["data"] & ADAPT_BUSY and phase:
-                self.report.error(f"{label}: PHASE {phase} with BUSY zero")
+            elif not transfer["data"] & ADAPT_BUSY:
+                if phase:
+                    self.report.error(f"{label}: PHASE {phase} with BUSY zero")
+            elif phase not in STEP_PHASES.get(step, ()):
+                self.report.error(f"{label}: PHASE {phase} in STEP {step} of a running sequence")
 
     def check_stop_exit(self):
         """BUSY reads zero within the exit bound of every STOP write."""
