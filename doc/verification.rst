@@ -419,11 +419,13 @@ otherwise overwrite the memory being read. Cases marked ``long`` in their
 runs the others.
 
 The last run of each case is listed below with the RTL it ran on. Commit
-6433f92 is the RTL of this build, since no later commit changes ``rtl/``.
+6433f92 is the RTL before the sequencer phase field of ``ADAPT_STATUS`` and
+the alignment flag were added, and no long case has run since that change.
 Commit 905720e holds the sample-major regression before the timing and area
 changes of its front, which keep the regression unit test's loads bit-exact
 and its cycle counts the same. ``loop_8rounds`` gave the same figures on both.
-The five cases of ``make test`` passed in the clean-clone CI run of section 5.
+The five cases of ``make test`` passed on 6433f92 in the clean-clone CI run of
+section 5.
 
 .. list-table:: Closed-loop runs
    :header-rows: 1
