@@ -481,8 +481,8 @@ section 5.
      - ``LOOP_LONG=1``
      - 6433f92
      - loop checker passes, NMSE -75.95 dB, final capture E/P -56.15 dB,
-       figures below; listed as known failing while its whole-stream check
-       has not completed
+       figures below; listed as known failing until it runs on the RTL with
+       the sequencer phase field (see below)
    * - ``loop_aclr_periodic``
      - ``LOOP_LONG=1``
      - 905720e
@@ -500,11 +500,17 @@ section 5.
 whole of their 560-symbol streams, in 2,033 s and 2,377 s of simulation on
 the shared 8-core host at a load average of about 16. The testbench passed in
 both, and ``check_adapt.py`` gave the results below. The whole-stream comparison of ``check_top.py`` was killed for lack of memory
-in both runs, while other jobs on the host held about 10 GB, so the DAC
-streams of these two runs have not been compared with the model outside the
-captures and windows. In every window the fixed-point DPD model with the
-RTL's final bank was bit-exact to the DAC words, and the Python amplifier
-matched the recorded output to -298.6 and -300.0 dB of its rms.
+in both runs, while other jobs on the host held about 10 GB, and was run
+again on the run folders through the loop slot after the sequencer phase
+field had been merged. On ``loop_a3_backoff`` it found all 41,353,356 DAC
+samples equal to the model, every capture within its bounds and the eight
+sequencer switches, and failed only the check of the ``ADAPT_STATUS`` phase
+that came with that field (PHASE 0 in STEP 1 on 9 reads), which the RTL of
+the run predates. On ``loop_a3_cubic`` the rerun gave the same result, with all 41,353,356
+samples equal, the eleven sequencer switches of its rounds and rollbacks and
+the same 9 phase errors. In every window the fixed-point DPD model
+with the RTL's final bank was bit-exact to the DAC words, and the Python
+amplifier matched the recorded output to -298.6 and -300.0 dB of its rms.
 The final E/P of ``loop_rollback_1k`` is from a run with the sequencer log
 on, from a copy of the case with ``record_adapt`` set, which passed in 490 s
 of simulation.
