@@ -26,6 +26,103 @@ sram_models=(syn/gate/tdv_gate_sram_1p.sv
   syn/gate/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
   syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv)
 
+# -----------------------------------------------------------------------------
+# Whole block
+# -----------------------------------------------------------------------------
+# The block runs from the netlists of make synth DESIGN=tdv_top (the top-level
+# glue and every unit under its own module prefix) with the macro models.
+if [ "$design" = tdv_top ]; then
+  syn_top=${BUILD:-build}/syn/tdv_top
+  work=${BUILD:-build}/gate/tdv_top
+  gate_case=${GATE_CASE:-dv/tests/cases/gate_tr_frozen.json}
+  block_models=("${sram_models[@]}" syn/gate/tdv_gate_sram_2p.sv
+    syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv)
+  mapfile -t block_netlists < <(sed -n 's/^netlist //p' "$syn_top/netlists.txt" 2>/dev/null)
+  if [ ${#block_netlists[@]} -eq 0 ]; then
+    echo "FAIL: no block netlist list $syn_top/netlists.txt, run make synth DESIGN=tdv_top first"
+    exit 1
+  fi
+  for netlist in "${block_netlists[@]}"; do
+    [ -s "$netlist" ] || {
+      echo "FAIL: missing netlist $netlist"
+      exit 1
+    }
+  done
+  mkdir -p "$work"
+  status=0
+  block_stage=${GATE_BLOCK:-case reset}
+
+  # Top-level case in Verilator from random register values, the cells as
+  # their Liberty functions
+  if [[ " $block_stage " == *" case "* ]]; then
+    yosys -q -p "read_liberty -ignore_miss_func $liberty; write_verilog -noattr $work/cells.v" \
+      >"$work/cells.log" 2>&1 || {
+      echo "FAIL: tdv_top cell functions, see $work/cells.log"
+      exit 1
+    }
+    if ! /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --timescale 1ns/1ps --x-assign unique --x-initial unique -j "${JOBS:-4}" \
+      -Mdir "$work/obj" --top-module tdv_tb_top -o tb_top \
+      rtl/common/tdv_pkg.sv "$work/cells.v" "${block_models[@]}" "${block_netlists[@]}" -f dv/tb/tb.f \
+      >"$work/case_build.log" 2>&1; then
+      grep -E 'Maximum resident|Elapsed' "$work/case_build.log"
+      tail -n 20 "$work/case_build.log"
+      echo "FAIL: tdv_top case build, see $work/case_build.log"
+      status=1
+    else
+      grep -E 'Maximum resident|Elapsed' "$work/case_build.log"
+      run_dir=$work/run
+      rm -rf "$run_dir"
+      mkdir -p "$run_dir"
+      cp "$gate_case" "$run_dir/case.json"
+      python3 dv/model/gen_vectors.py "$gate_case" "$run_dir" >"$run_dir/gen.log" 2>&1 || {
+        echo "FAIL: tdv_top case vectors, see $run_dir/gen.log"
+        exit 1
+      }
+      seed=$(awk '$1 == "seed" { print $2 }' "$run_dir/config.txt")
+      SECONDS=0
+      timeout "${GATE_TIMEOUT:-7200}" "$work/obj/tb_top" +run_dir="$run_dir" \
+        +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" >"$run_dir/sim.log" 2>&1 || true
+      echo "tdv_top case simulation $SECONDS s"
+      python3 dv/model/check_top.py "$run_dir" >"$run_dir/check.log" 2>&1
+      check_rc=$?
+      if [ "$(grep -m 1 '^TB_RESULT' "$run_dir/sim.log")" = "TB_RESULT PASS" ] &&
+        [ $check_rc -eq 0 ] && ! grep -q '^FAIL' "$run_dir/sim.log"; then
+        echo "PASS: tdv_top $(basename "$gate_case" .json) on the netlist, DAC stream bit-exact to the model"
+      else
+        grep -m 1 '^TB_RESULT' "$run_dir/sim.log" || tail -n 5 "$run_dir/sim.log"
+        grep -E '^(PASS|FAIL) ' "$run_dir/check.log" | tail -n 1
+        echo "FAIL: tdv_top $(basename "$gate_case" .json) on the netlist, see $run_dir"
+        status=1
+      fi
+    fi
+  fi
+
+  # Reset from unknown state in Icarus, with the cells' own Verilog models
+  if [[ " $block_stage " == *" reset "* ]]; then
+    if ! /usr/bin/time -v iverilog -g2012 -gno-specify -Wno-timescale -o "$work/reset.vvp" \
+      -s tdv_top_reset_tb "${cells[@]}" "${block_netlists[@]}" "${block_models[@]}" \
+      rtl/common/tdv_pkg.sv syn/gate/tdv_top_reset_tb.sv >"$work/reset_build.log" 2>&1; then
+      grep -E 'Maximum resident|Elapsed' "$work/reset_build.log"
+      grep -v 'sorry: ifnone' "$work/reset_build.log" | tail -n 20
+      echo "FAIL: tdv_top reset check build, see $work/reset_build.log"
+      status=1
+    else
+      grep -E 'Maximum resident|Elapsed' "$work/reset_build.log"
+      /usr/bin/time -v timeout "${GATE_TIMEOUT:-7200}" vvp -n "$work/reset.vvp" >"$work/reset.log" 2>&1 || true
+      grep -E 'Maximum resident|Elapsed' "$work/reset.log"
+      if grep -q '^PASS' "$work/reset.log" && ! grep -q '^FAIL' "$work/reset.log"; then
+        echo "PASS: tdv_top reset from unknown state"
+      else
+        grep -E '^(FAIL|unknown)' "$work/reset.log" | head -n 5
+        echo "FAIL: tdv_top reset from unknown state, see $work/reset.log"
+        status=1
+      fi
+    fi
+  fi
+  exit $status
+fi
+
 # The unit test runs with the netlist in place of the module's RTL, behind a
 # shell with the RTL ports, and the rest of its unit from the RTL.
 unit_vectors=()

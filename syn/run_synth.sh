@@ -13,9 +13,12 @@ build=$PWD/${BUILD:-build}
 work=${SYNTH_WORK:-$build/syn/$design}
 mkdir -p "$work"
 
-# Smallest first, so that a unit that runs out of time or memory stops no other.
-units="tdv_regs tdv_guard tdv_tr_step tdv_adapt tdv_interp tdv_intake tdv_solver
-  tdv_obs_align tdv_dpd tdv_tr_engine tdv_regress"
+# Units that other work leaves unchanged come first, so that their netlists
+# are ready while the others still move. The large units keep their modules
+# (SYNTH_HIERARCHICAL=1), because ABC on one of them flat runs for hours.
+units="tdv_guard tdv_tr_step tdv_interp tdv_tr_engine tdv_dpd tdv_solver
+  tdv_regs tdv_adapt tdv_intake tdv_obs_align tdv_regress"
+hier_units=${SYNTH_HIER_UNITS-tdv_interp tdv_tr_engine tdv_dpd tdv_solver tdv_adapt tdv_obs_align tdv_regress}
 
 # FLOW_PREFIX may name a command that every flow run goes through, such as a
 # lock that keeps large runs one at a time.
@@ -34,23 +37,54 @@ flow_synth() {
 }
 
 # A unit whose stamp matches its last finished synthesis keeps its netlist,
-# and any other unit is synthesized from a clean folder.
+# and any other unit is synthesized from a clean folder. The stamp covers the
+# sources, configuration, constraints and the flow variables of the run.
 stamp() {
-  syn/unit_files.sh "$1" --stamp
+  local unit=$1
+  shift
+  { syn/unit_files.sh "$unit" --stamp; echo "$*"; } | sha1sum | cut -c1-40
+}
+
+# Commit of the sources, marked where the worktree differs from it
+source_commit() {
+  local commit
+  commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
+  if [ -n "$(git status --porcelain -- $(syn/unit_files.sh "$1") syn/config.mk syn/constraint.sdc 2>/dev/null)" ]; then
+    commit="$commit+changes"
+  fi
+  echo "$commit"
+}
+
+unit_flags() {
+  case " $hier_units " in
+    *" $1 "*) echo SYNTH_HIERARCHICAL=1 ;;
+    *) echo SYNTH_HIERARCHICAL=0 ;;
+  esac
 }
 
 synth_unit() {
-  local unit=$1 dir=$build/syn/$1
+  local unit=$1 dir=$build/syn/$1 flags
   shift
+  flags="$(unit_flags "$unit") $*"
   if [ -s "$dir/results/ihp-sg13g2/$unit/base/1_2_yosys.v" ] &&
-    [ "$(cat "$dir/sources.sha1" 2>/dev/null)" = "$(stamp "$unit")" ]; then
-    echo "$unit: netlist up to date"
+    [ -s "$dir/reports/ihp-sg13g2/$unit/base/synth_stat.txt" ] &&
+    [ "$(cat "$dir/sources.sha1" 2>/dev/null)" = "$(stamp "$unit" $flags)" ]; then
+    echo "$unit: netlist up to date, commit $(cat "$dir/commit.txt" 2>/dev/null || echo unknown)"
     return 0
   fi
-  rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects" "$dir/sources.sha1"
+  rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects" "$dir/sources.sha1" "$dir/commit.txt"
   mkdir -p "$dir"
-  flow_synth "$unit" "$dir" "$(syn/unit_files.sh "$unit")" synth "$@" >"$dir/flow.log" 2>&1 &&
-    stamp "$unit" >"$dir/sources.sha1"
+  local commit
+  commit=$(source_commit "$unit")
+  echo "$unit: synthesis from commit $commit ($flags)"
+  if flow_synth "$unit" "$dir" "$(syn/unit_files.sh "$unit")" synth $flags >"$dir/flow.log" 2>&1; then
+    stamp "$unit" $flags >"$dir/sources.sha1"
+    echo "$commit" >"$dir/commit.txt"
+    echo "$unit: done"
+  else
+    echo "$unit: FAIL, see $dir/flow.log"
+    return 1
+  fi
 }
 
 results=$work/results/ihp-sg13g2/$design/base
@@ -63,10 +97,20 @@ netlists=""
 if [ "$design" = tdv_top ]; then
   # Every unit is mapped in a run of its own and the top with the units as
   # black boxes, because ABC on the whole block runs out of memory.
+  # SYNTH_JOBS units at a time, each through FLOW_PREFIX where given.
   failed=""
+  pids=()
+  names=()
   for unit in $units; do
-    synth_unit "$unit" "$@" || failed="$failed $unit"
-    netlists="$netlists $build/syn/$unit/results/ihp-sg13g2/$unit/base/1_2_yosys.v"
+    while [ "$(jobs -rp | wc -l)" -ge "${SYNTH_JOBS:-2}" ]; do
+      wait -n || true
+    done
+    synth_unit "$unit" "$@" &
+    pids+=($!)
+    names+=("$unit")
+  done
+  for index in "${!pids[@]}"; do
+    wait "${pids[$index]}" || failed="$failed ${names[$index]}"
   done
   if [ -n "$failed" ]; then
     syn/area_table.py "$build/syn" || true
@@ -74,17 +118,46 @@ if [ "$design" = tdv_top ]; then
     exit 1
   fi
 
+  # Module names of the kept hierarchy take the unit as a prefix, so that no
+  # two netlists declare the same module when they are read together.
+  for unit in $units; do
+    syn/unique_modules.py "$unit" "$build/syn/$unit/results/ihp-sg13g2/$unit/base/1_2_yosys.v" \
+      "$work/$unit.v"
+    netlists="$netlists $work/$unit.v"
+  done
+
   # The flow's own netlist check cannot read the parameters that the black
   # boxes keep, so the top stops at the Yosys netlist. The parameters are the
   # units' defaults and are dropped before timing.
-  flow_synth "$design" "$work" "$(syn/unit_files.sh "$design")" "$results/1_2_yosys.v" \
-    SYNTH_BLACKBOXES="$(echo $units)" "$@"
+  if [ ! -s "$results/1_2_yosys.v" ] ||
+    [ "$(cat "$work/sources.sha1" 2>/dev/null)" != "$(stamp "$design" "$@")" ]; then
+    rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
+    flow_synth "$design" "$work" "$(syn/unit_files.sh "$design")" "$results/1_2_yosys.v" \
+      SYNTH_BLACKBOXES="$(echo $units)" "$@" >"$work/flow.log" 2>&1 || {
+      tail -n 20 "$work/flow.log"
+      echo "FAIL: synthesis of the top level, see $work/flow.log"
+      exit 1
+    }
+    stamp "$design" "$@" >"$work/sources.sha1"
+    source_commit "$design" >"$work/commit.txt"
+  fi
   perl -0pe 's/(\n\s*tdv_\w+) #\([^()]*(?:\([^()]*\)[^()]*)*\)\s*(u_\w+ \()/$1 $2/g' \
     "$results/1_2_yosys.v" >"$work/top_glue.v"
   netlists="$work/top_glue.v$netlists"
+
+  # Netlist list for the gate-level run, and the commit of each netlist
+  for netlist in $netlists; do
+    echo "netlist $netlist"
+  done >"$work/netlists.txt"
+  for unit in $units "$design"; do
+    echo "$unit $(cat "$build/syn/$unit/commit.txt" 2>/dev/null || echo unknown)"
+  done | tee "$work/commits.txt"
 else
   flow_synth "$design" "$work" "${SYNTH_FILES:-$(syn/unit_files.sh "$design")}" synth "$@"
-  [ -n "${SYNTH_FILES:-}" ] || stamp "$design" >"$work/sources.sha1"
+  if [ -z "${SYNTH_FILES:-}" ]; then
+    stamp "$design" "SYNTH_HIERARCHICAL=${SYNTH_HIERARCHICAL:-0}" "$@" >"$work/sources.sha1"
+    source_commit "$design" >"$work/commit.txt"
+  fi
   netlists=$results/1_2_yosys.v
 fi
 

@@ -54,8 +54,10 @@ foreach pin [dict values $groups] {
 # -----------------------------------------------------------------------------
 # Paths between units
 # -----------------------------------------------------------------------------
-# On the whole block, a path between units starts and ends under different
-# top-level instances, a port or a top-level register counting as the top.
+# On the whole block, the worst path through each port of each unit, its ports
+# grouped by name with the bit index dropped. A path through a unit port
+# starts or ends outside that unit, so these are the paths between units and
+# to the block's own ports.
 proc owner {pin} {
   set name [get_full_name $pin]
   if {[regexp {^(u_[^/.]+)/} $name -> instance]} {
@@ -64,17 +66,85 @@ proc owner {pin} {
   return top
 }
 
+proc worst_through {args} {
+  set path_ends [find_timing_paths -path_delay max {*}$args]
+  if {[llength $path_ends] == 0} {
+    return {}
+  }
+  set path_end [lindex $path_ends 0]
+  return [list [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+
+proc print_path {label worst} {
+  if {$worst eq {}} {
+    puts [format "  %-40s %8s" $label "no path"]
+  } else {
+    lassign $worst slack from to
+    puts [format "  %-40s %8.3f  %s -> %s" $label $slack $from $to]
+  }
+}
+
 if {$::env(DESIGN_NAME) eq "tdv_top"} {
   set between {}
-  foreach path_end [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1] {
-    set from [owner [get_property $path_end startpoint]]
-    set to [owner [get_property $path_end endpoint]]
-    if {$from ne $to && ![dict exists $between "$from $to"]} {
-      dict set between "$from $to" [get_property $path_end slack]
+  puts "worst path through each unit port"
+  foreach instance [lsort [get_full_name [get_cells u_*]]] {
+    set groups {}
+    foreach pin [get_pins $instance/*] {
+      set port [get_property $pin port_name]
+      regsub {\[[0-9]+\]$} $port {} port
+      dict lappend groups $port $pin
+    }
+    foreach port [lsort [dict keys $groups]] {
+      if {$port in {i_clk i_rst_n}} {
+        continue
+      }
+      set worst [worst_through -through [dict get $groups $port]]
+      print_path $instance/$port $worst
+      if {$worst ne {}} {
+        lassign $worst slack from to
+        set pair "[owner [get_pins -quiet $from]] [owner [get_pins -quiet $to]]"
+        if {[llength [get_pins -quiet $from]] == 0} {
+          set pair "top [lindex $pair end]"
+        }
+        if {[llength [get_pins -quiet $to]] == 0} {
+          set pair "[lindex $pair 0] top"
+        }
+        if {![dict exists $between $pair] || $slack < [dict get $between $pair]} {
+          dict set between $pair $slack
+        }
+      }
     }
   }
+
   puts "worst slack between units"
   dict for {pair slack} $between {
     puts [format "  %-16s %-16s %8.3f" {*}$pair $slack]
+  }
+
+  # Unit boundaries that pass logic without a register on either side
+  puts "combinational unit boundaries"
+  foreach {label through} {
+    "tr_step o_tr_take"          {-through [get_pins u_tr_step/o_tr_take]}
+    "guard o_drain_start"        {-through [get_pins u_guard/o_drain_start]}
+    "intake o_drain_rd_data"     {-through [get_pins u_intake/o_drain_rd_data*]}
+    "intake o_tr_rd_data"        {-through [get_pins u_intake/o_tr_rd_data*]}
+    "intake o_slot_busy"         {-through [get_pins u_intake/o_slot_busy*]}
+    "guard o_valid"              {-through [get_pins u_guard/o_valid]}
+    "guard o_marker"             {-through [get_pins u_guard/o_marker]}
+    "adapt i_cmd_stop to o_coef_wr_en" {-through [get_pins u_adapt/i_cmd_stop] -through [get_pins u_adapt/o_coef_wr_en]}
+    "intake i_tr_rd_en"          {-through [get_pins u_intake/i_tr_rd_en]}
+    "intake i_tr_rd_pair"        {-through [get_pins u_intake/i_tr_rd_pair*]}
+    "intake i_tr_wr_en"          {-through [get_pins u_intake/i_tr_wr_en]}
+    "intake i_tr_wr_pair"        {-through [get_pins u_intake/i_tr_wr_pair*]}
+    "intake i_drain_rd_en"       {-through [get_pins u_intake/i_drain_rd_en]}
+    "intake i_drain_rd_addr"     {-through [get_pins u_intake/i_drain_rd_addr*]}
+  } {
+    print_path $label [worst_through {*}[subst $through]]
+  }
+  foreach pin {u_tr_step/o_tr_take u_guard/o_drain_start u_guard/o_valid u_guard/o_marker
+      u_adapt/o_coef_wr_en} {
+    report_checks -path_delay max -through [get_pins $pin] -digits 3
   }
 }
