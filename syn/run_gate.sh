@@ -60,10 +60,44 @@ if [ "$design" = tdv_top ]; then
       echo "FAIL: tdv_top cell functions, see $work/cells.log"
       exit 1
     }
+    # Each unit is verilated and compiled as a library of its own, because
+    # one model of the whole netlist does not fit in memory. The library's
+    # wrapper takes the unit's name, so the glue binds to it.
+    libraries=()
+    wrappers=()
+    glue=""
+    for netlist in "${block_netlists[@]}"; do
+      unit=$(basename "$netlist" .v)
+      if [ "$unit" = top_glue ]; then
+        glue=$netlist
+        continue
+      fi
+      libraries+=("$work/lib/$unit/lib${unit}_lib.a")
+      wrappers+=("$work/lib/$unit/$unit.sv")
+      while [ "$(jobs -rp | wc -l)" -ge "${GATE_UNIT_JOBS:-2}" ]; do
+        wait -n || true
+      done
+      (
+        mkdir -p "$work/lib/$unit"
+        verilator --cc --build -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+          --lib-create "${unit}_lib" --top-module "$unit" -Mdir "$work/lib/$unit" \
+          "$work/cells.v" "${block_models[@]}" "$netlist" >"$work/lib/$unit.log" 2>&1 &&
+          sed "s/^module ${unit}_lib (/module $unit (/" "$work/lib/$unit/${unit}_lib.sv" \
+            >"$work/lib/$unit/$unit.sv"
+      ) &
+    done
+    wait
+    for index in "${!wrappers[@]}"; do
+      [ -s "${wrappers[$index]}" ] && [ -s "${libraries[$index]}" ] || {
+        echo "FAIL: tdv_top unit library ${wrappers[$index]}, see $work/lib"
+        exit 1
+      }
+    done
     if ! /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --timescale 1ns/1ps --x-assign unique --x-initial unique -j "${JOBS:-4}" \
+      --timescale 1ns/1ps --x-assign unique --x-initial unique -j "${JOBS:-2}" \
       -Mdir "$work/obj" --top-module tdv_tb_top -o tb_top \
-      rtl/common/tdv_pkg.sv "$work/cells.v" "${block_models[@]}" "${block_netlists[@]}" -f dv/tb/tb.f \
+      rtl/common/tdv_pkg.sv "$work/cells.v" "$glue" "${wrappers[@]}" "${libraries[@]}" -f dv/tb/tb.f \
       >"$work/case_build.log" 2>&1; then
       grep -E 'Maximum resident|Elapsed' "$work/case_build.log"
       tail -n 20 "$work/case_build.log"
@@ -84,8 +118,8 @@ if [ "$design" = tdv_top ]; then
       timeout "${GATE_TIMEOUT:-7200}" "$work/obj/tb_top" +run_dir="$run_dir" \
         +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" >"$run_dir/sim.log" 2>&1 || true
       echo "tdv_top case simulation $SECONDS s"
-      python3 dv/model/check_top.py "$run_dir" >"$run_dir/check.log" 2>&1
-      check_rc=$?
+      check_rc=0
+      python3 dv/model/check_top.py "$run_dir" >"$run_dir/check.log" 2>&1 || check_rc=$?
       if [ "$(grep -m 1 '^TB_RESULT' "$run_dir/sim.log")" = "TB_RESULT PASS" ] &&
         [ $check_rc -eq 0 ] && ! grep -q '^FAIL' "$run_dir/sim.log"; then
         echo "PASS: tdv_top $(basename "$gate_case" .json) on the netlist, DAC stream bit-exact to the model"

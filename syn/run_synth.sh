@@ -145,8 +145,45 @@ if [ "$design" = tdv_top ]; then
     "$results/1_2_yosys.v" >"$work/top_glue.v"
   netlists="$work/top_glue.v$netlists"
 
+  # Before timing, every unit netlist is buffered by repair_design, because
+  # a net of the synthesized netlist can drive a thousand loads unbuffered.
+  # A unit is repaired again only when its netlist changed, and all repairs
+  # share one slot. The gate-level run takes the netlists as synthesized.
+  gate_netlists=$netlists
+  netlists="$work/top_glue.v"
+  mkdir -p "$work/repaired"
+  stale=""
+  for unit in $units; do
+    if [ ! -s "$work/repaired/$unit.v" ] ||
+      ! cmp -s "$build/syn/$unit/sources.sha1" "$work/repaired/$unit.sha1"; then
+      rm -f "$work/repaired/$unit.v" "$work/repaired/$unit.sha1"
+      stale="$stale $unit"
+    fi
+    netlists="$netlists $work/repaired/$unit.v"
+  done
+  if [ -n "$stale" ]; then
+    echo "repair_design of$stale"
+    WORK=$work SDC_FILE=$PWD/syn/constraint.sdc ${FLOW_PREFIX:-} bash -c '
+      for unit in "$@"; do
+        while [ "$(jobs -rp | wc -l)" -ge 2 ]; do
+          wait -n || true
+        done
+        NETLIST=$WORK/$unit.v DESIGN_NAME=$unit OUTPUT=$WORK/repaired/$unit.v \
+          openroad -no_init -no_splash -exit syn/sta_repair.tcl >"$WORK/repaired/$unit.log" 2>&1 &
+      done
+      wait' repair $stale
+  fi
+  for unit in $units; do
+    if ! grep -q '^repaired cells' "$work/repaired/$unit.log" 2>/dev/null; then
+      tail -n 5 "$work/repaired/$unit.log" 2>/dev/null || true
+      echo "FAIL: repair_design of $unit, see $work/repaired/$unit.log"
+      exit 1
+    fi
+    cp "$build/syn/$unit/sources.sha1" "$work/repaired/$unit.sha1"
+  done
+
   # Netlist list for the gate-level run, and the commit of each netlist
-  for netlist in $netlists; do
+  for netlist in $gate_netlists; do
     echo "netlist $netlist"
   done >"$work/netlists.txt"
   for unit in $units "$design"; do
@@ -164,7 +201,12 @@ fi
 # -----------------------------------------------------------------------------
 # Slow-corner timing
 # -----------------------------------------------------------------------------
-NETLIST=$netlists DESIGN_NAME=$design SDC_FILE=$PWD/syn/constraint.sdc \
+instances=""
+if [ "$design" = tdv_top ]; then
+  instances="u_intake u_tr_step u_tr_engine u_guard u_interp u_dpd u_obs_align u_regress
+    u_solver u_adapt u_regs"
+fi
+NETLIST=$netlists DESIGN_NAME=$design SDC_FILE=$PWD/syn/constraint.sdc UNIT_INSTANCES=$instances \
   sta -no_init -no_splash -exit syn/sta_slow.tcl >"$work/timing_slow.txt" 2>&1
 if grep -q 'Creating black box' "$work/timing_slow.txt"; then
   grep 'Creating black box' "$work/timing_slow.txt"

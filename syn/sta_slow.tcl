@@ -58,8 +58,7 @@ foreach pin [dict values $groups] {
 # grouped by name with the bit index dropped. A path through a unit port
 # starts or ends outside that unit, so these are the paths between units and
 # to the block's own ports.
-proc owner {pin} {
-  set name [get_full_name $pin]
+proc owner_name {name} {
   if {[regexp {^(u_[^/.]+)/} $name -> instance]} {
     return $instance
   }
@@ -86,13 +85,13 @@ proc print_path {label worst} {
   }
 }
 
-if {$::env(DESIGN_NAME) eq "tdv_top"} {
+if {[info exists ::env(UNIT_INSTANCES)] && $::env(UNIT_INSTANCES) ne ""} {
   set between {}
   puts "worst path through each unit port"
-  foreach instance [lsort [get_full_name [get_cells u_*]]] {
+  foreach instance $::env(UNIT_INSTANCES) {
     set groups {}
     foreach pin [get_pins $instance/*] {
-      set port [get_property $pin port_name]
+      set port [string range [get_full_name $pin] [string length $instance/] end]
       regsub {\[[0-9]+\]$} $port {} port
       dict lappend groups $port $pin
     }
@@ -104,13 +103,7 @@ if {$::env(DESIGN_NAME) eq "tdv_top"} {
       print_path $instance/$port $worst
       if {$worst ne {}} {
         lassign $worst slack from to
-        set pair "[owner [get_pins -quiet $from]] [owner [get_pins -quiet $to]]"
-        if {[llength [get_pins -quiet $from]] == 0} {
-          set pair "top [lindex $pair end]"
-        }
-        if {[llength [get_pins -quiet $to]] == 0} {
-          set pair "[lindex $pair 0] top"
-        }
+        set pair "[owner_name $from] [owner_name $to]"
         if {![dict exists $between $pair] || $slack < [dict get $between $pair]} {
           dict set between $pair $slack
         }
@@ -122,26 +115,32 @@ if {$::env(DESIGN_NAME) eq "tdv_top"} {
   dict for {pair slack} $between {
     puts [format "  %-16s %-16s %8.3f" {*}$pair $slack]
   }
+}
 
-  # Unit boundaries that pass logic without a register on either side
+# Unit boundaries that pass logic without a register on either side
+if {$::env(DESIGN_NAME) eq "tdv_top"} {
   puts "combinational unit boundaries"
-  foreach {label through} {
-    "tr_step o_tr_take"          {-through [get_pins u_tr_step/o_tr_take]}
-    "guard o_drain_start"        {-through [get_pins u_guard/o_drain_start]}
-    "intake o_drain_rd_data"     {-through [get_pins u_intake/o_drain_rd_data*]}
-    "intake o_tr_rd_data"        {-through [get_pins u_intake/o_tr_rd_data*]}
-    "intake o_slot_busy"         {-through [get_pins u_intake/o_slot_busy*]}
-    "guard o_valid"              {-through [get_pins u_guard/o_valid]}
-    "guard o_marker"             {-through [get_pins u_guard/o_marker]}
-    "adapt i_cmd_stop to o_coef_wr_en" {-through [get_pins u_adapt/i_cmd_stop] -through [get_pins u_adapt/o_coef_wr_en]}
-    "intake i_tr_rd_en"          {-through [get_pins u_intake/i_tr_rd_en]}
-    "intake i_tr_rd_pair"        {-through [get_pins u_intake/i_tr_rd_pair*]}
-    "intake i_tr_wr_en"          {-through [get_pins u_intake/i_tr_wr_en]}
-    "intake i_tr_wr_pair"        {-through [get_pins u_intake/i_tr_wr_pair*]}
-    "intake i_drain_rd_en"       {-through [get_pins u_intake/i_drain_rd_en]}
-    "intake i_drain_rd_addr"     {-through [get_pins u_intake/i_drain_rd_addr*]}
+  foreach {label patterns} {
+    "tr_step o_tr_take"                {u_tr_step/o_tr_take}
+    "guard o_drain_start"              {u_guard/o_drain_start}
+    "intake o_drain_rd_data"           {u_intake/o_drain_rd_data*}
+    "intake o_tr_rd_data"              {u_intake/o_tr_rd_data*}
+    "intake o_slot_busy"               {u_intake/o_slot_busy*}
+    "guard o_valid"                    {u_guard/o_valid}
+    "guard o_marker"                   {u_guard/o_marker}
+    "adapt i_cmd_stop to o_coef_wr_en" {u_adapt/i_cmd_stop u_adapt/o_coef_wr_en}
+    "intake i_tr_rd_en"                {u_intake/i_tr_rd_en}
+    "intake i_tr_rd_pair"              {u_intake/i_tr_rd_pair*}
+    "intake i_tr_wr_en"                {u_intake/i_tr_wr_en}
+    "intake i_tr_wr_pair"              {u_intake/i_tr_wr_pair*}
+    "intake i_drain_rd_en"             {u_intake/i_drain_rd_en}
+    "intake i_drain_rd_addr"           {u_intake/i_drain_rd_addr*}
   } {
-    print_path $label [worst_through {*}[subst $through]]
+    set through {}
+    foreach pattern $patterns {
+      lappend through -through [get_pins $pattern]
+    }
+    print_path $label [worst_through {*}$through]
   }
   foreach pin {u_tr_step/o_tr_take u_guard/o_drain_start u_guard/o_valid u_guard/o_marker
       u_adapt/o_coef_wr_en} {
