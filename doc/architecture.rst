@@ -336,13 +336,14 @@ the symbol period. The three-multiplier lanes and the squarers of the peak
 search give the same results as a four-multiplier product and a general
 multiplier.
 
-The engine is synthesized whole with the operator mapping of section 10.1. It
-is far above the size at which a unit is placed whole, so it is placed in
-parts from the same configuration and constraints: one lane
-(``tdv_tr_slot``, of which the engine holds sixteen), the peak search
-(``tdv_tr_peak``) and the kernel store (``tdv_tr_kernel_store``). The table
-below gives each figure with the make target that measured it. Synthesis cells
-include the buffers that ABC inserts, which placement removes and rebuilds.
+The engine is synthesized with the operator mapping of section 10.1, flat and
+with its modules kept (``SYNTH_HIERARCHICAL=1``), and is placed whole from the
+kept-module netlist. Its parts were placed before from the same configuration
+and constraints: one lane (``tdv_tr_slot``, of which the engine holds
+sixteen), the peak search (``tdv_tr_peak``) and the kernel store
+(``tdv_tr_kernel_store``). The table below gives each figure with the make
+target that measured it. Synthesis cells include the buffers that ABC inserts,
+which placement removes and rebuilds.
 
 .. list-table:: TR pass engine size and slow-corner slack
    :header-rows: 1
@@ -355,6 +356,12 @@ include the buffers that ABC inserts, which placement removes and rebuilds.
      - Placed cells
      - Slack (ns)
    * - ``tdv_tr_engine``
+     - ``make place DESIGN=tdv_tr_engine SYNTH_HIERARCHICAL=1``
+     - 225,962
+     - 10,668,979
+     - 209,157
+     - -3.108
+   * - ``tdv_tr_engine``, flat
      - ``make synth DESIGN=tdv_tr_engine``
      - 358,776
      - 11,244,503
@@ -380,11 +387,24 @@ include the buffers that ABC inserts, which placement removes and rebuilds.
      - 1.475
 
 The areas of the engine and the kernel store each hold 7,866,148 um2 of SRAM
-macros, and 183,130 of the engine's synthesis cells are ABC buffers.
+macros. The placement of the whole engine reached 3.1 GB and took 1 hour and
+43 minutes with six threads, most of it in timing-driven global placement.
 
-The rotations, step sums and sweep control of the engine lie between the parts
-and are timed only on the synthesized engine. Its three failing paths each
-start at a register that drives several hundred loads without buffers: the
+Every path between the parts meets the clock after placement. The 13 failing
+endpoints (TNS -23.673 ns) all lie inside the RAM wrapper of kernel bank 8,
+from the macro's read data (9.075 ns clock-to-output at the slow corner) to
+the wrapper's read data register. The automatic macro placer put that macro
+far from its wrapper, so the path crosses 23 repeaters (5.4 ns of wire) and
+arrives at the register's load-enable mux with a 1.7 ns slew. The register
+already follows the macro directly, so another pipeline stage in the RTL
+would not shorten the wire. Bank 13 passes by 0.5 ns on the same kind of
+path. Placing the 16 macros by hand beside the request and read registers
+(``MACRO_PLACEMENT_TCL``), as the layout of the kernel store also needs, is
+the fix that remains. It was not run.
+
+The rotations, step sums and sweep control that lie between the parts were
+timed before only on the synthesized engine. Its three failing paths each
+started at a register that drives several hundred loads without buffers: the
 byte-mask pins of the kernel macros (-2.574 ns, 512 loads), the register read
 return of the kernel store (-1.624 ns) and the rotation selects (-0.340 ns).
 In those runs synthesis merged the per-bank request registers of the kernel
@@ -392,8 +412,8 @@ store into one register per signal. They are now kept per bank (section 10.3),
 so each mask bit drives the 32 mask pins of one half of one macro. With them,
 ``make synth DESIGN=tdv_tr_kernel_store`` gives 10,297 cells and
 8,035,558 um2, with a worst slack of +3.999 ns before placement, on a path
-from a macro's read data to its wrapper's output register. The table above and
-the engine's failing paths were measured before that change.
+from a macro's read data to its wrapper's output register. The flat engine
+row and the part rows were measured before that change.
 
 6 Guard Insertion
 =================
@@ -593,38 +613,175 @@ the flow defaults, in 4 % less area.
 
 ``make synth DESIGN=tdv_top`` maps every unit in a flow run of its own and
 then the top level with the units as black boxes, because ABC on the flat
-block runs out of memory. Unit runs are incremental, so a unit whose sources
-and configuration have not changed is not mapped again. The unit netlists and
-the glue are then read together into OpenSTA, which times the whole block at
-the slow corner and lists the worst slack between every pair of units.
+block runs out of memory. Two units are mapped at a time. The interpolator,
+TR pass engine, DPD, alignment, regression, solver and sequencer keep their
+modules (``SYNTH_HIERARCHICAL=1``), so that ABC maps each module alone. Flat,
+each of them takes ABC from under an hour to several hours. The registers,
+guard insertion, TR step control and intake are mapped flat. A unit is mapped
+again only when the hash of its sources, the configuration, the constraints
+and its flow variables differs from that of its last run, and the commit of
+its sources is kept beside its netlist.
 
-Cells and area of every unit and of the whole block are printed by
-``make area`` from the synthesis reports. The area of the SRAM macros is given
-apart from the logic.
+The unit netlists are then read together with the glue. Module names of the
+kept hierarchy take their unit's name as a prefix, so that no two netlists
+declare the same module. The synthesized netlist leaves many nets unbuffered,
+so OpenROAD first removes the ABC buffers of each unit, buffers its ports and
+runs ``repair_design -pre_placement``. OpenSTA then times the whole block at
+the slow corner and reports the worst path through every port of every unit,
+which is a path between units or to a block port. Reset paths are left out,
+because the reset net is buffered only at placement.
+
+The table below gives the cells and area of every unit after synthesis, as
+printed by ``make area``. The area of the SRAM macros is given apart from the
+logic.
 
 .. list-table:: Cells and area after synthesis (``make area``)
    :header-rows: 1
-   :widths: 30 20 25 25
+   :widths: 24 14 12 16 16 18
 
    * - Module
      - Cells
+     - Macros
      - Logic (mm2)
      - Macros (mm2)
+     - Mapping
+   * - ``tdv_intake``
+     - 39,940
+     - 48
+     - 0.789
+     - 12.700
+     - flat
+   * - ``tdv_tr_engine``
+     - 225,962
+     - 16
+     - 2.799
+     - 7.870
+     - modules kept
    * - ``tdv_tr_step``
-     - 13,757
+     - 13,997
+     - 0
      - 0.187
      - 0
+     - flat
    * - ``tdv_guard``
-     - 8,501
+     - 8,525
+     - 0
      - 0.112
      - 0
-   * - ``tdv_regs``
-     - 8,052
-     - 0.114
+     - flat
+   * - ``tdv_interp``
+     - 52,313
      - 0
+     - 0.680
+     - 0
+     - modules kept
+   * - ``tdv_dpd``
+     - 358,101
+     - 0
+     - 4.196
+     - 0
+     - modules kept
+   * - ``tdv_obs_align``
+     - 233,428
+     - 13
+     - 3.041
+     - 6.164
+     - modules kept
+   * - ``tdv_regress``
+     - 219,547
+     - 6
+     - 2.801
+     - 1.590
+     - modules kept
+   * - ``tdv_solver``
+     - 109,372
+     - 4
+     - 1.524
+     - 1.060
+     - modules kept
+   * - ``tdv_adapt``
+     - 109,684
+     - 0
+     - 1.132
+     - 0
+     - modules kept
+   * - ``tdv_regs``
+     - 7,930
+     - 0
+     - 0.112
+     - 0
+     - flat
+   * - top-level glue
+     - 929
+     - 0
+     - 0.013
+     - 0
+     - flat
+   * - whole block
+     - 1,379,728
+     - 87
+     - 17.388
+     - 29.384
+     -
 
-The other units and the whole block have not yet been synthesized with this
-mapping, so ``make area`` reports them as missing.
+About 403,000 of the synthesis cells are ABC buffers. After their removal and
+``repair_design`` the block holds 1,078,771 cells. Its worst slack at the slow
+corner is +2.774 ns before placement, with zero TNS. The worst path enters at
+``i_apb_paddr`` with the 4.102 ns input delay and crosses the register decode
+and the sequencer into a read register of the alignment. The worst path from
+a register of one unit to a register of another has +5.638 ns, from the
+intake's configuration register through ``o_slot_busy`` and the register file
+into the alignment. The outputs that reach no register (the busy outputs of
+the pass engine, regression and solver, three of the DPD taps) and
+``i_apb_pprot`` have no timed path.
+
+The unit boundaries that pass logic without a register on either side are
+timed by name. The table below gives the worst path through each of them, as
+printed by ``make synth DESIGN=tdv_top``. These figures carry the buffering
+of ``repair_design`` but no wires, so placement will lower them.
+
+.. list-table:: Worst slack through the combinational unit boundaries, slow corner, before placement
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Boundary
+     - Slack (ns)
+     - Worst path
+   * - ``tdv_tr_step`` ``o_tr_take``
+     - +9.820
+     - intake reduce pointer, through the take, to ``o_in_tready`` of intake
+   * - ``tdv_guard`` ``o_drain_start``
+     - +7.837
+     - guard time base to ``o_in_tready`` of intake
+   * - ``tdv_intake`` ``o_drain_rd_data``
+     - +11.060
+     - drain select register to the guard's fetch queue
+   * - ``tdv_intake`` ``o_tr_rd_data``
+     - +10.838
+     - TR select register to a lane input register
+   * - ``tdv_intake`` ``o_slot_busy``
+     - +5.638
+     - intake configuration register, through the register file, to an
+       alignment read register
+   * - ``tdv_guard`` ``o_valid``
+     - +10.940
+     - guard time base to the first half-band history
+   * - ``tdv_guard`` ``o_marker``
+     - +11.679
+     - guard time base to the first half-band marker history
+   * - ``tdv_adapt`` ``i_cmd_stop`` to ``o_coef_wr_en``
+     - +3.385
+     - ``i_apb_paddr``, through the register decode and the sequencer, to a
+       DPD bank register
+   * - ``tdv_intake`` TR read request (``i_tr_rd_en``, ``i_tr_rd_pair``)
+     - +11.608
+     - pass engine sweep register to a row-bank request register
+   * - ``tdv_intake`` TR write request (``i_tr_wr_en``, ``i_tr_wr_pair``)
+     - +11.794
+     - pass engine stage register to a row-bank request register
+   * - ``tdv_intake`` drain request (``i_drain_rd_en``, ``i_drain_rd_addr``)
+     - +11.066
+     - guard fetch counter to a row-bank request register
 
 10.3 Register Copies
 --------------------
