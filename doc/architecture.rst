@@ -952,3 +952,23 @@ the time base wrap, because the netlist has no register to deposit into. The
 same netlist then runs in Icarus with the Verilog cell models of the PDK and
 their timing checks off. Every register starts at X, and every control output
 must be known in every cycle after reset.
+
+The whole block is checked by ``make gate DESIGN=tdv_top`` on the netlists of
+``make synth DESIGN=tdv_top``, the glue and every unit under its own module
+prefix, with the project's own models of the three SRAM macros. The reset
+check runs the whole netlist in Icarus from X with the inputs idle and the DAC
+ready, reads the registers from 0x000 to 0x03C from the first cycle after
+reset and runs 400 cycles more. Its build takes 12.0 GB and 2.6 minutes, and
+its run 4.2 GB and 3.2 minutes. Every control output but one is known in
+every cycle after reset, and every read returns known data. ``o_dac_tuser``
+is X in the first two cycles, while ``o_dac_tvalid`` is low, because the DAC
+output buffer holds its entries, the marker among them, in registers without
+reset. The check counts the marker as a control output, so it fails.
+
+The top-level case of the same target (``gate_tr_frozen``, three 1K symbols
+with TR on and the DPD frozen on a random bank) is meant to run the netlist in
+Verilator from random register values, with each unit verilated as a library
+of its own (``--lib-create``) because one model of the whole netlist needs
+more memory than the machine has. Verilating one unit netlist of about
+225,000 cells ran for more than 20 minutes without reaching C++, so the case
+was not run on the netlist. It passes on the RTL.
