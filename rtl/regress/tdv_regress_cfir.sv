@@ -31,9 +31,6 @@ module tdv_regress_cfir
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  // One complex product takes three real products, with x = a + jb and
-  // h = c + jd: k1 = c (a + b), k2 = a (d - c), k3 = b (c + d), so that
-  // Re = k1 - k3 and Im = k1 + k2 exactly.
   localparam int PAIR_W = IN_W + 1;
   localparam int COEF_PAIR_W = COEF_W + 1;
   localparam int REAL_W = COEF_W + IN_W + 2;
@@ -124,30 +121,39 @@ module tdv_regress_cfir
   end
 
   // ---------------------------------------------------------------------------
-  // Real products
+  // Tap products and their sum
   // ---------------------------------------------------------------------------
-  logic                     prod_valid_r;
-  logic                     prod_first_r;
-  logic                     prod_last_r;
-  logic signed [REAL_W-1:0] k1_r;
-  logic signed [REAL_W-1:0] k2_r;
-  logic signed [REAL_W-1:0] k3_r;
+  logic signed [REAL_W-1:0] k2;
+  logic signed [REAL_W-1:0] k3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     sum_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      prod_valid_r <= 1'b0;
-    end else begin
-      prod_valid_r <= sel_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    prod_first_r <= sel_first_r;
-    prod_last_r  <= sel_last_r;
-    k1_r         <= REAL_W'(sel_c_r) * REAL_W'(sel_ab_r);
-    k2_r         <= REAL_W'(sel_a_r) * REAL_W'(sel_dc_r);
-    k3_r         <= REAL_W'(sel_b_r) * REAL_W'(sel_cd_r);
-  end
+  tdv_regress_tap #(
+      .A_W  (IN_W),
+      .SUM_W(SUM_W),
+      .TAG_W(1)
+  ) u_tap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_abort(i_abort),
+      .i_valid(sel_valid_r),
+      .i_first(sel_first_r),
+      .i_last (sel_last_r),
+      .i_a    (sel_a_r),
+      .i_b    (sel_b_r),
+      .i_ab   (sel_ab_r),
+      .i_c    (sel_c_r),
+      .i_dc   (sel_dc_r),
+      .i_cd   (sel_cd_r),
+      .i_tag  (1'b0),
+      .o_k2   (k2),
+      .o_k3   (k3),
+      .o_valid(o_valid),
+      .o_sum_i(o_sum_i),
+      .o_sum_q(o_sum_q),
+      .o_tag  (sum_tag)
+  );
 
   // ---------------------------------------------------------------------------
   // Power of a sample between two filter runs
@@ -170,50 +176,11 @@ module tdv_regress_cfir
 
   always_ff @(posedge i_clk) begin
     if (square_prod_r) begin
-      power_r <= POWER_W'($unsigned(k2_r + k3_r));
+      power_r <= POWER_W'($unsigned(k2 + k3));
     end
   end
 
   assign o_power = power_r;
-
-  // ---------------------------------------------------------------------------
-  // Accumulation over the taps
-  // ---------------------------------------------------------------------------
-  logic                    sum_valid_r;
-  logic signed [SUM_W-1:0] sum_i_r;
-  logic signed [SUM_W-1:0] sum_q_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      sum_valid_r <= 1'b0;
-    end else begin
-      sum_valid_r <= prod_valid_r && prod_last_r;
-    end
-  end
-
-  // Both parts of a tap product fit PROD_W, so the sums are exact
-  logic signed [SUM_W-1:0] base_i;
-  logic signed [SUM_W-1:0] base_q;
-
-  always_comb begin
-    base_i = sum_i_r;
-    base_q = sum_q_r;
-    if (prod_first_r) begin
-      base_i = '0;
-      base_q = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (prod_valid_r) begin
-      sum_i_r <= base_i + SUM_W'(k1_r) - SUM_W'(k3_r);
-      sum_q_r <= base_q + SUM_W'(k1_r) + SUM_W'(k2_r);
-    end
-  end
-
-  assign o_valid = sum_valid_r;
-  assign o_sum_i = sum_i_r;
-  assign o_sum_q = sum_q_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

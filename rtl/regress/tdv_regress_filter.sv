@@ -325,13 +325,23 @@ module tdv_regress_filter
   // Column units
   // ---------------------------------------------------------------------------
   for (genvar k = 0; k < UNITS; k++) begin : g_unit
-    logic   unit_valid;
-    cmant_t unit_mant;
-    tag_t   unit_tag;
+    logic                            column_valid;
+    logic signed [        RAW_W-1:0] column_i;
+    logic signed [        RAW_W-1:0] column_q;
+    logic        [SHIFT_W+TAG_W-1:0] column_tag;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [COEF_W+LANE_W+1:0] unused_k2;
+    logic signed [COEF_W+LANE_W+1:0] unused_k3;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                            unit_valid;
+    cmant_t                          unit_mant;
+    tag_t                            unit_tag;
 
-    tdv_regress_mac #(
-        .TAG_W(TAG_W)
-    ) u_mac (
+    tdv_regress_tap #(
+        .A_W  (LANE_W),
+        .SUM_W(RAW_W),
+        .TAG_W(SHIFT_W + TAG_W)
+    ) u_tap (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_abort(i_abort),
@@ -344,11 +354,29 @@ module tdv_regress_filter
         .i_c    (op_c_r),
         .i_dc   (op_dc_r),
         .i_cd   (op_cd_r),
-        .i_shift(op_shift_r[k]),
-        .i_tag  (op_tag_r[k]),
-        .o_valid(unit_valid),
-        .o_mant (unit_mant),
-        .o_tag  (unit_tag)
+        .i_tag  ({op_shift_r[k], op_tag_r[k]}),
+        .o_k2   (unused_k2),
+        .o_k3   (unused_k3),
+        .o_valid(column_valid),
+        .o_sum_i(column_i),
+        .o_sum_q(column_q),
+        .o_tag  (column_tag)
+    );
+
+    tdv_regress_round #(
+        .TAG_W(TAG_W)
+    ) u_round (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_abort  (i_abort),
+        .i_valid  (column_valid),
+        .i_value_i(column_i),
+        .i_value_q(column_q),
+        .i_shift  (column_tag[TAG_W+:SHIFT_W]),
+        .i_tag    (column_tag[TAG_W-1:0]),
+        .o_valid  (unit_valid),
+        .o_mant   (unit_mant),
+        .o_tag    (unit_tag)
     );
 
     assign o_wr_valid[k]        = unit_valid;
