@@ -522,7 +522,7 @@ the gap.
      - 22
      - 36 Gram and 8 cross entries, complex
    * - ``PROB_HIN`` accumulation
-     - 38
+     - 65
      - 136 Gram and 16 cross entries, real
 
 Every sample of the accumulation pass from n = 14 on is turned into one
@@ -603,7 +603,7 @@ every slot. The count runs from the cycle in which ``i_start`` is taken to the
 cycle in which ``o_done`` is high. The replay of section 2.5 offers its first
 triple 17 cycles after each request, which is part of O. The load takes one
 cycle per entry, n (n + 3) / 2 cycles, so a knot problem of n trained knots
-has ``O = 306 + n (n + 3) / 2``. The figures below were measured by the unit
+has ``O = 338 + n (n + 3) / 2``. The figures below were measured by the unit
 test (``dv/unit/regress/run.sh``) at ``CAP_LEN`` 64 and 16384, which give the
 same O.
 
@@ -618,18 +618,18 @@ same O.
    * - ``PROB_KNOTS``, 32 knots
      - 76
      - 1,507,328 + O
-     - 866
+     - 898
    * - ``PROB_HOUT``
      - 22
      - 622,592 + O
      - 282
    * - ``PROB_HIN``
-     - 38
-     - 884,736 + O
-     - 479
+     - 65
+     - 1,327,104 + O
+     - 484
 
-One round with one inner iteration of each problem takes 3,016,283 cycles
-(41.2 ms) at ``CAP_LEN`` 16384. A rejected problem takes
+One round with one inner iteration of each problem takes 3,458,688 cycles
+(47.3 ms) at ``CAP_LEN`` 16384. A rejected problem takes
 ``16 CAP_LEN + 113`` cycles.
 
 3.6 Accuracy

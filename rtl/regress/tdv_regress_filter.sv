@@ -6,10 +6,10 @@ module tdv_regress_filter
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
 #(
-    localparam int UNITS   = 4,
-    localparam int COLUMNS = HIN_UNKNOWNS / UNITS,
+    localparam int UNITS   = COLUMN_UNITS,
+    localparam int COLUMNS = UNIT_COLUMNS,
     localparam int COL_W   = $clog2(COLUMNS),
-    localparam int LATENCY = 40
+    localparam int LATENCY = FILTER_LATENCY
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -39,7 +39,7 @@ module tdv_regress_filter
   // ---------------------------------------------------------------------------
   // Widths and steps
   // ---------------------------------------------------------------------------
-  // Unit k forms the columns of slots 4k to 4k + 3, one after the other, each
+  // Unit k forms the columns of slots 8k to 8k + 7, one after the other, each
   // over the eight taps. Step 8c + t takes tap t of column c in every unit.
   localparam int STEPS = COLUMNS * FIR_TAPS;
   localparam int SEQ_W = $clog2(STEPS);

@@ -44,15 +44,14 @@ module tdv_regress_front
   localparam int E_AT = POST_E_AT;
   localparam int JAC_AT = POST_JAC_AT;
   localparam int JAC_LATENCY = 4 * FIR_TAPS + 12;
-  localparam int FILTER_LATENCY = 40;
   localparam int TARGET_AT = E_AT + 2;
   localparam int REC_HOUT = E_AT + FIR_TAPS + 3;
   localparam int REC_KNOTS = A_AT + 1 + FILTER_LATENCY;
   localparam int REC_HIN = JAC_AT + JAC_LATENCY + FILTER_LATENCY;
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
-  localparam int FILTER_UNITS = 4;
-  localparam int COLUMNS = HIN_UNKNOWNS / FILTER_UNITS;
+  localparam int FILTER_UNITS = COLUMN_UNITS;
+  localparam int COLUMNS = UNIT_COLUMNS;
   localparam int COLUMN_W = $clog2(COLUMNS);
   localparam int AUX_TAG_W = 1 + TAP_IDX_W;
   localparam int W_SHIFT = RAW_FRAC - SAMPLE_FRAC;
@@ -402,7 +401,7 @@ module tdv_regress_front
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (REC_HOUT == 73 && REC_KNOTS == 87 && REC_HIN == 146)
+    assert (REC_HOUT == 73 && REC_KNOTS == 119 && REC_HIN == 178)
     else $error("tdv_regress_front: record latencies %0d %0d %0d", REC_HOUT, REC_KNOTS, REC_HIN);
   end
 

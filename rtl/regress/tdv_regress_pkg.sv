@@ -35,11 +35,18 @@ package tdv_regress_pkg;
   localparam int REC_SLOTS = 16;
   localparam int HOUT_SLOTS = FIR_TAPS;
 
+  // Column units of the knot and input-filter columns, each taking one tap
+  // of one column a cycle, and the cycles from a sample's start to the done
+  // after its last column
+  localparam int COLUMN_UNITS = 2;
+  localparam int UNIT_COLUMNS = 2 * FIR_TAPS / COLUMN_UNITS;
+  localparam int FILTER_LATENCY = UNIT_COLUMNS * FIR_TAPS + 8;
+
   // Cycles per replay sample
   localparam int T_SCAN = 16;
   localparam int T_KNOTS = 76;
   localparam int T_HOUT = 22;
-  localparam int T_HIN = 38;
+  localparam int T_HIN = 65;
 
   // Post-inverse events, in cycles after the sample's valid cycle
   localparam int POST_SEG_AT = 37;
