@@ -39,13 +39,17 @@ module tdv_regress_filter
   // ---------------------------------------------------------------------------
   // Widths and steps
   // ---------------------------------------------------------------------------
-  // Unit k forms the columns of slots 8k to 8k + 7, one after the other, each
-  // over the eight taps. Step 8c + t takes tap t of column c in every unit.
+  // Unit k forms the columns of slots 2c + k, c = 0 to 7, one after the
+  // other, each over the eight taps. Step 8c + t takes tap t of column c in
+  // both units.
   localparam int STEPS = COLUMNS * FIR_TAPS;
   localparam int SEQ_W = $clog2(STEPS);
   localparam int TAG_W = 1 + UNKNOWN_IDX_W + COL_W;
+  localparam int AGE_W = TAP_IDX_W + 1;
+  localparam int HISTORY_WORD_W = UNITS * $bits(clane_t);
+  localparam int RAM_W = 96;
+  localparam logic [COL_W:0] KNOT_REGION = (COL_W + 1)'(COLUMNS);
 
-  localparam logic [STEPS-1:0] STEP_ONE = {{(STEPS - 1) {1'b0}}, 1'b1};
   localparam logic [FIR_TAPS-1:0] TAP_ONE = {{(FIR_TAPS - 1) {1'b0}}, 1'b1};
 
   typedef struct packed {
@@ -55,44 +59,84 @@ module tdv_regress_filter
   } tag_t;
 
   // ---------------------------------------------------------------------------
-  // Staging and history
+  // History store
   // ---------------------------------------------------------------------------
-  // A sample's lane values are staged while the previous sample still reads
-  // the history, and enter it together at the start of their own columns.
-  // The history is packed, so synthesis keeps it in flip-flops and does not
-  // infer a 5,376-bit memory from the lag reads.
-  clane_t [HIN_UNKNOWNS-1:0]                   stage_r;
-  logic   [       SEG_W-1:0]                   stage_seg_r;
-  clane_t [    FIR_TAPS-1:0][HIN_UNKNOWNS-1:0] hist_r;
-  logic   [       SEG_W-1:0]                   seg_hist_r  [FIR_TAPS];
+  // Word {c, a} holds the lane values of column c, both units side by side,
+  // of the sample in slot a of a ring of 16. The knot problem keeps {a_hi,
+  // a_lo} in region 8. A sample is written to the slot after the one in use
+  // while the previous sample still reads its eight, and the slot moves on at
+  // the start of its columns. The eight slots read and the one written never
+  // meet, so no read and write of one address reach the macro together.
+  logic [         SEG_W-1:0] stage_seg_r;
+  logic [         SEG_W-1:0] seg_hist_r  [FIR_TAPS];
+  logic [         AGE_W-1:0] slot_r;
+  logic [      3*LANE_W-1:0] part_r;
+  logic                      wr_en;
+  logic [  ENTRY_ADDR_W-1:0] wr_addr;
+  logic [HISTORY_WORD_W-1:0] wr_word;
+  logic                      rd_en;
+  logic [  ENTRY_ADDR_W-1:0] rd_addr;
+  logic [         RAM_W-1:0] rd_data;
+  logic [         AGE_W-1:0] next_slot;
+
+  assign next_slot = slot_r + AGE_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (i_a_valid) begin
-      stage_r[0]  <= i_a_lo;
-      stage_r[1]  <= i_a_hi;
       stage_seg_r <= i_seg;
     end
     if (i_d_valid) begin
-      if (i_d_quad) begin
-        stage_r[i_d_unknown].q <= i_d_value;
-      end else begin
-        stage_r[i_d_unknown].i <= i_d_value;
+      part_r[LANE_W*{i_d_unknown[0], i_d_quad}+:LANE_W] <= $unsigned(i_d_value);
+    end
+  end
+
+  // Input-filter derivatives come as the I and Q parts of unknowns 2c and
+  // 2c + 1 in turn, so the word is written with the last of the four
+  always_comb begin
+    wr_en   = 1'b0;
+    wr_addr = ENTRY_ADDR_W'({KNOT_REGION, next_slot});
+    wr_word = {i_a_hi, i_a_lo};
+    if (i_a_valid) begin
+      wr_en = 1'b1;
+    end else if (i_d_valid && i_d_unknown[0] && i_d_quad) begin
+      wr_en   = 1'b1;
+      wr_addr = ENTRY_ADDR_W'({1'b0, i_d_unknown[HIN_IDX_W-1:1], next_slot});
+      wr_word = {i_d_value, part_r};
+    end
+  end
+
+  // The store is not cleared at a pass start. Records start at n = HISTORY,
+  // so no lag from before the pass ever reaches one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else if (i_start) begin
+      slot_r <= next_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      seg_hist_r[0] <= stage_seg_r;
+      for (int t = 1; t < FIR_TAPS; t++) begin
+        seg_hist_r[t] <= seg_hist_r[t-1];
       end
     end
   end
 
-  // The history is not cleared at a pass start. Records start at n = HISTORY,
-  // so no lag from before the pass ever reaches one.
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      seg_hist_r[0] <= stage_seg_r;
-      hist_r[0]     <= stage_r;
-      for (int t = 1; t < FIR_TAPS; t++) begin
-        seg_hist_r[t] <= seg_hist_r[t-1];
-        hist_r[t]     <= hist_r[t-1];
-      end
-    end
-  end
+  tdv_ram_2p #(
+      .DEPTH(ENTRY_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_history (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rdata  (rd_data),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wdata  (RAM_W'(wr_word))
+  );
 
   // ---------------------------------------------------------------------------
   // Slot knots and primary slots
@@ -128,11 +172,10 @@ module tdv_regress_filter
   logic [   SEQ_W-1:0] step_r;
   logic [   LATENCY:1] stage_valid_r;
   logic [   SEQ_W-1:0] step_nxt;
-  logic [   STEPS-1:0] step_hot_r;
   logic [FIR_TAPS-1:0] tap_hot_r;
 
-  // The step is also kept one-hot, so the lag selects below start at a
-  // register and no decode sits ahead of their wide fanout
+  // The tap is also kept one-hot, so the tap selects below start at a
+  // register and no decode sits ahead of their fanout
   always_comb begin
     step_nxt = step_r;
     if (i_start) begin
@@ -146,13 +189,11 @@ module tdv_regress_filter
     if (!i_rst_n || i_abort) begin
       run_r         <= 1'b0;
       step_r        <= '0;
-      step_hot_r    <= STEP_ONE;
       tap_hot_r     <= TAP_ONE;
       stage_valid_r <= '0;
     end else begin
       stage_valid_r <= {stage_valid_r[LATENCY-1:1], i_start};
       step_r        <= step_nxt;
-      step_hot_r    <= STEP_ONE << step_nxt;
       tap_hot_r     <= TAP_ONE << step_nxt[TAP_IDX_W-1:0];
       if (i_start) begin
         run_r <= 1'b1;
@@ -166,26 +207,29 @@ module tdv_regress_filter
   assign o_done = stage_valid_r[LATENCY];
 
   // ---------------------------------------------------------------------------
-  // Lag select, shared by the units
+  // Lag read and tap selects
   // ---------------------------------------------------------------------------
   logic        [TAP_IDX_W-1:0] tap;
   logic        [    COL_W-1:0] column;
+  logic        [      COL_W:0] region;
+  logic signed [     COEF_W:0] tap_dc       [FIR_TAPS];
+  logic signed [     COEF_W:0] tap_cd       [FIR_TAPS];
   logic                        lag_valid_r;
   logic                        lag_first_r;
   logic                        lag_last_r;
   logic        [    COL_W-1:0] lag_column_r;
   logic        [    SEG_W-1:0] lag_seg_r;
-  clane_t                      lag_lo_r;
-  clane_t                      lag_hi_r;
-  clane_t                      lag_pick_r   [   UNITS];
-  logic signed [     COEF_W:0] tap_dc       [FIR_TAPS];
-  logic signed [     COEF_W:0] tap_cd       [FIR_TAPS];
   logic signed [   COEF_W-1:0] lag_c_r;
   logic signed [     COEF_W:0] lag_dc_r;
   logic signed [     COEF_W:0] lag_cd_r;
 
   assign tap    = step_r[TAP_IDX_W-1:0];
   assign column = step_r[SEQ_W-1:TAP_IDX_W];
+  assign region = (i_problem == PROB_KNOTS) ? KNOT_REGION : {1'b0, column};
+
+  // Lag t of the sample in slot a is in slot a - t
+  assign rd_en   = run_r;
+  assign rd_addr = ENTRY_ADDR_W'({region, slot_r - AGE_W'(tap)});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -196,7 +240,7 @@ module tdv_regress_filter
   end
 
   // The tap pairs come from the held bank, so they are formed ahead of the
-  // tap select and only the select sits behind the wide step fanout
+  // tap select and only the select sits behind the step fanout
   always_comb begin
     for (int t = 0; t < FIR_TAPS; t++) begin
       tap_dc[t] = (COEF_W + 1)'(i_h_out[t].q) - (COEF_W + 1)'(i_h_out[t].i);
@@ -204,38 +248,22 @@ module tdv_regress_filter
     end
   end
 
-  // One-hot selects
   logic        [ SEG_W-1:0] lag_seg;
-  clane_t                   lag_lo;
-  clane_t                   lag_hi;
-  clane_t                   lag_pick[UNITS];
   logic signed [COEF_W-1:0] lag_c;
   logic signed [  COEF_W:0] lag_dc;
   logic signed [  COEF_W:0] lag_cd;
 
   always_comb begin
     lag_seg = '0;
-    lag_lo  = '0;
-    lag_hi  = '0;
     lag_c   = '0;
     lag_dc  = '0;
     lag_cd  = '0;
     for (int t = 0; t < FIR_TAPS; t++) begin
       if (tap_hot_r[t]) begin
         lag_seg = lag_seg | seg_hist_r[t];
-        lag_lo  = lag_lo | hist_r[t][0];
-        lag_hi  = lag_hi | hist_r[t][1];
         lag_c   = lag_c | i_h_out[t].i;
         lag_dc  = lag_dc | tap_dc[t];
         lag_cd  = lag_cd | tap_cd[t];
-      end
-    end
-    for (int k = 0; k < UNITS; k++) begin
-      lag_pick[k] = '0;
-      for (int s = 0; s < STEPS; s++) begin
-        if (step_hot_r[s]) begin
-          lag_pick[k] = lag_pick[k] | hist_r[s%FIR_TAPS][COLUMNS*k+s/FIR_TAPS];
-        end
       end
     end
   end
@@ -245,13 +273,49 @@ module tdv_regress_filter
     lag_last_r   <= tap == TAP_IDX_W'(FIR_TAPS - 1);
     lag_column_r <= column;
     lag_seg_r    <= lag_seg;
-    lag_lo_r     <= lag_lo;
-    lag_hi_r     <= lag_hi;
-    lag_pick_r   <= lag_pick;
     lag_c_r      <= lag_c;
     lag_dc_r     <= lag_dc;
     lag_cd_r     <= lag_cd;
   end
+
+  // Read stage, while the store's data is registered
+  logic                     read_valid_r;
+  logic                     read_first_r;
+  logic                     read_last_r;
+  logic        [ COL_W-1:0] read_column_r;
+  logic        [ SEG_W-1:0] read_seg_r;
+  logic signed [COEF_W-1:0] read_c_r;
+  logic signed [  COEF_W:0] read_dc_r;
+  logic signed [  COEF_W:0] read_cd_r;
+  clane_t                   read_lane     [UNITS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= lag_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_first_r  <= lag_first_r;
+    read_last_r   <= lag_last_r;
+    read_column_r <= lag_column_r;
+    read_seg_r    <= lag_seg_r;
+    read_c_r      <= lag_c_r;
+    read_dc_r     <= lag_dc_r;
+    read_cd_r     <= lag_cd_r;
+  end
+
+  for (genvar k = 0; k < UNITS; k++) begin : g_lane_word
+    assign read_lane[k] = rd_data[$bits(clane_t)*k+:$bits(clane_t)];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RAM_W-HISTORY_WORD_W-1:0] unused_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_rd_data = rd_data[RAM_W-1:HISTORY_WORD_W];
 
   // ---------------------------------------------------------------------------
   // Unit operands
@@ -271,16 +335,16 @@ module tdv_regress_filter
     if (!i_rst_n || i_abort) begin
       op_valid_r <= 1'b0;
     end else begin
-      op_valid_r <= lag_valid_r;
+      op_valid_r <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    op_first_r <= lag_first_r;
-    op_last_r  <= lag_last_r;
-    op_c_r     <= lag_c_r;
-    op_dc_r    <= lag_dc_r;
-    op_cd_r    <= lag_cd_r;
+    op_first_r <= read_first_r;
+    op_last_r  <= read_last_r;
+    op_c_r     <= read_c_r;
+    op_dc_r    <= read_dc_r;
+    op_cd_r    <= read_cd_r;
   end
 
   for (genvar k = 0; k < UNITS; k++) begin : g_operand
@@ -288,18 +352,18 @@ module tdv_regress_filter
     logic   [    SEG_W-1:0] knot;
     clane_t                 x;
 
-    assign slot = HIN_IDX_W'(COLUMNS * k) + HIN_IDX_W'(lag_column_r);
+    assign slot = HIN_IDX_W'(UNITS * read_column_r) + HIN_IDX_W'(k);
     assign knot = slot_knot[slot];
 
     // A knot takes a_lo where it is the lower knot of the lagged sample and
     // a_hi where it is the upper one, never both
     always_comb begin
       if (i_problem != PROB_KNOTS) begin
-        x = lag_pick_r[k];
-      end else if (lag_seg_r == knot) begin
-        x = lag_lo_r;
-      end else if (lag_seg_r + SEG_W'(1) == knot) begin
-        x = lag_hi_r;
+        x = read_lane[k];
+      end else if (read_seg_r == knot) begin
+        x = read_lane[0];
+      end else if (read_seg_r + SEG_W'(1) == knot) begin
+        x = read_lane[1];
       end else begin
         x = '0;
       end
@@ -308,7 +372,7 @@ module tdv_regress_filter
     always_ff @(posedge i_clk) begin
       op_x_r[k] <= x;
       op_ab_r[k] <= (LANE_W + 1)'(x.i) + (LANE_W + 1)'(x.q);
-      op_tag_r[k].column <= lag_column_r;
+      op_tag_r[k].column <= read_column_r;
       if (i_problem == PROB_KNOTS) begin
         op_shift_r[k]       <= i_knot_shift[knot];
         op_tag_r[k].valid   <= primary_r[slot] && i_trained[knot];
@@ -390,9 +454,21 @@ module tdv_regress_filter
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_one_hot_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_hot_r == STEP_ONE << step_r && tap_hot_r == TAP_ONE << tap);
+  a_one_hot_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_hot_r == TAP_ONE << tap);
+
+  // The four parts of a derivative pair come in consecutive cycles, and its
+  // word is written with the last
+  a_parts_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      i_d_valid && {i_d_unknown[0], i_d_quad} != 2'd0 |-> $past(
+      i_d_valid
+  ) && $past(
+      {i_d_unknown[0], i_d_quad}
+  ) == {i_d_unknown[0], i_d_quad} - 2'd1);
+
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) !(i_a_valid && i_d_valid));
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_start |-> !run_r);

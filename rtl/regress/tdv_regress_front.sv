@@ -370,7 +370,7 @@ module tdv_regress_front
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < FILTER_UNITS; k++) begin
       if (filter_wr_valid[k]) begin
-        record_r[COLUMNS*k+int'(filter_wr_column[k])] <= filter_wr_data[k];
+        record_r[FILTER_UNITS*int'(filter_wr_column[k])+k] <= filter_wr_data[k];
       end
     end
     if (aux_valid && !aux_tag[TAP_IDX_W]) begin
@@ -401,7 +401,7 @@ module tdv_regress_front
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (REC_HOUT == 73 && REC_KNOTS == 119 && REC_HIN == 178)
+    assert (REC_HOUT == 73 && REC_KNOTS == 120 && REC_HIN == 179)
     else $error("tdv_regress_front: record latencies %0d %0d %0d", REC_HOUT, REC_KNOTS, REC_HIN);
   end
 

@@ -40,7 +40,7 @@ package tdv_regress_pkg;
   // after its last column
   localparam int COLUMN_UNITS = 2;
   localparam int UNIT_COLUMNS = 2 * FIR_TAPS / COLUMN_UNITS;
-  localparam int FILTER_LATENCY = UNIT_COLUMNS * FIR_TAPS + 8;
+  localparam int FILTER_LATENCY = UNIT_COLUMNS * FIR_TAPS + 9;
 
   // Cycles per replay sample
   localparam int T_SCAN = 16;
