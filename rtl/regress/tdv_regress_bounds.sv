@@ -108,19 +108,50 @@ module tdv_regress_bounds
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Knot banks
+  // ---------------------------------------------------------------------------
+  // Knots s and s + 1 of a sample are one even and one odd knot, so the
+  // counts and maxima are kept in an even and an odd bank of 16, and each
+  // sample updates one entry of each bank.
+  localparam int BANK_KNOTS = NUM_KNOTS / 2;
+  localparam int BANK_W = SEG_W - 1;
+
+  function automatic logic [BANK_W-1:0] even_entry(input logic [SEG_W-1:0] seg);
+    return BANK_W'((SEG_W'(1) + seg) >> 1);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] odd_entry(input logic [SEG_W-1:0] seg);
+    return BANK_W'(seg >> 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Knot counts over the summed samples
   // ---------------------------------------------------------------------------
-  logic [KNOT_COUNT_W-1:0] count_r[NUM_KNOTS];
+  logic [KNOT_COUNT_W-1:0] count_even_r   [BANK_KNOTS];
+  logic [KNOT_COUNT_W-1:0] count_odd_r    [BANK_KNOTS];
+  logic [KNOT_COUNT_W-1:0] count_even_nxt;
+  logic [KNOT_COUNT_W-1:0] count_odd_nxt;
+  logic [      BANK_W-1:0] count_even_at;
+  logic [      BANK_W-1:0] count_odd_at;
+
+  assign count_even_at  = even_entry(i_seg);
+  assign count_odd_at   = odd_entry(i_seg);
+  assign count_even_nxt = count_even_r[count_even_at] + KNOT_COUNT_W'(1);
+  assign count_odd_nxt  = count_odd_r[count_odd_at] + KNOT_COUNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        count_r[k] <= '0;
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        count_even_r[k] <= '0;
+        count_odd_r[k]  <= '0;
       end
     end else if (i_scan && i_seg_valid && i_seg_sum) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        if (i_seg == SEG_W'(k) || i_seg + SEG_W'(1) == SEG_W'(k)) begin
-          count_r[k] <= count_r[k] + KNOT_COUNT_W'(1);
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        if (count_even_at == BANK_W'(k)) begin
+          count_even_r[k] <= count_even_nxt;
+        end
+        if (count_odd_at == BANK_W'(k)) begin
+          count_odd_r[k] <= count_odd_nxt;
         end
       end
     end
@@ -133,7 +164,8 @@ module tdv_regress_bounds
   logic [ SEG_W-1:0] peak_seg_r;
   logic [LANE_W-1:0] peak_lo_r;
   logic [LANE_W-1:0] peak_hi_r;
-  logic [LANE_W-1:0] knot_max_r   [NUM_KNOTS];
+  logic [LANE_W-1:0] max_even_r   [BANK_KNOTS];
+  logic [LANE_W-1:0] max_odd_r    [BANK_KNOTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -149,30 +181,48 @@ module tdv_regress_bounds
     peak_hi_r  <= lane_part_max(i_a_hi);
   end
 
-  // A knot is the lower knot of the sample or the upper one, never both
-  logic [LANE_W-1:0] peak_of[NUM_KNOTS];
+  // a_lo goes to knot s and a_hi to knot s + 1, so an even s gives a_lo to
+  // the even bank
+  logic [LANE_W-1:0] peak_even;
+  logic [LANE_W-1:0] peak_odd;
+  logic [BANK_W-1:0] max_even_at;
+  logic [BANK_W-1:0] max_odd_at;
+  logic              raise_even;
+  logic              raise_odd;
 
-  always_comb begin
-    for (int k = 0; k < NUM_KNOTS; k++) begin
-      peak_of[k] = (peak_seg_r == SEG_W'(k)) ? peak_lo_r : peak_hi_r;
-    end
-  end
+  assign peak_even   = peak_seg_r[0] ? peak_hi_r : peak_lo_r;
+  assign peak_odd    = peak_seg_r[0] ? peak_lo_r : peak_hi_r;
+  assign max_even_at = even_entry(peak_seg_r);
+  assign max_odd_at  = odd_entry(peak_seg_r);
+  assign raise_even  = peak_even > max_even_r[max_even_at];
+  assign raise_odd   = peak_odd > max_odd_r[max_odd_at];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        knot_max_r[k] <= '0;
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        max_even_r[k] <= '0;
+        max_odd_r[k]  <= '0;
       end
     end else if (peak_valid_r) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        if (peak_seg_r == SEG_W'(k) || peak_seg_r + SEG_W'(1) == SEG_W'(k)) begin
-          if (peak_of[k] > knot_max_r[k]) begin
-            knot_max_r[k] <= peak_of[k];
-          end
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        if (raise_even && max_even_at == BANK_W'(k)) begin
+          max_even_r[k] <= peak_even;
+        end
+        if (raise_odd && max_odd_at == BANK_W'(k)) begin
+          max_odd_r[k] <= peak_odd;
         end
       end
     end
   end
+
+  // Count and maximum of one knot, for the classing sweep
+  function automatic logic [KNOT_COUNT_W-1:0] knot_count(input logic [SEG_W-1:0] knot);
+    return knot[0] ? count_odd_r[knot[SEG_W-1:1]] : count_even_r[knot[SEG_W-1:1]];
+  endfunction
+
+  function automatic logic [LANE_W-1:0] knot_max(input logic [SEG_W-1:0] knot);
+    return knot[0] ? max_odd_r[knot[SEG_W-1:1]] : max_even_r[knot[SEG_W-1:1]];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Largest w, z, target and Lambda
@@ -320,7 +370,9 @@ module tdv_regress_bounds
           end
         end
         CLASS_SWEEP: begin
-          if (sweep_r < SWEEP_W'(NUM_KNOTS) && count_r[sweep_r[SEG_W-1:0]] >= i_knot_min_count) begin
+          if (sweep_r < SWEEP_W'(NUM_KNOTS) && knot_count(
+                  sweep_r[SEG_W-1:0]
+              ) >= i_knot_min_count) begin
             rank_r <= rank_r + UNKNOWN_CNT_W'(1);
           end
           sweep_r <= sweep_r + SWEEP_W'(1);
@@ -355,7 +407,7 @@ module tdv_regress_bounds
   assign lane_level = (lane_raw >= RAW_W'(LANE_CAP)) ? LANE_CAP : OPERAND_W'(lane_raw);
 
   always_comb begin
-    operand = knot_max_r[sweep_r[SEG_W-1:0]];
+    operand = knot_max(sweep_r[SEG_W-1:0]);
     factor  = FACTOR_W'(h1_r);
     if (sweep_r == SWEEP_W'(STEP_LAMBDA)) begin
       operand = OPERAND_W'(z_max_r);
@@ -375,7 +427,9 @@ module tdv_regress_bounds
 
   always_ff @(posedge i_clk) begin
     op_step_r <= sweep_r;
-    op_trained_r <= sweep_r < SWEEP_W'(NUM_KNOTS) && count_r[sweep_r[SEG_W-1:0]] >= i_knot_min_count;
+    op_trained_r <= sweep_r < SWEEP_W'(NUM_KNOTS) && knot_count(
+        sweep_r[SEG_W-1:0]
+    ) >= i_knot_min_count;
     op_rank_r <= rank_r[UNKNOWN_IDX_W-1:0];
     op_a_r <= operand;
     op_b_r <= factor;
