@@ -165,7 +165,6 @@ module tdv_regress_pwl
   // Shared multiplier
   // ---------------------------------------------------------------------------
   logic        [      SEG_W-1:0] seg_r;
-  logic        [      SEG_W-1:0] seg_up_r;
   logic        [   WEIGHT_W-1:0] frac_r;
   logic        [   WEIGHT_W-1:0] weight_lo_r;
   logic        [      POS_W-1:0] pos_r;
@@ -226,30 +225,39 @@ module tdv_regress_pwl
   // ---------------------------------------------------------------------------
   // Knot position from r S
   // ---------------------------------------------------------------------------
-  logic [SEG_FULL_W-1:0] seg_full;
-  logic [POS_FULL_W-1:0] pos_full;
+  logic   [SEG_FULL_W-1:0] seg_full;
+  logic   [POS_FULL_W-1:0] pos_full;
+  logic   [     SEG_W-2:0] even_pair;
+  logic   [     SEG_W-2:0] odd_pair;
+  ccoef_t                  knot_even;
+  ccoef_t                  knot_odd;
 
-  assign seg_full = SEG_FULL_W'($unsigned(prod_r) >> UPOS_FRAC);
-  assign pos_full = POS_FULL_W'($unsigned(prod_r) >> (UPOS_FRAC - POS_FRAC));
+  // Knots s and s + 1 are one even and one odd knot, so each comes from a
+  // select of 16
+  assign even_pair = (SEG_W - 1)'((SEG_W'(1) + seg_r) >> 1);
+  assign odd_pair  = (SEG_W - 1)'(seg_r >> 1);
+  assign knot_even = i_knots[{even_pair, 1'b0}];
+  assign knot_odd  = i_knots[{odd_pair, 1'b1}];
+
+  assign seg_full  = SEG_FULL_W'($unsigned(prod_r) >> UPOS_FRAC);
+  assign pos_full  = POS_FULL_W'($unsigned(prod_r) >> (UPOS_FRAC - POS_FRAC));
 
   always_ff @(posedge i_clk) begin
     if (step_r[ISSUE_POS+2]) begin
       pos_r <= (pos_full > POS_MAX) ? POS_W'(POS_MAX) : POS_W'(pos_full);
       if (seg_full > SEG_FULL_W'(SEG_LAST)) begin
         seg_r       <= SEG_W'(SEG_LAST);
-        seg_up_r    <= SEG_W'(SEG_LAST + 1);
         frac_r      <= WEIGHT_ONE;
         weight_lo_r <= '0;
       end else begin
         seg_r       <= SEG_W'(seg_full);
-        seg_up_r    <= SEG_W'(seg_full) + SEG_W'(1);
         frac_r      <= {1'b0, prod_r[UPOS_FRAC-1-:FRAC_W]};
         weight_lo_r <= WEIGHT_ONE - {1'b0, prod_r[UPOS_FRAC-1-:FRAC_W]};
       end
     end
     if (step_r[ISSUE_POS+3]) begin
-      knot_lo_r <= i_knots[seg_r];
-      knot_hi_r <= i_knots[seg_up_r];
+      knot_lo_r <= seg_r[0] ? knot_odd : knot_even;
+      knot_hi_r <= seg_r[0] ? knot_even : knot_odd;
     end
     if (step_r[ISSUE_POS+4]) begin
       delta_r.i <= DELTA_W'(knot_hi_r.i) - DELTA_W'(knot_lo_r.i);
