@@ -5,9 +5,7 @@ module tdv_regress_bounds
   import tdv_pkg::*;
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
-#(
-    localparam int LATENCY = 42
-) (
+(
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_abort,
@@ -57,8 +55,10 @@ module tdv_regress_bounds
   localparam int LANE_DROP = COEF_FRAC + Z_FRAC - LANE_FRAC;
   localparam int SWEEP_W = 6;
   localparam int STEP_LAMBDA = NUM_KNOTS;
-  localparam int STEP_LANE = NUM_KNOTS + 2;
+  localparam int STEP_LANE = NUM_KNOTS + 1;
   localparam int STEP_LAST = STEP_LANE;
+  localparam int MUL_BITS = OPERAND_W;
+  localparam int PHASE_W = $clog2(MUL_BITS + 1);
   localparam int BFP_OFFSET = RAW_FRAC;
 
   localparam logic [OPERAND_W-1:0] LANE_CAP = OPERAND_W'(1) << (LANE_W - 1);
@@ -346,42 +346,58 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   // Classing sweep
   // ---------------------------------------------------------------------------
-  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 34 takes
-  // its capped result times H1 once step 32 has left the bound stage.
+  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 33 takes
+  // its capped result times H1. Each bound is a shift-add product over the
+  // operand's bits, and a step is issued only when the one before has its
+  // product.
   class_state_e                     state_r;
   logic         [      SWEEP_W-1:0] sweep_r;
-  logic         [        LATENCY:1] done_r;
+  logic         [      PHASE_W-1:0] phase_r;
+  logic                             classify_r;
+  logic         [              2:0] finish_r;
   logic         [UNKNOWN_CNT_W-1:0] rank_r;
+  logic                             issue;
+  logic                             step_trained;
+
+  assign issue = state_r == CLASS_SWEEP && phase_r == '0;
+  assign step_trained = sweep_r < SWEEP_W'(NUM_KNOTS) && knot_count(
+      sweep_r[SEG_W-1:0]
+  ) >= i_knot_min_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       state_r <= CLASS_IDLE;
       sweep_r <= '0;
-      done_r  <= '0;
-      rank_r  <= '0;
+      phase_r <= '0;
+      classify_r <= 1'b0;
+      rank_r <= '0;
     end else begin
-      done_r <= {done_r[LATENCY-1:1], i_classify};
+      classify_r <= i_classify;
       case (state_r)
         CLASS_IDLE: begin
           if (i_classify) begin
             state_r <= CLASS_SWEEP;
             sweep_r <= '0;
+            phase_r <= '0;
             rank_r  <= '0;
           end
         end
         CLASS_SWEEP: begin
-          if (sweep_r < SWEEP_W'(NUM_KNOTS) && knot_count(
-                  sweep_r[SEG_W-1:0]
-              ) >= i_knot_min_count) begin
+          if (issue && step_trained) begin
             rank_r <= rank_r + UNKNOWN_CNT_W'(1);
           end
-          sweep_r <= sweep_r + SWEEP_W'(1);
-          if (sweep_r == SWEEP_W'(STEP_LAST)) begin
-            state_r <= CLASS_DRAIN;
+          if (phase_r == PHASE_W'(MUL_BITS)) begin
+            phase_r <= '0;
+            sweep_r <= sweep_r + SWEEP_W'(1);
+            if (sweep_r == SWEEP_W'(STEP_LAST)) begin
+              state_r <= CLASS_DRAIN;
+            end
+          end else begin
+            phase_r <= phase_r + PHASE_W'(1);
           end
         end
         CLASS_DRAIN: begin
-          if (done_r[LATENCY]) begin
+          if (finish_r[2]) begin
             state_r <= CLASS_IDLE;
           end
         end
@@ -393,12 +409,12 @@ module tdv_regress_bounds
   // Operand stage
   logic [    OPERAND_W-1:0] operand;
   logic [     FACTOR_W-1:0] factor;
-  logic                     op_valid_r;
   logic [      SWEEP_W-1:0] op_step_r;
   logic                     op_trained_r;
   logic [UNKNOWN_IDX_W-1:0] op_rank_r;
   logic [    OPERAND_W-1:0] op_a_r;
   logic [     FACTOR_W-1:0] op_b_r;
+  logic [      PHASE_W-1:0] op_bits_r;
   logic [        RAW_W-1:0] bound_r;
   logic [    OPERAND_W-1:0] lane_level;
   logic [        RAW_W-1:0] lane_raw;
@@ -419,41 +435,62 @@ module tdv_regress_bounds
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      op_valid_r <= 1'b0;
-    end else begin
-      op_valid_r <= state_r == CLASS_SWEEP;
+      op_bits_r <= '0;
+    end else if (issue) begin
+      op_bits_r <= PHASE_W'(MUL_BITS);
+    end else if (op_bits_r != '0) begin
+      op_bits_r <= op_bits_r - PHASE_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    op_step_r <= sweep_r;
-    op_trained_r <= sweep_r < SWEEP_W'(NUM_KNOTS) && knot_count(
-        sweep_r[SEG_W-1:0]
-    ) >= i_knot_min_count;
-    op_rank_r <= rank_r[UNKNOWN_IDX_W-1:0];
-    op_a_r <= operand;
-    op_b_r <= factor;
+    if (issue) begin
+      op_step_r    <= sweep_r;
+      op_trained_r <= step_trained;
+      op_rank_r    <= rank_r[UNKNOWN_IDX_W-1:0];
+      op_b_r       <= factor;
+    end
   end
 
-  // Bound product
+  // Bound product, operand bits from the top
   logic                     bound_valid_r;
   logic [      SWEEP_W-1:0] bound_step_r;
   logic                     bound_trained_r;
   logic [UNKNOWN_IDX_W-1:0] bound_rank_r;
+  logic [        RAW_W-1:0] product_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      op_a_r    <= operand;
+      product_r <= '0;
+    end else if (op_bits_r != '0) begin
+      op_a_r    <= op_a_r << 1;
+      product_r <= (product_r << 1) + (op_a_r[OPERAND_W-1] ? RAW_W'(op_b_r) : '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       bound_valid_r <= 1'b0;
     end else begin
-      bound_valid_r <= op_valid_r;
+      bound_valid_r <= op_bits_r == PHASE_W'(1);
     end
   end
+
+  assign bound_r = product_r;
 
   always_ff @(posedge i_clk) begin
     bound_step_r    <= op_step_r;
     bound_trained_r <= op_trained_r;
     bound_rank_r    <= op_rank_r;
-    bound_r         <= RAW_W'(op_a_r) * RAW_W'(op_b_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      finish_r <= '0;
+    end else begin
+      finish_r <= {finish_r[1:0], bound_valid_r && bound_step_r == SWEEP_W'(STEP_LAST)};
+    end
   end
 
   // Shift stage
@@ -488,7 +525,7 @@ module tdv_regress_bounds
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_r[1]) begin
+    if (classify_r) begin
       tap_shift_r    <= shift_for(w_length);
       target_shift_r <= shift_for(bit_length(e_max_r));
     end
@@ -502,7 +539,7 @@ module tdv_regress_bounds
     if (bound_valid_r && bound_step_r == SWEEP_W'(STEP_LANE)) begin
       lane_shift_r <= bound_shift;
     end
-    if (done_r[LATENCY-1]) begin
+    if (finish_r[0]) begin
       rhs_exp_r <= exponent(target_shift_r);
       for (int j = 0; j < MAX_UNKNOWNS; j++) begin
         if (i_problem == PROB_HOUT) begin
@@ -519,7 +556,7 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   assign o_busy          = state_r != CLASS_IDLE || peak_valid_r || lambda_valid_r || w_abs_valid_r
       || z_abs_valid_r || e_abs_valid_r;
-  assign o_classify_done = done_r[LATENCY];
+  assign o_classify_done = finish_r[1];
   assign o_trained = trained_r;
   assign o_trained_count = trained_count_r;
   assign o_col_exp = col_exp_r;
@@ -534,11 +571,6 @@ module tdv_regress_bounds
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  initial begin
-    assert (LATENCY > STEP_LAST + 4)
-    else $error("tdv_regress_bounds: LATENCY must pass the last sweep step");
-  end
-
   a_classify_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       i_classify |-> state_r == CLASS_IDLE);
