@@ -603,7 +603,7 @@ every slot. The count runs from the cycle in which ``i_start`` is taken to the
 cycle in which ``o_done`` is high. The replay of section 2.5 offers its first
 triple 17 cycles after each request, which is part of O. The load takes one
 cycle per entry, n (n + 3) / 2 cycles, so a knot problem of n trained knots
-has ``O = 339 + n (n + 3) / 2``. The figures below were measured by the unit
+has ``O = 1048 + n (n + 3) / 2``. The figures below were measured by the unit
 test (``dv/unit/regress/run.sh``) at ``CAP_LEN`` 64 and 16384, which give the
 same O.
 
@@ -618,19 +618,19 @@ same O.
    * - ``PROB_KNOTS``, 32 knots
      - 76
      - 1,507,328 + O
-     - 899
+     - 1,608
    * - ``PROB_HOUT``
      - 22
      - 622,592 + O
-     - 282
+     - 991
    * - ``PROB_HIN``
      - 65
      - 1,327,104 + O
-     - 485
+     - 1,210
 
-One round with one inner iteration of each problem takes 3,458,690 cycles
+One round with one inner iteration of each problem takes 3,460,833 cycles
 (47.3 ms) at ``CAP_LEN`` 16384. A rejected problem takes
-``16 CAP_LEN + 113`` cycles.
+``16 CAP_LEN + 822`` cycles.
 
 3.6 Accuracy
 ------------

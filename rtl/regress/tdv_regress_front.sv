@@ -43,7 +43,7 @@ module tdv_regress_front
   localparam int A_AT = POST_A_AT;
   localparam int E_AT = POST_E_AT;
   localparam int JAC_AT = POST_JAC_AT;
-  localparam int JAC_LATENCY = 4 * FIR_TAPS + 12;
+  localparam int JAC_LATENCY = JACOBIAN_LATENCY;
   localparam int TARGET_AT = E_AT + 2;
   localparam int REC_HOUT = E_AT + FIR_TAPS + 3;
   localparam int REC_KNOTS = A_AT + 1 + FILTER_LATENCY;
@@ -401,7 +401,7 @@ module tdv_regress_front
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (REC_HOUT == 73 && REC_KNOTS == 120 && REC_HIN == 179)
+    assert (REC_HOUT == 73 && REC_KNOTS == 120 && REC_HIN == 195)
     else $error("tdv_regress_front: record latencies %0d %0d %0d", REC_HOUT, REC_KNOTS, REC_HIN);
   end
 

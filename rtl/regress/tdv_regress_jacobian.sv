@@ -6,7 +6,7 @@ module tdv_regress_jacobian
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
 #(
-    localparam int LATENCY = 4 * FIR_TAPS + 12
+    localparam int LATENCY = JACOBIAN_LATENCY
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -39,8 +39,17 @@ module tdv_regress_jacobian
   localparam int GR_W = SLOPE_W + RHO_W;
   localparam int D_SUM_W = GR_W + 2;
   localparam int D_SHIFT = COEF_FRAC + Z_FRAC - LANE_FRAC;
-  localparam int PHASES = 4;
-  localparam int SEQ_W = $clog2(PHASES * FIR_TAPS);
+  localparam int PHASES = 6;
+  localparam int PHASE_W = $clog2(PHASES);
+
+  // Phases 0 to 2 take k1, k2 and k3 of G z, phases 3 to 5 those of
+  // conj(nu) z
+  localparam logic [PHASE_W-1:0] G_K1 = PHASE_W'(0);
+  localparam logic [PHASE_W-1:0] G_K2 = PHASE_W'(1);
+  localparam logic [PHASE_W-1:0] G_K3 = PHASE_W'(2);
+  localparam logic [PHASE_W-1:0] N_K1 = PHASE_W'(3);
+  localparam logic [PHASE_W-1:0] N_K2 = PHASE_W'(4);
+  localparam logic [PHASE_W-1:0] N_K3 = PHASE_W'(5);
   localparam int TAP_W = $clog2(FIR_TAPS);
 
   localparam logic signed [GZ_W-1:0] RHO_ROUND = GZ_W'(1) <<< (RHO_SHIFT - 1);
@@ -107,23 +116,31 @@ module tdv_regress_jacobian
   end
 
   // ---------------------------------------------------------------------------
-  // Step sequence, four cycles a tap
+  // Step sequence, six cycles a tap
   // ---------------------------------------------------------------------------
-  logic             run_r;
-  logic [SEQ_W-1:0] step_r;
-  logic             stage_r[1:LATENCY];
+  logic               run_r;
+  logic [PHASE_W-1:0] phase_r;
+  logic [  TAP_W-1:0] tap_r;
+  logic               stage_r [1:LATENCY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      run_r  <= 1'b0;
-      step_r <= '0;
+      run_r   <= 1'b0;
+      phase_r <= '0;
+      tap_r   <= '0;
     end else if (i_valid) begin
-      run_r  <= 1'b1;
-      step_r <= '0;
+      run_r   <= 1'b1;
+      phase_r <= '0;
+      tap_r   <= '0;
     end else if (run_r) begin
-      step_r <= step_r + SEQ_W'(1);
-      if (step_r == SEQ_W'(PHASES * FIR_TAPS - 1)) begin
-        run_r <= 1'b0;
+      if (phase_r == N_K3) begin
+        phase_r <= '0;
+        tap_r   <= tap_r + TAP_W'(1);
+        if (tap_r == TAP_W'(FIR_TAPS - 1)) begin
+          run_r <= 1'b0;
+        end
+      end else begin
+        phase_r <= phase_r + PHASE_W'(1);
       end
     end
   end
@@ -149,21 +166,18 @@ module tdv_regress_jacobian
   end
 
   // ---------------------------------------------------------------------------
-  // G z and conj(nu) z, three products each
+  // G z and conj(nu) z, three products each on one multiplier
   // ---------------------------------------------------------------------------
-  logic        [            1:0] phase;
-  logic        [      TAP_W-1:0] tap;
-  zsample_t                      dz;
-  logic                          sel_valid_r;
-  logic        [            1:0] sel_phase_r;
-  logic        [      TAP_W-1:0] sel_tap_r;
-  logic signed [     PAIR_W-1:0] sel_x_r;
-  logic signed [COEF_PAIR_W-1:0] sel_g_r;
-  logic signed [  NU_PAIR_W-1:0] sel_n_r;
+  localparam int COEF_SEL_W = (COEF_PAIR_W > NU_PAIR_W) ? COEF_PAIR_W : NU_PAIR_W;
 
-  assign phase = step_r[1:0];
-  assign tap   = step_r[SEQ_W-1:2];
-  assign dz    = z_hist_r[tap];
+  zsample_t                     dz;
+  logic                         sel_valid_r;
+  logic        [   PHASE_W-1:0] sel_phase_r;
+  logic        [     TAP_W-1:0] sel_tap_r;
+  logic signed [    PAIR_W-1:0] sel_x_r;
+  logic signed [COEF_SEL_W-1:0] sel_coef_r;
+
+  assign dz = z_hist_r[tap_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -174,36 +188,44 @@ module tdv_regress_jacobian
   end
 
   always_ff @(posedge i_clk) begin
-    sel_phase_r <= phase;
-    sel_tap_r   <= tap;
-    case (phase)
-      2'd0: begin
-        sel_x_r <= PAIR_W'(dz.i) + PAIR_W'(dz.q);
-        sel_g_r <= COEF_PAIR_W'(g_c_r);
-        sel_n_r <= NU_PAIR_W'(n_c_r);
+    sel_phase_r <= phase_r;
+    sel_tap_r   <= tap_r;
+    case (phase_r)
+      G_K1: begin
+        sel_x_r    <= PAIR_W'(dz.i) + PAIR_W'(dz.q);
+        sel_coef_r <= COEF_SEL_W'(g_c_r);
       end
-      2'd1: begin
-        sel_x_r <= PAIR_W'(dz.i);
-        sel_g_r <= g_dc_r;
-        sel_n_r <= n_dc_r;
+      G_K2: begin
+        sel_x_r    <= PAIR_W'(dz.i);
+        sel_coef_r <= g_dc_r;
+      end
+      G_K3: begin
+        sel_x_r    <= PAIR_W'(dz.q);
+        sel_coef_r <= g_cd_r;
+      end
+      N_K1: begin
+        sel_x_r    <= PAIR_W'(dz.i) + PAIR_W'(dz.q);
+        sel_coef_r <= COEF_SEL_W'(n_c_r);
+      end
+      N_K2: begin
+        sel_x_r    <= PAIR_W'(dz.i);
+        sel_coef_r <= n_dc_r;
       end
       default: begin
-        sel_x_r <= PAIR_W'(dz.q);
-        sel_g_r <= g_cd_r;
-        sel_n_r <= n_cd_r;
+        sel_x_r    <= PAIR_W'(dz.q);
+        sel_coef_r <= n_cd_r;
       end
     endcase
   end
 
-  logic signed [MUL_W-1:0] g_prod_r;
-  logic signed [MUL_W-1:0] n_prod_r;
-  logic        [      1:0] prod_phase_r;
-  logic        [TAP_W-1:0] prod_tap_r;
-  logic                    prod_valid_r;
-  logic signed [MUL_W-1:0] g_k1_r;
-  logic signed [MUL_W-1:0] g_k2_r;
-  logic signed [MUL_W-1:0] n_k1_r;
-  logic signed [MUL_W-1:0] n_k2_r;
+  logic signed [  MUL_W-1:0] prod_r;
+  logic        [PHASE_W-1:0] prod_phase_r;
+  logic        [  TAP_W-1:0] prod_tap_r;
+  logic                      prod_valid_r;
+  logic signed [  MUL_W-1:0] g_k1_r;
+  logic signed [  MUL_W-1:0] g_k2_r;
+  logic signed [  MUL_W-1:0] n_k1_r;
+  logic signed [  MUL_W-1:0] n_k2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -216,19 +238,22 @@ module tdv_regress_jacobian
   always_ff @(posedge i_clk) begin
     prod_phase_r <= sel_phase_r;
     prod_tap_r   <= sel_tap_r;
-    g_prod_r     <= MUL_W'(sel_g_r) * MUL_W'(sel_x_r);
-    n_prod_r     <= MUL_W'(sel_n_r) * MUL_W'(sel_x_r);
-    if (prod_valid_r && prod_phase_r == 2'd0) begin
-      g_k1_r <= g_prod_r;
-      n_k1_r <= n_prod_r;
+    prod_r       <= MUL_W'(sel_coef_r) * MUL_W'(sel_x_r);
+    if (prod_valid_r && prod_phase_r == G_K1) begin
+      g_k1_r <= prod_r;
     end
-    if (prod_valid_r && prod_phase_r == 2'd1) begin
-      g_k2_r <= g_prod_r;
-      n_k2_r <= n_prod_r;
+    if (prod_valid_r && prod_phase_r == G_K2) begin
+      g_k2_r <= prod_r;
+    end
+    if (prod_valid_r && prod_phase_r == N_K1) begin
+      n_k1_r <= prod_r;
+    end
+    if (prod_valid_r && prod_phase_r == N_K2) begin
+      n_k2_r <= prod_r;
     end
   end
 
-  // Products of phase 2 complete a tap
+  // The product of phase 2 completes G z and that of phase 5 the tap
   logic signed [ GZ_W-1:0] gz_re_r;
   logic signed [ GZ_W-1:0] gz_im_r;
   logic        [TAP_W-1:0] gz_tap_r;
@@ -247,18 +272,20 @@ module tdv_regress_jacobian
       tap_done_r  <= 1'b0;
       rho_valid_r <= 1'b0;
     end else begin
-      tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;
+      tap_done_r  <= prod_valid_r && prod_phase_r == N_K3;
       rho_valid_r <= tap_done_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (prod_valid_r && prod_phase_r == 2'd2) begin
+    if (prod_valid_r && prod_phase_r == G_K3) begin
       gz_tap_r <= prod_tap_r;
-      gz_re_r  <= GZ_W'(g_k1_r) - GZ_W'(g_prod_r);
+      gz_re_r  <= GZ_W'(g_k1_r) - GZ_W'(prod_r);
       gz_im_r  <= GZ_W'(g_k1_r) + GZ_W'(g_k2_r);
-      nz_re_r  <= GZ_W'(n_k1_r) - GZ_W'(n_prod_r);
-      nz_im_r  <= GZ_W'(n_k1_r) + GZ_W'(n_k2_r);
+    end
+    if (prod_valid_r && prod_phase_r == N_K3) begin
+      nz_re_r <= GZ_W'(n_k1_r) - GZ_W'(prod_r);
+      nz_im_r <= GZ_W'(n_k1_r) + GZ_W'(n_k2_r);
     end
     // Re(conj(nu) j z) is -Im(conj(nu) z)
     if (tap_done_r) begin

@@ -42,6 +42,9 @@ package tdv_regress_pkg;
   localparam int UNIT_COLUMNS = 2 * FIR_TAPS / COLUMN_UNITS;
   localparam int FILTER_LATENCY = UNIT_COLUMNS * FIR_TAPS + 9;
 
+  // Cycles from a sample's derivative start to the done after its last D
+  localparam int JACOBIAN_LATENCY = 6 * FIR_TAPS + 12;
+
   // Cycles per replay sample
   localparam int T_SCAN = 16;
   localparam int T_KNOTS = 76;
