@@ -325,22 +325,42 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   // Output-filter gain H1
   // ---------------------------------------------------------------------------
-  logic [H1_W-1:0] h1_half_r[2];
-  logic [H1_W-1:0] h1_r;
+  // The sum takes one part of one tap a cycle from the start of the scan
+  // pass, long before the classing sweep reads it.
+  localparam int H1_PARTS = 2 * FIR_TAPS;
+  localparam int H1_PART_W = $clog2(H1_PARTS);
+
+  logic                        h1_run_r;
+  logic        [H1_PART_W-1:0] h1_part_r;
+  logic        [     H1_W-1:0] h1_r;
+  logic signed [   COEF_W-1:0] h1_value;
+  logic        [   COEF_W-1:0] h1_abs;
+
+  assign h1_value = h1_part_r[0] ? i_h_out[h1_part_r[H1_PART_W-1:1]].q
+      : i_h_out[h1_part_r[H1_PART_W-1:1]].i;
+  assign h1_abs = h1_value[COEF_W-1] ? $unsigned(-h1_value) : $unsigned(h1_value);
 
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < 2; h++) begin
-      logic [H1_W-1:0] sum;
-      sum = '0;
-      for (int t = FIR_TAPS / 2 * h; t < FIR_TAPS / 2 * (h + 1); t++) begin
-        sum = sum +
-            H1_W'(i_h_out[t].i[COEF_W-1] ? $unsigned(-i_h_out[t].i) : $unsigned(i_h_out[t].i));
-        sum = sum +
-            H1_W'(i_h_out[t].q[COEF_W-1] ? $unsigned(-i_h_out[t].q) : $unsigned(i_h_out[t].q));
+    if (!i_rst_n || i_abort) begin
+      h1_run_r  <= 1'b0;
+      h1_part_r <= '0;
+    end else if (i_clear) begin
+      h1_run_r  <= 1'b1;
+      h1_part_r <= '0;
+    end else if (h1_run_r) begin
+      h1_part_r <= h1_part_r + H1_PART_W'(1);
+      if (h1_part_r == H1_PART_W'(H1_PARTS - 1)) begin
+        h1_run_r <= 1'b0;
       end
-      h1_half_r[h] <= sum;
     end
-    h1_r <= h1_half_r[0] + h1_half_r[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      h1_r <= '0;
+    end else if (h1_run_r) begin
+      h1_r <= h1_r + H1_W'(h1_abs);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -571,6 +591,9 @@ module tdv_regress_bounds
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_h1_before_classing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_classify |-> !h1_run_r);
+
   a_classify_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       i_classify |-> state_r == CLASS_IDLE);
