@@ -522,7 +522,7 @@ the gap.
      - 22
      - 36 Gram and 8 cross entries, complex
    * - ``PROB_HIN`` accumulation
-     - 65
+     - 76
      - 136 Gram and 16 cross entries, real
 
 Every sample of the accumulation pass from n = 14 on is turned into one
@@ -540,6 +540,22 @@ is its primary slot, and it carries the knot's whole column, the sum of
 when it is the primary slot of a trained knot, and j_i is then that knot's
 index among the trained knots (section 3.3).
 
+The knot and input-filter columns are formed by two column units, each of
+which takes one tap of one column a cycle. Unit k forms the columns of slots
+2c + k, c = 0 to 7, so the 16 columns of a sample take 64 cycles, within T of
+the knot and input-filter accumulations. The lane values of the last eight samples
+(a_lo and a_hi at ``PROB_KNOTS``, the 16 D at ``PROB_HIN``) are held in a
+two-port store behind ``tdv_ram_2p`` (three ``RM_IHPSG13_2P_1024x32`` macros
+for a 96-bit word), as a ring of 16 sample slots. Word ``16 c + a`` holds the
+values of slots 2c and 2c + 1 of the sample in ring slot a, and word
+``128 + a`` holds its a_lo and a_hi. A sample is written to the ring slot
+after the one in use while the previous sample's columns are formed, and the
+slot moves on when its own columns start. Lag t of the sample in slot a is
+read from slot a - t, so the eight slots read and the one written are always
+different and no read and write of one address reach the macro in one cycle.
+The store is not cleared, because a record starts at n = 14 and the columns
+of samples from n = 7 on read only samples of the pass.
+
 Two accumulation lanes take the records in turn, lane 0 the samples with n
 even and lane 1 those with n odd, so a lane has 2T cycles for each of its
 samples. Each lane holds its own copy of the entries. For every record the
@@ -555,11 +571,9 @@ the slot pairs row by row, each row closed by its cross entry:
   (j_k, j_i)
 * a cross step adds ``conj(mant_i) mant_t`` to entry j_i of m
 
-``PROB_HIN`` entries are real (``Re`` of the same products), and its lane
-takes two consecutive steps of the sequence in one cycle, so its 152 steps
-take 76 cycles. Every step of a lane reads its entry, adds the product and
-writes the entry back. A lane at ``PROB_KNOTS`` or ``PROB_HOUT`` has 2T = S (S +
-3) / 2 cycles for a record, and one at ``PROB_HIN`` has 2T = S (S + 3) / 4.
+``PROB_HIN`` entries are real (``Re`` of the same products). Every step of a
+lane reads its entry, adds the product and writes the entry back, and a lane
+has 2T = S (S + 3) / 2 cycles for a record at every problem.
 
 The entries live in two-port SRAM (``RM_IHPSG13_2P_1024x32``) behind the
 two-port RAM wrapper ``tdv_ram_2p``, three macros wide for a 96-bit word, so
@@ -583,7 +597,8 @@ step that forwards does not read the macro, so no read and write of one
 address reach one macro in the same cycle, and an assertion in the wrapper
 checks it. In the knot problem the same entry recurs in a lane after as few as
 two cycles, for entry (k, k) at step (S - 1, S - 1) of one record and step
-(0, 0) of the next.
+(0, 0) of the next. In the input-filter problem every word recurs after one
+cycle, at the two steps that share it.
 
 Both copies are cleared through their write ports, one word a cycle, during
 the scan pass, and the accumulation pass asks for its first triple only after
@@ -624,12 +639,12 @@ same O.
      - 622,592 + O
      - 991
    * - ``PROB_HIN``
-     - 65
-     - 1,327,104 + O
-     - 1,210
+     - 76
+     - 1,507,328 + O
+     - 1,275
 
-One round with one inner iteration of each problem takes 3,460,833 cycles
-(47.3 ms) at ``CAP_LEN`` 16384. A rejected problem takes
+One round with one inner iteration of each problem takes 3,641,122 cycles
+(49.8 ms) at ``CAP_LEN`` 16384. A rejected problem takes
 ``16 CAP_LEN + 822`` cycles.
 
 3.6 Accuracy
@@ -672,21 +687,26 @@ follows in the next cycle, two cycles after the abort.
 3.8 Multipliers
 ---------------
 
-The unit holds 32 multipliers, each with a registered output, and no stage
+The unit holds 22 multipliers, each with a registered output, and no stage
 holds both a multiply and an add. Every complex tap product of the filters
-(the input filter, the output filter for p and the four column units) takes
-three real products. With x = a + jb and h = c + jd, the products
+(the input filter, the output filter for p and the two column units) takes
+three real products. The filters and the column units share one
+tap-accumulate module (``tdv_regress_tap``), which forms the three products
+and their sum over the taps of one column. With x = a + jb and h = c + jd, the products
 ``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` give
 ``Re = k1 - k3`` and ``Im = k1 + k2`` exactly. The integer square
 root of the magnitude and the two restoring dividers of the unit phasor (v_I
 and v_Q) take no multiplier. Each works on one sample at a time, two digits
-a cycle over nine cycles.
+a cycle over nine cycles. The scan bounds take no multiplier either. Each
+bound of the classing sweep is a shift-add product over the 21 bits of its
+first factor, so a step takes 22 cycles and the sweep of 34 steps adds 748
+cycles to the overhead O of every problem (section 3.5).
 
-Each accumulation lane has four 16 x 16 multipliers. A complex step takes the
-four products of ``conj(mant_i) mant_k``, and a ``PROB_HIN`` word takes two
-products for the real part of each of its two steps. The pair sums are
-registered one stage after the products, and the addition into the entry one
-stage later. The multipliers are listed below by group.
+Each accumulation lane forms ``conj(mant_i) mant_k`` of one step a cycle with
+the same three products, on ``conj(mant_i) = x + jy`` with y = -Q, so y and
+the operand sums are one or two bits wider than a mantissa. A ``PROB_HIN``
+step takes the real part alone. The sums of the products are registered one
+stage after the products, and the addition into the entry one stage later. The multipliers are listed below by group.
 
 .. list-table:: Regression multipliers
    :header-rows: 1
@@ -708,18 +728,16 @@ stage later. The multipliers are listed below by group.
    * - Output filter for p, one complex tap product a cycle
      - 3
      - 18 x 19
-   * - Input-filter derivatives: G z and conj(nu) z in turn, and g rho
-     - 3
-     - 19 x 19 twice, 20 x 20
-   * - Column units, four, one complex tap product a cycle each
-     - 12
+   * - Input-filter derivatives: the six products of G z and conj(nu) z of a
+       tap in turn, and g rho
+     - 2
+     - 19 x 19, 20 x 20
+   * - Column units, two, one complex tap product a cycle each
+     - 6
      - 18 x 22 for c (a + b), 19 x 21 for the other two
-   * - Scan bounds: knot maxima times H1, Lambda Z, capped level times H1
-     - 1
-     - 21 x 24
    * - Accumulation lanes, two
-     - 8
-     - 16 x 16
+     - 6
+     - 16 x 18 for c (x + y), 16 x 17 and 17 x 17 for the other two
 
 3.9 Cells and timing
 --------------------

@@ -56,9 +56,9 @@ GRAM_W = 48
 
 CROSS_WORD_BASE = 528
 SCAN_T = 16
-ACCUM_T = {PROB_KNOTS: 76, PROB_HOUT: 22, PROB_HIN: 65}
+ACCUM_T = {PROB_KNOTS: 76, PROB_HOUT: 22, PROB_HIN: 76}
 SLOTS = {PROB_KNOTS: 16, PROB_HOUT: 8, PROB_HIN: 16}
-STEPS_PER_CYCLE = {PROB_KNOTS: 1, PROB_HOUT: 1, PROB_HIN: 2}
+STEPS_PER_CYCLE = {PROB_KNOTS: 1, PROB_HOUT: 1, PROB_HIN: 1}
 
 
 # =============================================================================

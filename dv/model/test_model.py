@@ -335,17 +335,12 @@ def regress_capture(seed, length):
 
 
 def test_regress_step_sequence():
-    # A record's steps fill the lane's 2T cycles exactly, except at the input
-    # filter, whose T is set by the column units
+    # A record's steps fill the lane's 2T cycles exactly
     for problem in (regress.PROB_KNOTS, regress.PROB_HOUT, regress.PROB_HIN):
         slots = regress.SLOTS[problem]
         steps = regress.step_sequence(slots)
-        lane_steps = 2 * regress.ACCUM_T[problem] * regress.STEPS_PER_CYCLE[problem]
         assert len(steps) == slots * (slots + 3) // 2
-        if problem == regress.PROB_HIN:
-            assert len(steps) <= lane_steps
-        else:
-            assert len(steps) == lane_steps
+        assert len(steps) == 2 * regress.ACCUM_T[problem] * regress.STEPS_PER_CYCLE[problem]
     gaps = regress.reachable_gaps(regress.PROB_KNOTS, 8, max_delay=0)
     assert gaps == {2, 5, 6, 7, 8}, gaps
     assert regress.reachable_gaps(regress.PROB_KNOTS, 8) == set(range(2, 9))

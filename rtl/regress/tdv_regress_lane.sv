@@ -21,8 +21,10 @@ module tdv_regress_lane
     output centry_t                      o_load_data
 );
 
-  localparam int MULTS = 4;
   localparam int FORWARDS = RMW_DEPTH - 1;
+  localparam int CONJ_W = MANT_W + 1;
+  localparam int SUM_A_W = MANT_W + 2;
+  localparam int REAL_W = MANT_W + SUM_A_W;
 
   // ---------------------------------------------------------------------------
   // Step sequence
@@ -30,15 +32,15 @@ module tdv_regress_lane
   // The problem is held from start to done, and a walk starts long after the
   // start, so the lane keeps its own registered copy of the decode. It drives
   // every operand and sum select of the lane.
-  logic                    real_pairs;
+  logic                    real_steps;
   logic [SLOT_COUNT_W-1:0] slots;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      real_pairs <= 1'b0;
+      real_steps <= 1'b0;
       slots      <= SLOT_COUNT_W'(unsigned'(REC_SLOTS));
     end else begin
-      real_pairs <= i_problem == PROB_HIN;
+      real_steps <= i_problem == PROB_HIN;
       slots      <= (i_problem == PROB_HOUT) ? SLOT_COUNT_W'(unsigned'(HOUT_SLOTS))
           : SLOT_COUNT_W'(unsigned'(REC_SLOTS));
     end
@@ -47,20 +49,16 @@ module tdv_regress_lane
   // ---------------------------------------------------------------------------
   // Record and walk
   // ---------------------------------------------------------------------------
-  rec_slot_t                    rec_slot_r   [REC_SLOTS];
-  cmant_t                       rec_target_r;
-  logic                         walk_r;
-  step_t                        step_r;
-  logic      [ENTRY_ADDR_W-1:0] pair_r;
-  step_t                        step_b;
-  logic                         walk_last;
+  // One step a cycle. Input-filter steps 2k and 2k + 1 share word k, the
+  // first in the I field and the second in the Q field.
+  rec_slot_t                  rec_slot_r   [REC_SLOTS];
+  cmant_t                     rec_target_r;
+  logic                       walk_r;
+  step_t                      step_r;
+  logic      [ENTRY_ADDR_W:0] position_r;
+  logic                       walk_last;
 
-  assign step_b = next_step(step_r, slots);
-  assign walk_last = real_pairs ? last_step(
-      step_b.row, step_b.rhs, slots
-  ) : last_step(
-      step_r.row, step_r.rhs, slots
-  );
+  assign walk_last = last_step(step_r.row, step_r.rhs, slots);
 
   always_ff @(posedge i_clk) begin
     if (i_rec_valid) begin
@@ -71,65 +69,51 @@ module tdv_regress_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_r <= 1'b0;
-      step_r <= '0;
-      pair_r <= '0;
+      walk_r     <= 1'b0;
+      step_r     <= '0;
+      position_r <= '0;
     end else if (i_abort) begin
       walk_r <= 1'b0;
     end else if (i_rec_valid) begin
-      walk_r <= 1'b1;
-      step_r <= '0;
-      pair_r <= '0;
+      walk_r     <= 1'b1;
+      step_r     <= '0;
+      position_r <= '0;
     end else if (walk_r) begin
-      walk_r <= !walk_last;
-      step_r <= real_pairs ? next_step(step_b, slots) : step_b;
-      pair_r <= pair_r + ENTRY_ADDR_W'(1);
+      walk_r     <= !walk_last;
+      step_r     <= next_step(step_r, slots);
+      position_r <= position_r + (ENTRY_ADDR_W + 1)'(1);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Operands and address
   // ---------------------------------------------------------------------------
-  rec_slot_t                       row_a;
-  rec_slot_t                       col_a;
-  logic                            row_b_valid;
-  logic                            col_b_valid;
-  cmant_t                          row_b_mant;
-  cmant_t                          col_b_mant;
-  cmant_t                          right_a;
-  cmant_t                          right_b;
-  logic                            valid_a;
-  logic                            valid_b;
-  logic                            swap;
-  cmant_t                          left;
-  cmant_t                          right;
-  logic        [UNKNOWN_IDX_W-1:0] entry_row;
-  logic        [UNKNOWN_IDX_W-1:0] entry_col;
-  logic        [ ENTRY_ADDR_W-1:0] issue_addr;
-  logic signed [       MANT_W-1:0] issue_x     [MULTS];
-  logic signed [       MANT_W-1:0] issue_y     [MULTS];
+  rec_slot_t                     row_a;
+  rec_slot_t                     col_a;
+  cmant_t                        right_a;
+  logic                          valid_a;
+  logic                          swap;
+  cmant_t                        left;
+  cmant_t                        right;
+  logic      [UNKNOWN_IDX_W-1:0] entry_row;
+  logic      [UNKNOWN_IDX_W-1:0] entry_col;
+  logic      [ ENTRY_ADDR_W-1:0] issue_addr;
 
-  assign row_a       = rec_slot_r[step_r.row];
-  assign col_a       = rec_slot_r[step_r.col];
-  assign row_b_valid = rec_slot_r[step_b.row].valid;
-  assign col_b_valid = rec_slot_r[step_b.col].valid;
-  assign row_b_mant  = rec_slot_r[step_b.row].mant;
-  assign col_b_mant  = rec_slot_r[step_b.col].mant;
-  assign right_a     = step_r.rhs ? rec_target_r : col_a.mant;
-  assign right_b     = step_b.rhs ? rec_target_r : col_b_mant;
-  assign valid_a     = row_a.valid && (step_r.rhs || col_a.valid);
-  assign valid_b     = row_b_valid && (step_b.rhs || col_b_valid);
+  assign row_a     = rec_slot_r[step_r.row];
+  assign col_a     = rec_slot_r[step_r.col];
+  assign right_a   = step_r.rhs ? rec_target_r : col_a.mant;
+  assign valid_a   = row_a.valid && (step_r.rhs || col_a.valid);
 
   // Hermitian swap, so that every Gram step lands on row at most column
-  assign swap        = !step_r.rhs && row_a.unknown > col_a.unknown;
-  assign left        = swap ? col_a.mant : row_a.mant;
-  assign right       = swap ? row_a.mant : right_a;
-  assign entry_row   = swap ? col_a.unknown : row_a.unknown;
-  assign entry_col   = swap ? row_a.unknown : col_a.unknown;
+  assign swap      = !step_r.rhs && row_a.unknown > col_a.unknown;
+  assign left      = swap ? col_a.mant : row_a.mant;
+  assign right     = swap ? row_a.mant : right_a;
+  assign entry_row = swap ? col_a.unknown : row_a.unknown;
+  assign entry_col = swap ? row_a.unknown : col_a.unknown;
 
   always_comb begin
-    if (real_pairs) begin
-      issue_addr = pair_r;
+    if (real_steps) begin
+      issue_addr = position_r[ENTRY_ADDR_W:1];
     end else if (step_r.rhs) begin
       issue_addr = ENTRY_ADDR_W'(RHS_BASE) + ENTRY_ADDR_W'(row_a.unknown);
     end else begin
@@ -137,24 +121,36 @@ module tdv_regress_lane
     end
   end
 
-  // A complex step takes all four products. An input-filter word takes the
-  // real part of two steps, two products each.
-  assign issue_x[0] = left.i;
-  assign issue_y[0] = right.i;
-  assign issue_x[1] = left.q;
-  assign issue_y[1] = right.q;
-  assign issue_x[2] = real_pairs ? row_b_mant.i : left.i;
-  assign issue_y[2] = real_pairs ? right_b.i : right.q;
-  assign issue_x[3] = real_pairs ? row_b_mant.q : left.q;
-  assign issue_y[3] = real_pairs ? right_b.q : right.i;
+  // conj(left) right with conj(left) = x + jy and right = c + jd, in three
+  // products k1 = c (x + y), k2 = x (d - c) and k3 = y (c + d): the real
+  // part is k1 - k3 and the imaginary part k1 + k2. An input-filter step
+  // takes the real part alone.
+  logic signed [ MANT_W-1:0] issue_x;
+  logic signed [ CONJ_W-1:0] issue_y;
+  logic signed [SUM_A_W-1:0] issue_xy;
+  logic signed [ MANT_W-1:0] issue_c;
+  logic signed [ CONJ_W-1:0] issue_dc;
+  logic signed [ CONJ_W-1:0] issue_cd;
+
+  assign issue_x  = left.i;
+  assign issue_y  = -CONJ_W'(left.q);
+  assign issue_xy = SUM_A_W'(issue_x) + SUM_A_W'(issue_y);
+  assign issue_c  = right.i;
+  assign issue_dc = CONJ_W'(right.q) - CONJ_W'(right.i);
+  assign issue_cd = CONJ_W'(right.i) + CONJ_W'(right.q);
 
   // ---------------------------------------------------------------------------
   // Read stage
   // ---------------------------------------------------------------------------
   logic                           rd_valid_r;
   logic        [ENTRY_ADDR_W-1:0] rd_addr_r;
-  logic signed [      MANT_W-1:0] mul_x_r     [MULTS];
-  logic signed [      MANT_W-1:0] mul_y_r     [MULTS];
+  logic                           rd_field_r;
+  logic signed [      MANT_W-1:0] mul_x_r;
+  logic signed [      CONJ_W-1:0] mul_y_r;
+  logic signed [     SUM_A_W-1:0] mul_xy_r;
+  logic signed [      MANT_W-1:0] mul_c_r;
+  logic signed [      CONJ_W-1:0] mul_dc_r;
+  logic signed [      CONJ_W-1:0] mul_cd_r;
   logic        [    FORWARDS-1:0] rd_match;
   logic                           ram_rd_en;
   logic        [ENTRY_ADDR_W-1:0] ram_rd_addr;
@@ -168,9 +164,14 @@ module tdv_regress_lane
   end
 
   always_ff @(posedge i_clk) begin
-    rd_addr_r <= issue_addr;
-    mul_x_r   <= issue_x;
-    mul_y_r   <= issue_y;
+    rd_addr_r  <= issue_addr;
+    rd_field_r <= position_r[0];
+    mul_x_r    <= issue_x;
+    mul_y_r    <= issue_y;
+    mul_xy_r   <= issue_xy;
+    mul_c_r    <= issue_c;
+    mul_dc_r   <= issue_dc;
+    mul_cd_r   <= issue_cd;
   end
 
   // ---------------------------------------------------------------------------
@@ -178,8 +179,11 @@ module tdv_regress_lane
   // ---------------------------------------------------------------------------
   logic                           mul_valid_r;
   logic        [ENTRY_ADDR_W-1:0] mul_addr_r;
+  logic                           mul_field_r;
   logic        [    FORWARDS-1:0] mul_match_r;
-  logic signed [   PRODUCT_W-1:0] product_r   [MULTS];
+  logic signed [      REAL_W-1:0] k1_r;
+  logic signed [      REAL_W-1:0] k2_r;
+  logic signed [      REAL_W-1:0] k3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,10 +195,11 @@ module tdv_regress_lane
 
   always_ff @(posedge i_clk) begin
     mul_addr_r  <= rd_addr_r;
+    mul_field_r <= rd_field_r;
     mul_match_r <= rd_match;
-    for (int k = 0; k < MULTS; k++) begin
-      product_r[k] <= mul_x_r[k] * mul_y_r[k];
-    end
+    k1_r        <= REAL_W'(mul_c_r) * REAL_W'(mul_xy_r);
+    k2_r        <= REAL_W'(mul_x_r) * REAL_W'(mul_dc_r);
+    k3_r        <= REAL_W'(mul_y_r) * REAL_W'(mul_cd_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -202,6 +207,7 @@ module tdv_regress_lane
   // ---------------------------------------------------------------------------
   logic                           add_valid_r;
   logic        [ENTRY_ADDR_W-1:0] add_addr_r;
+  logic                           add_field_r;
   logic        [    FORWARDS-1:0] add_match_r;
   logic signed [  PAIR_SUM_W-1:0] pair_i_r;
   logic signed [  PAIR_SUM_W-1:0] pair_q_r;
@@ -214,15 +220,13 @@ module tdv_regress_lane
     end
   end
 
+  // Both parts of conj(left) right fit PAIR_SUM_W, so the sums are exact
   always_ff @(posedge i_clk) begin
     add_addr_r  <= mul_addr_r;
+    add_field_r <= mul_field_r;
     add_match_r <= mul_match_r;
-    pair_i_r    <= PAIR_SUM_W'(product_r[0]) + PAIR_SUM_W'(product_r[1]);
-    if (real_pairs) begin
-      pair_q_r <= PAIR_SUM_W'(product_r[2]) + PAIR_SUM_W'(product_r[3]);
-    end else begin
-      pair_q_r <= PAIR_SUM_W'(product_r[2]) - PAIR_SUM_W'(product_r[3]);
-    end
+    pair_i_r    <= PAIR_SUM_W'(k1_r - k3_r);
+    pair_q_r    <= PAIR_SUM_W'(k1_r + k2_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -257,10 +261,25 @@ module tdv_regress_lane
     end
   end
 
+  // An input-filter step adds its real part to the field of its step
+  logic signed [GRAM_W-1:0] addend_i;
+  logic signed [GRAM_W-1:0] addend_q;
+
+  always_comb begin
+    addend_i = GRAM_W'(pair_i_r);
+    addend_q = GRAM_W'(pair_q_r);
+    if (real_steps && add_field_r) begin
+      addend_i = '0;
+      addend_q = GRAM_W'(pair_i_r);
+    end else if (real_steps) begin
+      addend_q = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     wr_addr_r    <= add_addr_r;
-    wr_data_r.i  <= entry_old.i + GRAM_W'(pair_i_r);
-    wr_data_r.q  <= entry_old.q + GRAM_W'(pair_q_r);
+    wr_data_r.i  <= entry_old.i + addend_i;
+    wr_data_r.q  <= entry_old.q + addend_q;
     retired_r[0] <= wr_data_r;
     retired_r[1] <= retired_r[0];
   end
@@ -358,8 +377,7 @@ module tdv_regress_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_valid |-> !walk_r || walk_last);
 
   a_hin_every_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_r && real_pairs |-> valid_a && valid_b);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r && real_steps |-> valid_a);
 
   a_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -378,7 +396,7 @@ module tdv_regress_lane
 
   a_gram_upper :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_r && valid_a && !real_pairs && !step_r.rhs |-> entry_row <= entry_col);
+      walk_r && valid_a && !real_steps && !step_r.rhs |-> entry_row <= entry_col);
 `endif
 
 endmodule

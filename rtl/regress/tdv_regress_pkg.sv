@@ -49,7 +49,7 @@ package tdv_regress_pkg;
   localparam int T_SCAN = 16;
   localparam int T_KNOTS = 76;
   localparam int T_HOUT = 22;
-  localparam int T_HIN = 65;
+  localparam int T_HIN = 76;
 
   // Post-inverse events, in cycles after the sample's valid cycle
   localparam int POST_SEG_AT = 37;
