@@ -164,10 +164,10 @@ The mutants are listed in the following table.
 | M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (13,731 of 19,808 outputs differ) |
 | M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh | killed by assertion `a_operands_in_range` in the limiter's divider |
 | M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,761 of 19,808 outputs differ) |
-| M71 | regress | rtl/regress/tdv_regress_jacobian.sv:250 | control | constant off by one | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd2;` | `tap_done_r  <= prod_valid_r && prod_phase_r == 2'd3;` | dv/unit/regress/run.sh | killed by `hin_16k` (error 128.8 times the bound) |
 | M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh | killed by `knots_16k` (loads differ from the model, 0.189 of the bound) |
 | M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
 | M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | killed by the two-port RAM wrapper check after a read in reset |
+| M75 | regress | rtl/regress/tdv_regress_filter.sv:365 | control | constant off by one | `end else if (read_seg_r + SEG_W'(1) == knot) begin` | `end else if (read_seg_r + SEG_W'(2) == knot) begin` | dv/unit/regress/run.sh |  |
 
 ## Rows per unit
 
