@@ -749,9 +749,9 @@ target is setup met at 13.672 ns after ``make place``. The unit was
 synthesized whole from the project's configuration and constraints, once
 flat as configured and once with ``SYNTH_HIERARCHICAL=1``, which maps each
 module on its own. The results are listed below. The cell counts include the
-buffers that ABC inserts, the area includes the six macros (1.585 mm2), and
-the slack is that of the synthesized netlist at the slow corner, before any
-buffering of high-fanout nets.
+buffers that ABC inserts, the area includes the nine macros (2.378 mm2), and
+the slack is that of the synthesized netlist at the slow corner, before
+placement.
 
 .. list-table:: Measured cells and slack (``make synth DESIGN=tdv_regress``)
    :header-rows: 1
@@ -762,31 +762,35 @@ buffering of high-fanout nets.
      - Hierarchical
      - Note
    * - Cells
-     - 346,501
-     - 219,553
+     - 232,447
+     - 138,804
      - target 166,704
    * - Buffers among them
-     - 183,160
-     - 23,408
+     - 122,636
+     - 10,382
      -
    * - Flip-flops
-     - 18,993
-     - 19,203
+     - 11,814
+     - 11,972
      -
    * - Area, mm2
-     - 5.292
-     - 4.391
+     - 4.779
+     - 4.152
      -
    * - Worst setup slack, ns
-     - -9.620
-     - +3.670
+     - -5.338
+     - +4.751
      - before placement
 
-The unit is 2.1 times its area target under the configured flat mapping, and
-1.3 times with the hierarchical one, so the target is not met. Without
-buffers the flat netlist takes 163,341 cells, about as many as ``tdv_dpd``
-without its own (162,167). The hierarchical run gives the cells of each
-module, listed below.
+The flat netlist is 1.39 times the area target, so the target is not met.
+Without its buffers it takes 109,811 cells. In the flat netlist almost every
+net with more than one load drives a chain of ``sg13g2_buf_1`` cells, about
+one per load. ABC buffers in this way under the large wire-load models that
+the library's wire-load table selects by the mapped area (``200k`` from
+635,040 um2 and ``500k`` from 1,270,080 um2). The hierarchical mapping takes a
+model for each module by its own area, and 7.5 % of its cells are buffers.
+
+The hierarchical run gives the cells of each module, listed below.
 
 .. list-table:: Cells per module, hierarchical mapping
    :header-rows: 1
@@ -795,74 +799,45 @@ module, listed below.
    * - Module
      - Cells
      - Instances
-   * - ``tdv_regress_filter``
-     - 40,896
-     - knot and input-filter columns of a sample
-   * - ``tdv_regress_mac``
-     - 42,768
-     - four column units through the output filter, 10,692 each
+   * - ``tdv_regress_tap``
+     - 40,359
+     - two column units (10,762 each), the input filter (9,428) and the
+       output filter for p (9,407)
    * - ``tdv_regress_lane``
-     - 32,066
-     - two lanes, 16,033 each
+     - 25,548
+     - two lanes, 12,769 and 12,779
    * - ``tdv_regress_bounds``
-     - 25,611
+     - 16,873
      - scan maxima, knot classing and block exponents
-   * - ``tdv_regress_cfir``
-     - 24,788
-     - input filter and output filter for p, 12,394 each
+   * - ``tdv_regress_post``
+     - 13,854
+     - post-inverse, with the filter histories
    * - ``tdv_regress_jacobian``
-     - 14,881
+     - 11,422
      - input-filter derivatives
    * - ``tdv_regress_pwl``
-     - 12,590
+     - 9,996
      - knot gain and w
+   * - ``tdv_regress_filter``
+     - 6,653
+     - knot and input-filter column operands and the lag store control
    * - ``tdv_regress_round``
-     - 9,260
-     - five units from column value to mantissa
-   * - ``tdv_regress_post``
-     - 8,528
-     - post-inverse
+     - 5,582
+     - three units from column value to mantissa
    * - ``tdv_regress_front``
-     - 5,400
+     - 5,319
      - top of the front end
    * - ``tdv_regress``
-     - 1,937
+     - 1,956
      - pass control, load and results
    * - ``tdv_ram_2p``
-     - 828
-     - two wrappers, 414 each
+     - 1,242
+     - three wrappers, 414 each
 
-The failing paths of the flat netlist start at a register of the scan bounds
-that drives 637 loads with no buffer, so they do not show the logic depth.
-The accumulation lanes and the controller meet 13.672 ns in both netlists.
-Their worst slack is +1.856 ns flat (the pair sum of a lane, behind the
-product registers) and +5.604 ns hierarchical (the macro's read data into
-the wrapper register).
-
-The unit was placed from the hierarchical netlist (``make place
-DESIGN=tdv_regress``, global placement, ``repair_design`` and detailed
-placement, then setup timing with estimated parasitics). The results are
-listed below, and the timing target is met after placement.
-
-.. list-table:: Placed cells and slack (``make place DESIGN=tdv_regress``)
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Figure
-     - Value
-     - Note
-   * - Placed cells
-     - 233,679
-     - with the buffers of ``repair_design``
-   * - Design area, mm2
-     - 4.434
-     - 40% utilization
-   * - Worst setup slack, ns
-     - +1.707
-     - total negative slack 0
-   * - Worst path
-     - ``i_work`` to the scan bounds
-     - through the H1 sum of the output filter
+The failing paths of the flat netlist start at a register of the classing
+sweep that drives 590 loads with no buffer, so they do not show the logic
+depth. Every module of the hierarchical netlist meets 13.672 ns before
+placement.
 
 4 Solver
 ========

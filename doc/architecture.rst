@@ -41,7 +41,8 @@ below give the rules that the units meet on.
      - Capture RAMs, delay and gain estimation, replay
    * - Regression accumulator
      - ``tdv_regress``
-     - Post-inverse, column records, two accumulation lanes, solver load
+     - Post-inverse, two column units and their lag store, column records,
+       two accumulation lanes, solver load
    * - Solver
      - ``tdv_solver``
      - Complex Cholesky with Tikhonov term and pivot check

@@ -228,6 +228,10 @@ plan was reviewed in the same way. The findings are listed below.
      - The forwarding window covers every stage from the read through the
        write cycle, a forwarding step does not read the macro, and an
        assertion in the two-port wrapper checks that no such pair reaches it.
+       The lag store of the column units writes the ring slot after the
+       eight that it reads, so it never meets a read, under the same
+       assertion.
      - ``unit_regress`` cases ``knots_recurrence`` (directed knots and replay
        gaps that reach every gap from 2 to 8) and ``knots_window16`` (16
-       distinct trained knots in every record), bit-exact.
+       distinct trained knots in every record), and the input-filter cases,
+       in which every word recurs after one cycle, all bit-exact.

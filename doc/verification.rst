@@ -814,6 +814,10 @@ adaptation specification does. Every case is checked as follows:
   until the next start, a start in the first cycle after busy falls taken and
   its first replay request in the next cycle
 
+The assertion of the two-port RAM wrapper that no read and write of one
+address meet in one cycle runs in every case, on the entry stores of both
+lanes and on the lag store of the column units.
+
 The cases are listed below.
 
 .. list-table:: Regression accumulator cases

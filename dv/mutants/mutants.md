@@ -167,7 +167,7 @@ The mutants are listed in the following table.
 | M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh | killed by `knots_16k` (loads differ from the model, 0.189 of the bound) |
 | M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
 | M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | killed by the two-port RAM wrapper check after a read in reset |
-| M75 | regress | rtl/regress/tdv_regress_filter.sv:365 | control | constant off by one | `end else if (read_seg_r + SEG_W'(1) == knot) begin` | `end else if (read_seg_r + SEG_W'(2) == knot) begin` | dv/unit/regress/run.sh |  |
+| M75 | regress | rtl/regress/tdv_regress_filter.sv:365 | control | constant off by one | `end else if (read_seg_r + SEG_W'(1) == knot) begin` | `end else if (read_seg_r + SEG_W'(2) == knot) begin` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
 
 ## Rows per unit
 
@@ -258,6 +258,15 @@ first run, as M57 did on the one-port wrapper. The regression testbench then
 gained a check of the two-port wrapper's read data after a read in reset, and
 M74 was run again and killed (`MUTANT_IDS="M74" dv/mutants/run_mutants.sh
 regress common`).
+
+Row M71 left the table because its line is gone. The input-filter
+derivatives now form G z and conj(nu) z on one multiplier in six phases a
+tap, so the phase test it inverted no longer exists. Row M75 took its place,
+drawn with `dv/mutants/draw_mutants.py --fill 3 --units regress` on the
+regression with its lag store, two column units and three-product lanes,
+and the table was committed before its run. M72, M73, M74 and M75 were then
+run together (`MUTANT_IDS="M72 M73 M74 M75" MUTANT_JOBS=2
+dv/mutants/run_mutants.sh regress common`, 689 s), and all four were killed.
 
 After any change to a unit's RTL, its rows are run again (for example `make
 mutants UNITS="intake align regress solver adapt"`). A row whose line is gone
