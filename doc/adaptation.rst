@@ -839,6 +839,11 @@ sweep that drives 590 loads with no buffer, so they do not show the logic
 depth. Every module of the hierarchical netlist meets 13.672 ns before
 placement.
 
+The unit of this build has not been placed, so the timing target has no
+measured figure. ``make place DESIGN=tdv_regress`` (from the hierarchical
+netlist) was queued behind the placement runs of other units and had not
+started when these figures were taken.
+
 4 Solver
 ========
 
