@@ -970,8 +970,9 @@ The top-level case of the same target (``gate_tr_frozen``, three 1K symbols
 with TR on and the DPD frozen on a random bank) is meant to run the netlist in
 Verilator from random register values, with each unit verilated as a library
 of its own (``--lib-create``). One model of the whole netlist passed 7.6 GB in
-its first two minutes of parsing and was stopped. As libraries, guard
-insertion, TR step control and the interpolator were built, but the TR pass
-engine and the DPD (about 226,000 and 358,000 cells) were still being
-verilated after 20 minutes, without C++, and were stopped. The case was
-therefore not run on the netlist. It passes on the RTL.
+its first two minutes of parsing and was stopped. Seven units were built as
+libraries, the sequencer and the solver (about 110,000 cells each) in 10.5 and
+15.8 minutes. The TR pass engine and the DPD (about 226,000 and 358,000 cells)
+were still being verilated after 20 minutes, without C++, and the alignment
+and regression after 17 minutes, so they were stopped. The case was therefore
+not run on the netlist. It passes on the RTL.
