@@ -616,8 +616,8 @@ the flow defaults, in 4 % less area.
 then the top level with the units as black boxes, because ABC on the flat
 block runs out of memory. Two units are mapped at a time. The interpolator,
 TR pass engine, DPD, alignment, regression, solver and sequencer keep their
-modules (``SYNTH_HIERARCHICAL=1``), so that ABC maps each module alone. Flat,
-each of them takes ABC from under an hour to several hours. The registers,
+modules (``SYNTH_HIERARCHICAL=1``), so that ABC maps each module alone,
+because ABC on the largest of them flat runs for hours. The registers,
 guard insertion, TR step control and intake are mapped flat. A unit is mapped
 again only when the hash of its sources, the configuration, the constraints
 and its flow variables differs from that of its last run, and the commit of
