@@ -270,7 +270,8 @@ A sample transfers on every rising edge at which ``o_dac_tvalid`` and
 cycle that follows the first rising edge with ``i_rst_n`` high, and high in
 every later cycle, so the DAC sees a continuous stream. It never depends
 combinationally on ``i_dac_tready``. ``o_dac_tdata`` and ``o_dac_tuser`` are
-stable while ``i_dac_tready`` is low.
+stable while ``i_dac_tready`` is low, and ``o_dac_tuser`` is low while
+``o_dac_tvalid`` is low.
 
 The transmit path from guard insertion to the DAC ends in an output buffer of
 two samples. The path advances only in enabled cycles, and every enabled cycle

@@ -382,7 +382,9 @@ module tdv_top
 
   assign dac_transfer = o_dac_tvalid && i_dac_tready;
   assign o_dac_tdata  = dac_head.u;
-  assign o_dac_tuser  = dac_head.marker;
+  // The buffer entries carry no reset, so the marker is held low while the
+  // stream is not valid to keep the control output known from reset.
+  assign o_dac_tuser  = dac_head.marker && o_dac_tvalid;
 
   csample_t capture_x;
   csample_t capture_u;
