@@ -62,8 +62,9 @@ ifeq ($(DESIGN_NAME),tdv_tr_kernel_store)
   export PRE_IO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/kernel_store_pins.tcl
   # Two layers give the 64 pins beside each channel room at two tracks apart
   export IO_PLACER_H = Metal3 Metal5
-else ifeq ($(DESIGN_NAME),tdv_dpd_gain)
-  # Spread out for detailed route, which began at 31,271 violations at 40 % and 0.6
+else ifneq ($(filter $(DESIGN_NAME),tdv_dpd_gain tdv_dpd_bank),)
+  # Spread out for detailed route, which began at 31,271 and 44,569
+  # violations at 40 % and 0.6
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY    ?= 0.5
 else
