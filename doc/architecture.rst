@@ -704,14 +704,21 @@ found every count of the table in their netlists.
 11 Layout
 =========
 
+11.1 Flow and settings
+----------------------
+
 ``make pnr DESIGN=<module>`` takes one module through the stock OpenROAD flow
 from synthesis to the final report: floorplan with the SRAM macros, power
 grid, placement, clock tree, global and detailed route, and extraction. Every
-unit uses the same configuration and constraints, given below. Setup is
-signed off at the slow corner and hold at the fast corner, both after
-extraction of the routed design. ``make pnr-report`` prints the stage reached
-and the figures of every layout in the build folder, and fails on a missing
-report, a negative slack or a router DRC violation.
+unit uses the same configuration and constraints, given below, and a few
+modules have settings of their own in the same configuration. Setup and hold
+are both checked at the slow and the fast corner after extraction of the
+routed design. ``make pnr-report`` prints the stage reached and the figures of
+every layout in the build folder, and fails on a missing report section, an
+unparsed line, an unfinished layout, a negative slack or a router DRC
+violation.
+
+The settings are listed in the table below.
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -728,15 +735,18 @@ report, a negative slack or a router DRC violation.
      - maximum 4.102 ns (30 % of the period), minimum 0.5 ns, on every
        input but the clock and on every output
    * - Corners
-     - slow (1.08 V, 125 C) for setup, fast (1.32 V, -40 C) for hold
+     - slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
    * - Hold margin
      - 0.2 ns (``HOLD_SLACK_MARGIN``)
    * - Core utilization
-     - 40 %, placement density 0.6
+     - 40 %, placement density 0.6, and 30 % with density 0.5 for
+       ``tdv_dpd_gain`` and ``tdv_dpd_bank``
+   * - Floorplan of ``tdv_tr_kernel_store``
+     - die of 3,280 x 2,852 um with the macros placed by hand (section 11.2)
    * - Core margin
      - 20 um between die and core, for the power ring
    * - Macro halo
-     - 20 um at placement, 2 um in the power grid
+     - 20 um at automatic placement, 2 um in the power grid
    * - Routing layers
      - Metal2 to Metal5
    * - Power grid
@@ -744,49 +754,229 @@ report, a negative slack or a router DRC violation.
        rails, Metal5 stripes at 20 um pitch over the macros joined to their
        Metal4 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` bars
 
-A unit of more than about 40,000 cells is routed at reduced size or not at
-all, because the route takes about an hour per 30,000 cells on one machine.
-The table below gives the routed units, as printed by ``make pnr-report``
-after ``make pnr``. Power is vectorless at the slow corner, with the default
-input activity of the timer.
+A unit of more than about 40,000 cells is laid out in parts or not at all,
+because the route takes about an hour per 30,000 cells on one machine. A part
+is laid out with the parameters of its instance in the unit.
 
-.. list-table:: Routed units
+11.2 Kernel store floorplan
+---------------------------
+
+The automatic macro placer spread the sixteen kernel macros over a core of
+4.47 mm, and global route failed on congestion over them. The macros are now
+placed by ``syn/kernel_store_floorplan.tcl`` in four rows of four, every
+macro in R0 with its pins on its lower edge. Bank j sits in row j/4 and
+column j%4. The logic of a row is placed in the channel below the row, and a
+vertical corridor between columns 1 and 2 joins the four channels. Each
+macro's upper edge lies 1.5 um above a multiple of 6.9 um.
+
+The table below gives the floorplan in die coordinates.
+
+.. list-table:: Kernel store floorplan
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 40 60
+
+   * - Item
+     - Position (um)
+   * - Die and core
+     - 0 to 3,280 by 0 to 2,852, and 20 um inside
+   * - Macro columns (lower-left x)
+     - 20.16, 805.44, 1,689.60, 2,474.88 (the flow snaps them to the
+       track grid by up to 0.5 um)
+   * - Macro rows (lower-left y)
+     - 113.10, 810.00, 1,506.90, 2,203.80
+   * - Channels
+     - 93 um below row 0 and 70 um below each other row
+   * - Corridor
+     - 100 um between columns 1 and 2
+   * - Pins of lane j of ``o_rd_kernel``
+     - left edge for columns 0 and 1, right edge for columns 2 and 3, beside
+       the channel of bank j, on Metal3 and Metal5
+   * - Other pins
+     - lower edge
+
+A placement blockage covers each pair of adjacent macros and reaches 4 um
+past it (``syn/kernel_store_blockages.tcl``), because the power grid keeps
+its rails 2 um from a macro and a row within that distance would lose a rail.
+The pin regions are set by ``syn/kernel_store_pins.tcl``.
+
+11.3 Results
+------------
+
+The table below gives the routed modules, as printed by ``make pnr-report``
+after ``make pnr DESIGN=<module>``. Power is
+vectorless at the slow corner, with the default input activity of the timer.
+
+.. list-table:: Routed modules
+   :header-rows: 1
+   :widths: 18 8 9 9 9 9 6 6 8 9 9
 
    * - Module
+     - Stage
      - Setup WNS, slow (ns)
+     - Setup WNS, fast (ns)
      - Hold WNS, fast (ns)
+     - Hold WNS, slow (ns)
+     - TNS (ns)
      - Router DRC
      - Die (mm2)
      - Cells
      - Power (mW)
    * - ``tdv_guard``
+     - final
      - 0.744
+     - not recorded
      - 0.192
+     - not recorded
+     - 0
      - 0
      - 0.324
      - 10,561
      - 6.24
    * - ``tdv_tr_step``
+     - final
      - 1.985
+     - not recorded
      - 0.175
+     - not recorded
+     - 0
      - 0
      - 0.523
      - 17,021
      - 11.93
    * - ``tdv_regs``
-     - 0.330
-     - 0.193
+     - final
+     - 0.387
+     - not recorded
+     - 0.192
+     - not recorded
+     - 0
      - 0
      - 0.328
-     - 10,696
-     - 5.31
+     - 10,663
+     - 5.34
+   * - ``tdv_tr_slot``
+     - final
+     - 3.590
+     - 6.993
+     - 0.241
+     - 0.254
+     - 0
+     - 0
+     - 0.267
+     - 8,440
+     - 11.46
+   * - ``tdv_dpd_switch``
+     - final
+     - 3.543
+     - 4.530
+     - 0.214
+     - 0.456
+     - 0
+     - 0
+     - 0.022
+     - 463
+     - 0.17
 
-Setup and hold TNS are zero at both corners. The core of ``tdv_guard``
-(0.278 mm2) is 48.4 % utilized and that of ``tdv_regs`` (0.282 mm2) 49.0 %.
-The register file was routed from its RTL before the adaptation timeout
-status bit and the wider ``GAIN`` field were added.
+Every row was measured by ``make pnr DESIGN=<module>`` and printed by
+``make pnr-report``. ``tdv_tr_slot`` and ``tdv_dpd_switch`` were routed from
+the RTL of this build, ``tdv_guard`` and ``tdv_tr_step`` from RTL that this
+build keeps unchanged, and ``tdv_regs`` from the RTL before the
+``NMSE_MARGIN`` reset value changed to 0xA000. The earlier reports of the
+first three modules were kept for the slow setup and fast hold figures only.
+The cores of ``tdv_guard``, ``tdv_regs``, ``tdv_tr_slot`` and
+``tdv_dpd_switch`` are 48.4 %, 49.0 %, 40.1 % and 49.5 % utilized.
+
+The layouts in the next table did not finish. Each row gives the furthest
+stage and its figure.
+
+.. list-table:: Layouts not finished
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - Furthest stage and figure
+     - State in this build
+   * - ``tdv_tr_kernel_store``
+     - Clock tree with +0.181 ns setup and +0.200 ns hold. Global route failed
+       with an overflow of 94,567 over the macros of the automatic placer.
+       With a 40 um halo, global route finished but the incremental route of
+       the repair after it failed on congestion (GRT-0232), and the estimate
+       without that repair was -8.497 ns.
+     - The floorplan of section 11.2 replaces the automatic placement. Its
+       macro placement, blockages, power grid and pin regions were run in
+       OpenROAD on the synthesized netlist (10,297 cells) without error, but
+       the layout itself has not run.
+   * - ``tdv_dpd_gain``
+     - Stopped after the first detailed-route pass with 31,271 violations,
+       +2.394 ns setup after global route, at 40 % utilization.
+     - Set to 30 % and density 0.5 and synthesized (40,649 cells, +3.182 ns
+       before placement), not laid out.
+   * - ``tdv_dpd_bank``
+     - Stopped in the first detailed-route iteration with 44,569 violations,
+       at 40 % utilization.
+     - Set to 30 % and density 0.5 and synthesized (21,970 cells, +7.266 ns
+       before placement), not laid out.
+
+The synthesis figures in the last column were measured by ``make synth
+DESIGN=<module>`` on the RTL of this build.
+
+11.4 Units and their layouts
+----------------------------
+
+The table below says for every unit what its layouts cover and what is not
+routed.
+
+.. list-table:: Layout coverage by unit
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Covered by a routed layout
+     - Not routed
+   * - Symbol intake
+     - nothing
+     - the whole unit (83,041 cells placed, -1.983 ns at its ports)
+   * - TR pass engine
+     - one of the sixteen lanes (``tdv_tr_slot``)
+     - the kernel store, the peak search (``tdv_tr_peak``, 43,248 cells
+       placed) and the rotations and sweep control between the parts
+   * - TR step control
+     - the whole unit
+     - nothing
+   * - Guard insertion
+     - the whole unit
+     - nothing
+   * - Interpolator
+     - nothing
+     - the three ``tdv_hb_stage`` instances and ``tdv_limiter`` (27,966 cells
+       after synthesis, +4.785 ns before placement)
+   * - Predistorter datapath
+     - the bank switch (``tdv_dpd_switch``)
+     - the two ``tdv_dpd_fir`` instances (79,849 cells placed for the input
+       filter), ``tdv_dpd_gain`` and ``tdv_dpd_bank``
+   * - Observation alignment
+     - nothing
+     - the whole unit (-6.377 ns after synthesis)
+   * - Regression accumulator
+     - nothing
+     - the whole unit (233,679 cells placed)
+   * - Solver
+     - nothing
+     - the whole unit (114,883 cells placed) and its parts
+   * - Adaptation sequencer
+     - nothing
+     - the whole unit (73,344 cells placed) and its parts
+   * - Registers
+     - the whole unit, from the RTL before the last ``NMSE_MARGIN`` change
+     - nothing
+
+Except for ``tdv_limiter``, the figures of this table are those of the
+Implementation section of the README, measured by ``make place`` or ``make
+synth``. ``tdv_limiter`` was measured by ``make synth DESIGN=tdv_limiter`` on
+the RTL of this build.
+
+11.5 Gate-level runs
+--------------------
 
 The routed netlist of ``tdv_guard`` is checked by ``make gate`` in two runs.
 The unit testbench runs on the netlist in Verilator from random register
@@ -795,3 +985,9 @@ the time base wrap, because the netlist has no register to deposit into. The
 same netlist then runs in Icarus with the Verilog cell models of the PDK and
 their timing checks off. Every register starts at X, and every control output
 must be known in every cycle after reset.
+
+The kernel store has no routed netlist. Its synthesized netlist passes both
+runs of ``make gate DESIGN=tdv_tr_kernel_store GATE_STAGE=synth`` on the RTL of
+this build, with the sixteen macros on the project's own macro models: the TR
+unit test with the netlist in place of the kernel store RTL, and the reset
+check from X with every control output known.

@@ -2,7 +2,7 @@
 # kernel_store_blockages.tcl : placement blockages over the kernel macros
 # =============================================================================
 
-# One blockage covers each pair of abutting macros of the kernel store array
+# One blockage covers each pair of adjacent macros of the kernel store array
 # and reaches 4 um past them. The power grid keeps its rails 2 um away from a
 # macro, so a row within that distance would lose a rail. The blockages are
 # added after macro placement, whose area check would count them twice.

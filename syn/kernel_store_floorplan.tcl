@@ -7,8 +7,9 @@
 # -----------------------------------------------------------------------------
 # Bank j sits in row j/4 and column j%4, every macro in R0 with its pins on the
 # lower edge. The logic of a row lies in the channel below it, and a corridor
-# between columns 1 and 2 joins the channels. The top edges lie 1.5 um above
-# a multiple of 6.9 um, where macro columns have routed without violations.
+# between columns 1 and 2 joins the channels. The upper edges lie 1.5 um above
+# a multiple of 6.9 um, an alignment at which columns of these macros have
+# routed in this flow.
 set columns {20.16 805.44 1689.60 2474.88}
 set rows    {113.10 810.00 1506.90 2203.80}
 set bank_columns 4
