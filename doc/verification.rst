@@ -52,7 +52,8 @@ below with the make target that runs them.
      - ``make test``
    * - ``unit_regs``
      - Reset values, access types, every PSLVERR case, wait states, locks,
-       events, counters and interrupt
+       events, counters and interrupt, and every phase value in
+       ``ADAPT_STATUS``
      - ``make test``
    * - ``unit_tr``
      - TR engine and step control bit-exact against the model on 140 symbols
@@ -74,7 +75,9 @@ below with the make target that runs them.
      - Capture and alignment against a double-precision evaluation of the
        specification's equations: full 16K captures at d0 = 0 and 63, fractions
        across [0, 1), gain and phase, every rejection cause and the clip limit,
-       correlation ties, replay under random back-pressure, reset in mid-capture
+       correlation ties, replay under random back-pressure, reset in mid-capture,
+       and the alignment flag raised for every accepted capture and for no
+       rejected one
      - ``make test``
    * - ``unit_regress``
      - Loaded Gram and cross entries, block exponents, size, trained mask and
@@ -97,7 +100,8 @@ below with the make target that runs them.
        abort pulse, the bank in use and a new sequence, a switch left
        outstanding by an exit, a capture of the other bank, switch timeouts of
        a round switch and a rollback, the watchdog on each of the four waits,
-       reset
+       reset, and the phase against the step and the stand-ins' handshakes in
+       every cycle, every sequencer state and every phase value reached
      - ``make test``
 
 2.2 Top-level tests
@@ -275,6 +279,36 @@ the model.
    * - ``adapt_reset_mid_round``
      - reset during the regression of a round with an access on every port
        in the first cycle after it, then one round and its final check
+   * - ``adapt_stop_phases``
+     - ``STOP`` in mid-regression and mid-solve of the knot, output-filter and
+       input-filter problems at a 64-pair capture, each written once
+       ``ADAPT_STATUS`` has shown the step and phase for a set time, with
+       ``BUSY`` read as zero within 32 cycles of every ``STOP``, both banks
+       read back unchanged across every stopped round, and a new ``START``
+       whose round and final check end with ``ROUND_DONE`` and
+       ``ADAPT_DONE`` and no rejection or rollback
+
+Every ``ADAPT_STATUS`` read of every case is also held to the phase rules of
+section 5.1 of the adaptation specification. ``PHASE`` reads ``IDLE`` whenever
+``BUSY`` reads zero, and otherwise a phase that the step read with it allows,
+because both change in the same cycle. The table below gives the pairs.
+
+.. list-table:: Step and phase pairs of a running sequence
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Phases
+   * - ``SETTLE``
+     - ``SETTLE``
+   * - ``CAPTURE``
+     - ``CAPTURE``, ``ALIGN``
+   * - ``CHECK``, ``ROLLBACK``
+     - ``CHECK``
+   * - ``KNOTS``, ``HOUT``, ``HIN``
+     - ``REGRESS``, ``SOLVE``, ``UPDATE``
+   * - ``DAMP``, ``WRITE``, ``SWITCH``
+     - ``WRITE``
 
 ``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
 ``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol
@@ -642,8 +676,11 @@ up to 0.3 dB at that noise level.
 ``make coverage`` builds the top-level testbench and every unit testbench
 listed in ``dv/coverage/builds.txt``, ``unit_align``, ``unit_regress``,
 ``unit_solver`` and ``unit_adapt`` included, with Verilator line and branch
-coverage. It runs each test with the pass rule of its own run script, merges
-the passing runs and counts ``rtl/`` only. These instrumented runs are also the
+coverage, merges the passing runs and counts ``rtl/`` only. The pass rule of
+each unit test, and a final check that compares the runs of one build, are
+written only in the build list. The coverage runner and the unit's own run
+script both read them through ``dv/coverage/build_list.sh``, so a unit gives
+the same verdict either way. These instrumented runs are also the
 unit and top-level tests of ``make test``, so in ``make ci`` every simulation
 runs once and its result serves both steps. Every top-level case runs, the
 short closed-loop cases included, except the closed-loop cases marked long,
@@ -665,8 +702,8 @@ as well, and are read from the coverage database. They cover every FFT size
 and guard, the input errors, the schedule, the bank switch and modes, the
 limiter and TR exits, and on the adaptation path the accepted capture and each
 rejection cause, each problem, knot and solver rejection, rollback, failed
-check, round and sequence done, and ``STOP``, mode changes and reset in
-mid-round. A cover point that no test reaches yet is listed with its reason in
+check, round and sequence done, every sequencer phase, and ``STOP``, mode
+changes and reset in mid-round and in the solve. A cover point that no test reaches yet is listed with its reason in
 ``dv/coverage/known_missed.txt`` and reported as known failing. The run fails
 below 90% of lines or of branches, on any other missed cover point, on an
 exclusion that does not resolve, and on a failed build or run.
@@ -986,6 +1023,11 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
    * - ``STOP`` or a mode change ends a running sequence within 3 cycles in
        every state, and the abort pulse comes only with that exit or a
        timeout
+     - k-induction
+     - 4
+     - proved
+   * - The sequencer phase is ``IDLE`` exactly when the sequencer is idle,
+       and each phase value appears only in the steps that allow it
      - k-induction
      - 4
      - proved
