@@ -903,9 +903,9 @@ stage and its figure.
        the repair after it failed on congestion (GRT-0232), and the estimate
        without that repair was -8.497 ns.
      - The floorplan of section 11.2 replaces the automatic placement. Its
-       macro placement, blockages, power grid and pin regions were run in
-       OpenROAD on the synthesized netlist (10,297 cells) without error, but
-       the layout itself has not run.
+       macro placement, blockages, power grid and pin regions were applied
+       to the synthesized netlist (10,297 cells) in OpenROAD, outside the
+       flow, without error. The layout itself has not run.
    * - ``tdv_dpd_gain``
      - Stopped after the first detailed-route pass with 31,271 violations,
        +2.394 ns setup after global route, at 40 % utilization.
