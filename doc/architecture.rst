@@ -962,18 +962,22 @@ routed.
      - the whole unit (233,679 cells placed)
    * - Solver
      - nothing
-     - the whole unit (114,883 cells placed) and its parts
+     - the whole unit (114,883 cells placed) and its parts, among them
+       ``tdv_solver_gather``, ``tdv_solver_pivot`` and ``tdv_solver_commit``
+       (5,788, 4,256 and 2,037 cells after synthesis)
    * - Adaptation sequencer
      - nothing
-     - the whole unit (73,344 cells placed) and its parts
+     - the whole unit (73,344 cells placed) and its parts, among them
+       ``tdv_adapt_compare``, ``tdv_adapt_writer`` and ``tdv_adapt_coef``
+       (5,627, 4,198 and 96,154 cells after synthesis)
    * - Registers
      - the whole unit, from the RTL before the last ``NMSE_MARGIN`` change
      - nothing
 
-Except for ``tdv_limiter``, the figures of this table are those of the
+Except for the synthesis counts, the figures of this table are those of the
 Implementation section of the README, measured by ``make place`` or ``make
-synth``. ``tdv_limiter`` was measured by ``make synth DESIGN=tdv_limiter`` on
-the RTL of this build.
+synth``. ``tdv_limiter`` and the solver and sequencer parts were measured by
+``make synth DESIGN=<module>`` on the RTL of this build.
 
 11.5 Gate-level runs
 --------------------
