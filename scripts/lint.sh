@@ -50,4 +50,29 @@ check verilator_macro verilator --lint-only -Wall -Wno-SPECIFYIGN --top-module t
 check slang_macro slang --top tdv_top -DTDV_SRAM_MACRO -Wextra -Wconversion -Werror \
   --suppress-warnings "$sram_dir" -f rtl/tdv_top.f "${sram_models[@]}"
 
+# ---------------------------------------------------------------------------
+# Signed selects that synthesis reads differently
+# ---------------------------------------------------------------------------
+# Every module is elaborated as a top as well, so that each unit is seen with
+# the default parameters that its own synthesis uses.
+modules=($(sed -nE 's/^module +(tdv_[a-z0-9_]+).*/\1/p' $(syn/unit_files.sh tdv_top)))
+rm -f "$log/signed_select_ast.json"
+if [ ${#modules[@]} -lt 2 ]; then
+  echo "FAIL signed_select: no modules found in rtl/tdv_top.f"
+  status=1
+else
+  tops=()
+  for module in "${modules[@]}"; do
+    tops+=(--top "$module")
+  done
+  check signed_select_ast slang "${tops[@]}" -DTDV_SRAM_MACRO --suppress-warnings "$sram_dir" \
+    -f rtl/tdv_top.f "${sram_models[@]}" --ast-json "$log/signed_select_ast.json" --ast-json-source-info
+  if [ -s "$log/signed_select_ast.json" ]; then
+    check signed_select python3 scripts/signed_select.py "$log/signed_select_ast.json"
+  else
+    echo "FAIL signed_select: no AST from slang"
+    status=1
+  fi
+fi
+
 exit $status

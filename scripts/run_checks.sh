@@ -130,6 +130,8 @@ if [[ $steps == *" formal "* ]]; then
   launch formal dv/formal/run.sh dv/formal/run.sh
   launch formal_sva dv/formal/run_sva.sh env JOBS="$jobs" dv/formal/run_sva.sh
 fi
+# Lint closes with the signed-select check, so a lint that stops early fails
+closing[lint]='^(PASS|FAIL) signed_select(:|$)'
 [[ $steps == *" lint "* ]] && launch lint scripts/lint.sh scripts/lint.sh
 [[ $steps == *" elab "* ]] && launch elab scripts/elab.sh scripts/elab.sh
 
