@@ -23,14 +23,17 @@ cells=("$cells_dir/sg13g2_udp.v" "$cells_dir/sg13g2_stdcell.v")
 liberty=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 sram_models=(syn/gate/tdv_gate_sram_1p.sv
+  syn/gate/tdv_gate_sram_2p.sv
   syn/gate/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
-  syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv)
+  syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
+  syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv)
 
 # The unit test runs with the netlist in place of the module's RTL, behind a
 # shell with the RTL ports, and the rest of its unit from the RTL.
 unit_vectors=()
 unit_flags=()
 unit_args=()
+unit_runner=run_single
 case $design in
   tdv_guard)
     unit_top=tb_guard
@@ -50,6 +53,38 @@ case $design in
     reset_top=tdv_tr_kernel_store_reset_tb
     reset_bench=(syn/gate/tdv_tr_kernel_store_reset_tb.sv)
     shell=(rtl/common/tdv_pkg.sv syn/gate/tdv_tr_kernel_store_shell.sv)
+    ;;
+  tdv_dpd_gain)
+    unit_top=tb_tdv_dpd
+    mapfile -t unit_rtl < <(grep -v "/$design.sv\$" rtl/dpd/dpd.f)
+    unit_bench=("${unit_rtl[@]}" dv/unit/dpd/tb_tdv_dpd.sv)
+    unit_flags=(--timescale 1ns/1ps)
+    unit_runner=run_dpd
+    reset_top=tdv_dpd_gain_reset_tb
+    reset_bench=(syn/gate/tdv_dpd_gain_reset_tb.sv)
+    shell=(rtl/common/tdv_pkg.sv syn/gate/tdv_dpd_gain_shell.sv)
+    ;;
+  tdv_regress)
+    unit_top=tb_tdv_regress
+    mapfile -t unit_rtl < <(ls rtl/common/*.sv | grep -v '_pkg\.sv$')
+    unit_bench=("${unit_rtl[@]}" dv/unit/regress/tb_tdv_regress.sv)
+    unit_flags=(--timescale 1ns/1ps)
+    unit_runner=run_regress
+    reset_top=tdv_regress_reset_tb
+    reset_bench=(syn/gate/tdv_regress_reset_tb.sv)
+    shell=(rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv rtl/regress/tdv_regress_pkg.sv
+      syn/gate/tdv_regress_shell.sv)
+    ;;
+  tdv_solver)
+    unit_top=tb_solver
+    unit_bench=(dv/unit/solver/tb_solver.sv)
+    unit_vectors=(dv/unit/solver/solver_vectors.py gen "$work/vectors" 1)
+    unit_flags=(--timescale 1ns/1ps)
+    unit_runner=run_solver
+    reset_top=tdv_solver_reset_tb
+    reset_bench=(syn/gate/tdv_solver_reset_tb.sv)
+    shell=(rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv rtl/solver/tdv_solver_pkg.sv
+      syn/gate/tdv_solver_shell.sv)
     ;;
   *)
     echo "FAIL: no gate-level bench for $design"
@@ -90,7 +125,7 @@ check() {
 # cannot do on a netlist when TDV_GATE_LEVEL is defined.
 yosys -q -p "read_liberty -ignore_miss_func $liberty; read_verilog -sv -lib ${sram_models[*]};
   read_verilog $work/netlist.v;
-  hierarchy -top ${design}_netlist; flatten; opt_clean -purge;
+  hierarchy -top ${design}_netlist; flatten; hierarchy -top ${design}_netlist; opt_clean -purge;
   write_verilog -noattr $work/netlist_function.v" >"$work/function.log" 2>&1 || {
   tail -n 20 "$work/function.log"
   echo "FAIL: $design netlist to cell functions, see $work/function.log"
@@ -110,7 +145,63 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   echo "FAIL: $design unit test build, see $work/unit_build.log"
   exit 1
 fi
-timeout 1800 "$work/obj/$unit_top" +verilator+rand+reset+2 +verilator+seed+7 "${unit_args[@]}" >"$work/unit.log" 2>&1 || true
+bench=$work/obj/$unit_top
+seed_args=(+verilator+rand+reset+2 +verilator+seed+7)
+
+# One run of the bench, which prints its own verdict
+run_single() {
+  timeout 1800 "$bench" "${seed_args[@]}" "${unit_args[@]}" 2>&1 || true
+}
+
+# Every test of the DPD unit test, each compared with the model afterwards
+run_dpd() {
+  local tests=${DPD_TESTS:-"bitexact corners timeout nmse"} test
+  # shellcheck disable=SC2086
+  python3 dv/unit/dpd/dpd_vectors.py gen $tests --dir "$work" >"$work/vectors.log" 2>&1 ||
+    echo "FAIL dpd_vectors: see $work/vectors.log"
+  for test in $tests; do
+    if ! timeout 3600 "$bench" +plan="$work/$test.plan" +log="$work/$test.log" "${seed_args[@]}" \
+      >"$work/$test.sim.log" 2>&1; then
+      echo "FAIL ${test}_sim: see $work/$test.sim.log"
+      continue
+    fi
+    python3 dv/unit/dpd/dpd_vectors.py check "$test" --dir "$work" 2>&1
+  done
+}
+
+# The solver's matrices, then the relative error against SciPy
+run_solver() {
+  timeout 7200 "$bench" +VECTORS="$work/vectors" "${seed_args[@]}" >"$work/solver.sim.log" 2>&1
+  grep -E '^(PASS|FAIL)' "$work/solver.sim.log"
+  grep -q '^PASS simulation' "$work/solver.sim.log" || echo "FAIL solver_simulation: see $work/solver.sim.log"
+  python3 dv/unit/solver/solver_vectors.py check "$work/vectors" 2>&1
+}
+
+# The regression cases, JOBS at a time, each compared with the model
+run_regress() {
+  local cases=${REGRESS_CASES:-$(python3 dv/unit/regress/regress_ref.py list)} name
+  # shellcheck disable=SC2086
+  python3 dv/unit/regress/regress_ref.py gen $cases --dir "$work" --seed 1 >"$work/vectors.log" 2>&1 ||
+    echo "FAIL regress_vectors: see $work/vectors.log"
+  for name in $cases; do
+    while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do
+      wait -n || true
+    done
+    (
+      timeout 7200 "$bench" +case="$work/$name" "${seed_args[@]}" >"$work/$name.sim.log" 2>&1 ||
+        echo "FAIL $name: simulation stopped, see $work/$name.sim.log"
+      grep '^FAIL' "$work/$name.sim.log" | head -n 5
+      python3 dv/unit/regress/regress_ref.py check "$name" --dir "$work" --seed 1 2>&1
+    ) >"$work/$name.out" &
+  done
+  wait
+  for name in $cases; do
+    cat "$work/$name.out"
+    grep -q "^PASS $name:" "$work/$name.out" || echo "FAIL $name: no result line"
+  done
+}
+
+$unit_runner >"$work/unit.log"
 check "unit test on the netlist" "$work/unit.log"
 
 # -----------------------------------------------------------------------------
