@@ -201,7 +201,7 @@ run_regress() {
   done
 }
 
-$unit_runner >"$work/unit.log"
+$unit_runner >"$work/unit.log" 2>&1 || true
 check "unit test on the netlist" "$work/unit.log"
 
 # -----------------------------------------------------------------------------
