@@ -136,8 +136,11 @@ if [ ${#unit_vectors[@]} -gt 0 ] && ! python3 "${unit_vectors[@]}" >"$work/vecto
   echo "FAIL: $design unit test vectors, see $work/vectors.log"
   exit 1
 fi
+# The model is compiled at -O1 and its initial code at -O0, because -Os
+# takes hours of compiler time on a netlist of 200,000 cells.
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -DTDV_GATE_LEVEL -j "${JOBS:-2}" --x-assign unique --x-initial unique "${unit_flags[@]}" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   -Mdir "$work/obj" --top-module "$unit_top" -o "$unit_top" \
   "$work/netlist_function.v" "${sram_models[@]}" "${shell[@]}" "${unit_bench[@]}" \
   >"$work/unit_build.log" 2>&1; then
