@@ -72,8 +72,7 @@ case $design in
     unit_runner=run_regress
     reset_top=tdv_regress_reset_tb
     reset_bench=(syn/gate/tdv_regress_reset_tb.sv)
-    shell=(rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv rtl/regress/tdv_regress_pkg.sv
-      syn/gate/tdv_regress_shell.sv)
+    shell=(rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv syn/gate/tdv_regress_shell.sv)
     ;;
   tdv_solver)
     unit_top=tb_solver

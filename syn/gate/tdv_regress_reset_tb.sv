@@ -16,6 +16,7 @@ module tdv_regress_reset_tb;
   logic                            rst_n;
   logic                            start;
   logic                            abort;
+  problem_e                        problem;
   dpd_bank_t                       work;
   logic                            busy;
   logic                            done;
@@ -46,22 +47,22 @@ module tdv_regress_reset_tb;
   // ---------------------------------------------------------------------------
   // Unity bank
   // ---------------------------------------------------------------------------
-  always_comb begin
-    work            = '0;
-    work.knot_scale = KNOT_SCALE_W'(UNITY_SCALE);
-    for (int knot = 0; knot < NUM_KNOTS; knot++) begin
-      work.knot[knot].i = COEF_W'(UNITY_GAIN);
-    end
-    work.h_in[0].i  = COEF_W'(UNITY_GAIN);
-    work.h_out[0].i = COEF_W'(UNITY_GAIN);
-  end
+  // Built as one vector, because Icarus takes no variable index into a struct
+  // member array.
+  localparam logic [2*COEF_W-1:0] UNITY_COEF = {COEF_W'(0), COEF_W'(UNITY_GAIN)};
+  localparam logic [FIR_TAPS*2*COEF_W-1:0] UNITY_FIR = {
+    {((FIR_TAPS - 1) * 2 * COEF_W) {1'b0}}, UNITY_COEF
+  };
+
+  assign work    = {UNITY_FIR, {NUM_KNOTS{UNITY_COEF}}, UNITY_FIR, KNOT_SCALE_W'(UNITY_SCALE)};
+  assign problem = PROB_KNOTS;
 
   tdv_regress u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_start            (start),
       .i_abort            (abort),
-      .i_problem          (PROB_KNOTS),
+      .i_problem          (problem),
       .i_work             (work),
       .i_cap_len          (CAP_LEN_W'(CAP_LEN)),
       .i_knot_min_count   (KNOT_COUNT_W'(0)),

@@ -4,7 +4,6 @@
 module tdv_regress
   import tdv_pkg::*;
   import tdv_adapt_pkg::*;
-  import tdv_regress_pkg::*;
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
