@@ -1094,3 +1094,114 @@ of each suite in that run is given below.
    * - ``mutants``
      - 942 s
      - 63 rows on 7 jobs (at most one per 3 GiB of free memory), ends the run
+
+6 Netlist Checks
+================
+
+6.1 Signed selects
+------------------
+
+slang, and with it the Yosys ``read_slang`` front end that synthesis uses,
+types a bit, part or element select of a variable of a named signed type as
+signed. This covers a typedef such as ``sample_t``, a port or struct member
+of such a type and an element of an unpacked array of one. The language
+makes every such select unsigned, and Verilator and Icarus follow it. Where
+the select is widened, the netlist sign-extends it and the simulation
+zero-extends it. The forms below were compared on small designs outside the
+RTL, with Verilator against a ``sat`` evaluation of the ``read_slang``
+netlist.
+
+.. list-table:: Select forms under both readings
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Form
+     - Verilator
+     - ``read_slang``
+   * - ``t[7:4]``, ``t[4+:4]`` or ``t[7]`` of a named signed type, assigned
+       to a wider target, size-cast or given to a wider signed expression,
+       a signed compare, ``>>>`` or a product
+     - zero-extends
+     - sign-extends
+   * - The same of a struct member or array element of a named signed type
+     - zero-extends
+     - sign-extends
+   * - ``m[1]`` of a named signed multi-dimensional packed type
+     - zero-extends
+     - sign-extends
+   * - Selects of ``logic signed`` variables, of ``logic signed`` struct
+       members, of signed packed structs and of ``int``, ``shortint`` or
+       ``byte``
+     - zero-extends
+     - zero-extends
+   * - Any select under ``$unsigned()`` or ``$signed()``, in a concatenation,
+       into a target of its own width, as a condition or under a logical
+       operator
+     - agree
+     - agree
+
+``make lint`` elaborates every module of ``rtl/tdv_top.f`` as a top in the
+macro build, so that each unit is seen with the default parameters of its own
+synthesis, writes slang's AST and runs ``scripts/signed_select.py`` on it.
+The check fails on every select that slang types signed where the language
+does not, unless it sits in one of the places of the last row. It also lists
+a select widened in an unsigned expression, where both readings agree, so
+that such a select is cast as well. The lint suite fails when the check does
+not report, and the check fails when slang or its AST is missing.
+
+The search of the RTL of this build found no occurrence. Seven selects are
+typed signed by slang, all in places where the sign is lost: the accumulator
+selects into the saturation of ``tdv_hb_stage`` (same width), the L-RAM
+write data of ``tdv_solver`` (concatenations), three selects in
+``tdv_solver_rsqrt`` (a concatenation, one bit under a logical or, a
+same-width argument) and the sign bit used as a condition in
+``tdv_solver_scale``. On a copy of the RTL with three planted occurrences (a
+full-width part-select of ``u_relay_r[3].i`` in ``tdv_regress_post``, a size
+cast of ``l_wdata.q[...]`` in ``tdv_solver`` and a narrower accumulator
+select in ``tdv_hb_stage``), the check failed on all three.
+
+6.2 Gate-level unit tests
+-------------------------
+
+``make gate DESIGN=<unit> GATE_STAGE=synth`` runs the unit test of a unit
+with its synthesized netlist in place of the unit's RTL, behind a shell with
+the RTL ports, and the rest of the unit from the RTL. Verilator runs the
+netlist as the Liberty functions of its cells from random register values.
+The SRAM macros run on the project's own behavioural models, which return X
+for a read of an unwritten word and for a read that meets a write of the
+other port on the same address. The bench's own checks and the model's
+comparison decide the result, as in the RTL run. A reset check then starts
+the netlist from X in Icarus with the PDK cell models and fails on any
+unknown control output after reset. The gain stage has no control output,
+so its check fails on any unknown output one latency after reset. The
+results on the netlists of this build's RTL are given below.
+
+.. list-table:: Gate-level unit tests on the synthesized netlists
+   :header-rows: 1
+   :widths: 16 24 44 16
+
+   * - Unit
+     - Netlist
+     - Unit test on the netlist
+     - Reset from X
+   * - ``tdv_dpd_gain``
+     - 40,649 cells, flat
+     - ``dpd`` tests ``bitexact``, ``corners``, ``timeout`` and ``nmse`` in
+       ``tdv_dpd``, 34 of 34 checks, bit-exact, NMSE -80.59 dB
+     - pass
+   * - ``tdv_solver``
+     - 201,856 cells and 4 one-port macros, flat
+     - ``unit_solver``, 255 cases with 80 aborts, worst relative error
+       2^-26.9 against SciPy, worst cycle count 30,553, as on the RTL
+     - pass
+   * - ``tdv_regress``
+     - 6 two-port macros, ``SYNTH_HIERARCHICAL=1``
+     - ``unit_regress``, 20 of 20 cases bit-exact against the fixed-point
+       model (the cycle formula check is left out)
+     - pass
+
+Each row was measured with ``make gate DESIGN=<unit> GATE_STAGE=synth`` after
+``make synth DESIGN=<unit>``. On a copy of the gain stage's netlist with one
+XNOR cell changed to an XOR, the ``bitexact`` test failed on 27,398 samples.
+The regression ran on its hierarchical netlist only, and no netlist of these
+units was placed or routed for these runs.
