@@ -1,8 +1,9 @@
 // =============================================================================
 // RM_IHPSG13_2P_1024x32_c2_bm_bist.sv : 1024x32 two-port macro model
 // =============================================================================
-// Module and port names are the PDK's, so a netlist binds to this model. The
-// delay trims and the BIST ports must stay off.
+// Module and port names are the PDK's, so a netlist binds to this model. DLY
+// only trims the macro's internal timing, and the BIST ports must stay off.
+// Both port clocks must be the one design clock.
 module RM_IHPSG13_2P_1024x32_c2_bm_bist (
     input         A_CLK,
     input         A_MEN,
@@ -44,7 +45,7 @@ module RM_IHPSG13_2P_1024x32_c2_bm_bist (
       .DEPTH(1024),
       .WIDTH(32)
   ) u_model (
-      .i_a_clk    (A_CLK),
+      .i_clk      (A_CLK),
       .i_a_mem_en (A_MEN),
       .i_a_wr_en  (A_WEN),
       .i_a_rd_en  (A_REN),
@@ -62,5 +63,14 @@ module RM_IHPSG13_2P_1024x32_c2_bm_bist (
       .i_b_bist_en(B_BIST_EN),
       .o_b_data   (B_DOUT)
   );
+
+  // ---------------------------------------------------------------------------
+  // One clock
+  // ---------------------------------------------------------------------------
+  always @(posedge A_CLK) begin
+    if (B_CLK !== 1'b1) begin
+      $display("FAIL: %m port clocks differ, A rises with B at %b", B_CLK);
+    end
+  end
 
 endmodule
