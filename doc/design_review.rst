@@ -145,8 +145,11 @@ A4 is built in the predistorter, and the others in the adaptation units.
      - high
      - Sparse knots above the highest trained knot take its solved gain.
      - ``unit_adapt`` case ``knot_extension`` for the rule. Closed-loop case
-       ``loop_a3_cubic`` reaches -44.4 dB NMSE against the -40 dB target, but
-       misses the floating-point comparison (known issue).
+       ``loop_a3_cubic`` reaches -42.41 dB windowed NMSE and the
+       floating-point figure, and misses -40 dB on its final capture because
+       the DPD output saturates at the DAC full scale (known issue).
+       ``loop_a3_backoff``, the same amplifier at 0.75 of the drive, reaches
+       -75.95 dB.
    * - A4
      - Bank A identity, bank B with h_in = j and h_out = -j. At a switch, old
        samples already past the input filter meet B's output filter and leave
