@@ -8,7 +8,8 @@ FILELIST   := rtl/tdv_top.f
 SRAM_DIR   ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_1P_2048x64_c2_bm_bist.v \
-              $(SRAM_DIR)/RM_IHPSG13_2P_1024x32_c2_bm_bist.v
+              $(SRAM_DIR)/RM_IHPSG13_2P_1024x32_c2_bm_bist.v \
+              $(SRAM_DIR)/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 export TMPDIR := /tmp
 
 .PHONY: all ci lint elab test coverage formal synth place pnr pnr-report gate area mapping dpd-figures adapt-figures solver-figures mutants clean

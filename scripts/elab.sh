@@ -10,7 +10,7 @@ sram_dir=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 log=${BUILD:-build}/logs/elab.log
 mkdir -p "$(dirname "$log")"
 macros="RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist
-  RM_IHPSG13_2P_1024x32_c2_bm_bist"
+  RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist"
 liberty=""
 for macro in $macros; do
   if [ ! -f "$sram_dir/${macro}_slow_1p08V_125C.lib" ]; then

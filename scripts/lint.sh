@@ -10,6 +10,7 @@ sram_models=("$sram_dir/RM_IHPSG13_1P_1024x64_c2_bm_bist.v"
              "$sram_dir/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
              "$sram_dir/RM_IHPSG13_1P_core_behavioral_bm_bist.v"
              "$sram_dir/RM_IHPSG13_2P_1024x32_c2_bm_bist.v"
+             "$sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist.v"
              "$sram_dir/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")
 log=${BUILD:-build}/logs
 mkdir -p "$log"

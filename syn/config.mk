@@ -37,7 +37,8 @@ export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 SRAM_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAMS    = RM_IHPSG13_1P_1024x64_c2_bm_bist \
            RM_IHPSG13_1P_2048x64_c2_bm_bist \
-           RM_IHPSG13_2P_1024x32_c2_bm_bist
+           RM_IHPSG13_2P_1024x32_c2_bm_bist \
+           RM_IHPSG13_2P_256x32_c2_bm_bist
 
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAMS),$(SRAM_REF)/lef/$(m).lef)
 export ADDITIONAL_GDS       = $(foreach m,$(SRAMS),$(SRAM_REF)/gds/$(m).gds)

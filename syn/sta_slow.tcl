@@ -8,7 +8,7 @@ set lib_ref $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 # -----------------------------------------------------------------------------
 read_liberty $lib_ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach macro {RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist
-    RM_IHPSG13_2P_1024x32_c2_bm_bist} {
+    RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist} {
   read_liberty $lib_ref/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
 }
 foreach netlist $::env(NETLIST) {

@@ -25,6 +25,8 @@ module tdv_ram_2p #(
   // IHP SG13G2 macros
   // ---------------------------------------------------------------------------
   // Port A reads and port B writes, each macro one 32-bit slice of the word.
+  // A store of 256 words or fewer takes the 256-word macro, its address
+  // zero-extended.
   localparam int MACRO_W = 32;
   localparam int MACROS = WIDTH / MACRO_W;
 
@@ -55,6 +57,59 @@ module tdv_ram_2p #(
           .B_WEN      (i_wr_en),
           .B_REN      (1'b0),
           .B_ADDR     (i_wr_addr),
+          .B_DIN      (i_wdata[m*MACRO_W+:MACRO_W]),
+          .B_DLY      (1'b1),
+          .B_DOUT     (),
+          .B_BM       ('1),
+          .B_BIST_CLK (1'b0),
+          .B_BIST_EN  (1'b0),
+          .B_BIST_MEN (1'b0),
+          .B_BIST_WEN (1'b0),
+          .B_BIST_REN (1'b0),
+          .B_BIST_ADDR('0),
+          .B_BIST_DIN ('0),
+          .B_BIST_BM  ('0)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  end else if (DEPTH <= 256 && WIDTH == MACROS * MACRO_W) begin : g_256x32
+    localparam int MACRO_ADDR_W = 8;
+
+    logic [MACRO_ADDR_W-1:0] macro_rd_addr;
+    logic [MACRO_ADDR_W-1:0] macro_wr_addr;
+
+    always_comb begin
+      macro_rd_addr             = '0;
+      macro_wr_addr             = '0;
+      macro_rd_addr[ADDR_W-1:0] = i_rd_addr;
+      macro_wr_addr[ADDR_W-1:0] = i_wr_addr;
+    end
+
+    for (genvar m = 0; m < MACROS; m++) begin : g_slice
+      /* verilator lint_off PINCONNECTEMPTY */
+      RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
+          .A_CLK      (i_clk),
+          .A_MEN      (i_rd_en),
+          .A_WEN      (1'b0),
+          .A_REN      (i_rd_en),
+          .A_ADDR     (macro_rd_addr),
+          .A_DIN      ('0),
+          .A_DLY      (1'b1),
+          .A_DOUT     (macro_rdata[m*MACRO_W+:MACRO_W]),
+          .A_BM       ('0),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0),
+          .B_CLK      (i_clk),
+          .B_MEN      (i_wr_en),
+          .B_WEN      (i_wr_en),
+          .B_REN      (1'b0),
+          .B_ADDR     (macro_wr_addr),
           .B_DIN      (i_wdata[m*MACRO_W+:MACRO_W]),
           .B_DLY      (1'b1),
           .B_DOUT     (),
