@@ -48,6 +48,8 @@ module tdv_regress_filter
   localparam int AGE_W = TAP_IDX_W + 1;
   localparam int HISTORY_WORD_W = UNITS * $bits(clane_t);
   localparam int RAM_W = 96;
+  localparam int HISTORY_DEPTH = (COLUMNS + 1) * 2 ** AGE_W;
+  localparam int HISTORY_ADDR_W = $clog2(HISTORY_DEPTH);
   localparam logic [COL_W:0] KNOT_REGION = (COL_W + 1)'(COLUMNS);
 
   localparam logic [FIR_TAPS-1:0] TAP_ONE = {{(FIR_TAPS - 1) {1'b0}}, 1'b1};
@@ -72,10 +74,10 @@ module tdv_regress_filter
   logic [         AGE_W-1:0] slot_r;
   logic [      3*LANE_W-1:0] part_r;
   logic                      wr_en;
-  logic [  ENTRY_ADDR_W-1:0] wr_addr;
+  logic [HISTORY_ADDR_W-1:0] wr_addr;
   logic [HISTORY_WORD_W-1:0] wr_word;
   logic                      rd_en;
-  logic [  ENTRY_ADDR_W-1:0] rd_addr;
+  logic [HISTORY_ADDR_W-1:0] rd_addr;
   logic [         RAM_W-1:0] rd_data;
   logic [         AGE_W-1:0] next_slot;
 
@@ -94,13 +96,13 @@ module tdv_regress_filter
   // 2c + 1 in turn, so the word is written with the last of the four
   always_comb begin
     wr_en   = 1'b0;
-    wr_addr = ENTRY_ADDR_W'({KNOT_REGION, next_slot});
+    wr_addr = {KNOT_REGION, next_slot};
     wr_word = {i_a_hi, i_a_lo};
     if (i_a_valid) begin
       wr_en = 1'b1;
     end else if (i_d_valid && i_d_unknown[0] && i_d_quad) begin
       wr_en   = 1'b1;
-      wr_addr = ENTRY_ADDR_W'({1'b0, i_d_unknown[HIN_IDX_W-1:1], next_slot});
+      wr_addr = {1'b0, i_d_unknown[HIN_IDX_W-1:1], next_slot};
       wr_word = {i_d_value, part_r};
     end
   end
@@ -125,7 +127,7 @@ module tdv_regress_filter
   end
 
   tdv_ram_2p #(
-      .DEPTH(ENTRY_DEPTH),
+      .DEPTH(HISTORY_DEPTH),
       .WIDTH(RAM_W)
   ) u_history (
       .i_clk    (i_clk),
@@ -229,7 +231,7 @@ module tdv_regress_filter
 
   // Lag t of the sample in slot a is in slot a - t
   assign rd_en   = run_r;
-  assign rd_addr = ENTRY_ADDR_W'({region, slot_r - AGE_W'(tap)});
+  assign rd_addr = {region, slot_r - AGE_W'(tap)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
