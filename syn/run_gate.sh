@@ -23,14 +23,148 @@ cells=("$cells_dir/sg13g2_udp.v" "$cells_dir/sg13g2_stdcell.v")
 liberty=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 sram_models=(syn/gate/tdv_gate_sram_1p.sv
+  syn/gate/tdv_gate_sram_2p.sv
   syn/gate/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
-  syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv)
+  syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
+  syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv)
+
+# -----------------------------------------------------------------------------
+# Whole block
+# -----------------------------------------------------------------------------
+# The block runs from the netlists of make synth DESIGN=tdv_top (the top-level
+# glue and every unit under its own module prefix) with the macro models.
+if [ "$design" = tdv_top ]; then
+  syn_top=${BUILD:-build}/syn/tdv_top
+  work=${BUILD:-build}/gate/tdv_top
+  gate_case=${GATE_CASE:-dv/tests/cases/gate_tr_frozen.json}
+  block_models=("${sram_models[@]}" syn/gate/tdv_gate_sram_2p.sv
+    syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv)
+  mapfile -t block_netlists < <(sed -n 's/^netlist //p' "$syn_top/netlists.txt" 2>/dev/null)
+  if [ ${#block_netlists[@]} -eq 0 ]; then
+    echo "FAIL: no block netlist list $syn_top/netlists.txt, run make synth DESIGN=tdv_top first"
+    exit 1
+  fi
+  for netlist in "${block_netlists[@]}"; do
+    [ -s "$netlist" ] || {
+      echo "FAIL: missing netlist $netlist"
+      exit 1
+    }
+  done
+  mkdir -p "$work"
+  status=0
+  block_stage=${GATE_BLOCK:-case reset}
+
+  # Top-level case in Verilator from random register values, the cells as
+  # their Liberty functions
+  if [[ " $block_stage " == *" case "* ]]; then
+    yosys -q -p "read_liberty -ignore_miss_func $liberty; write_verilog -noattr $work/cells.v" \
+      >"$work/cells.log" 2>&1 || {
+      echo "FAIL: tdv_top cell functions, see $work/cells.log"
+      exit 1
+    }
+    # Each unit is verilated and compiled as a library of its own, because
+    # one model of the whole netlist does not fit in memory. The library's
+    # wrapper takes the unit's name, so the glue binds to it.
+    libraries=()
+    wrappers=()
+    glue=""
+    for netlist in "${block_netlists[@]}"; do
+      unit=$(basename "$netlist" .v)
+      if [ "$unit" = top_glue ]; then
+        glue=$netlist
+        continue
+      fi
+      libraries+=("$work/lib/$unit/lib${unit}_lib.a")
+      wrappers+=("$work/lib/$unit/$unit.sv")
+      while [ "$(jobs -rp | wc -l)" -ge "${GATE_UNIT_JOBS:-2}" ]; do
+        wait -n || true
+      done
+      (
+        mkdir -p "$work/lib/$unit"
+        verilator --cc --build -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+          --lib-create "${unit}_lib" --top-module "$unit" -Mdir "$work/lib/$unit" \
+          "$work/cells.v" "${block_models[@]}" "$netlist" >"$work/lib/$unit.log" 2>&1 &&
+          sed "s/^module ${unit}_lib (/module $unit (/" "$work/lib/$unit/${unit}_lib.sv" \
+            >"$work/lib/$unit/$unit.sv"
+      ) &
+    done
+    wait
+    for index in "${!wrappers[@]}"; do
+      [ -s "${wrappers[$index]}" ] && [ -s "${libraries[$index]}" ] || {
+        echo "FAIL: tdv_top unit library ${wrappers[$index]}, see $work/lib"
+        exit 1
+      }
+    done
+    if ! /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --timescale 1ns/1ps --x-assign unique --x-initial unique -j "${JOBS:-2}" \
+      -Mdir "$work/obj" --top-module tdv_tb_top -o tb_top \
+      rtl/common/tdv_pkg.sv "$work/cells.v" "$glue" "${wrappers[@]}" "${libraries[@]}" -f dv/tb/tb.f \
+      >"$work/case_build.log" 2>&1; then
+      grep -E 'Maximum resident|Elapsed' "$work/case_build.log"
+      tail -n 20 "$work/case_build.log"
+      echo "FAIL: tdv_top case build, see $work/case_build.log"
+      status=1
+    else
+      grep -E 'Maximum resident|Elapsed' "$work/case_build.log"
+      run_dir=$work/run
+      rm -rf "$run_dir"
+      mkdir -p "$run_dir"
+      cp "$gate_case" "$run_dir/case.json"
+      python3 dv/model/gen_vectors.py "$gate_case" "$run_dir" >"$run_dir/gen.log" 2>&1 || {
+        echo "FAIL: tdv_top case vectors, see $run_dir/gen.log"
+        exit 1
+      }
+      seed=$(awk '$1 == "seed" { print $2 }' "$run_dir/config.txt")
+      SECONDS=0
+      timeout "${GATE_TIMEOUT:-7200}" "$work/obj/tb_top" +run_dir="$run_dir" \
+        +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" >"$run_dir/sim.log" 2>&1 || true
+      echo "tdv_top case simulation $SECONDS s"
+      check_rc=0
+      python3 dv/model/check_top.py "$run_dir" >"$run_dir/check.log" 2>&1 || check_rc=$?
+      if [ "$(grep -m 1 '^TB_RESULT' "$run_dir/sim.log")" = "TB_RESULT PASS" ] &&
+        [ $check_rc -eq 0 ] && ! grep -q '^FAIL' "$run_dir/sim.log"; then
+        echo "PASS: tdv_top $(basename "$gate_case" .json) on the netlist, DAC stream bit-exact to the model"
+      else
+        grep -m 1 '^TB_RESULT' "$run_dir/sim.log" || tail -n 5 "$run_dir/sim.log"
+        grep -E '^(PASS|FAIL) ' "$run_dir/check.log" | tail -n 1
+        echo "FAIL: tdv_top $(basename "$gate_case" .json) on the netlist, see $run_dir"
+        status=1
+      fi
+    fi
+  fi
+
+  # Reset from unknown state in Icarus, with the cells' own Verilog models
+  if [[ " $block_stage " == *" reset "* ]]; then
+    if ! /usr/bin/time -v iverilog -g2012 -gno-specify -Wno-timescale -o "$work/reset.vvp" \
+      -s tdv_top_reset_tb "${cells[@]}" "${block_netlists[@]}" "${block_models[@]}" \
+      rtl/common/tdv_pkg.sv syn/gate/tdv_top_reset_tb.sv >"$work/reset_build.log" 2>&1; then
+      grep -E 'Maximum resident|Elapsed' "$work/reset_build.log"
+      grep -v 'sorry: ifnone' "$work/reset_build.log" | tail -n 20
+      echo "FAIL: tdv_top reset check build, see $work/reset_build.log"
+      status=1
+    else
+      grep -E 'Maximum resident|Elapsed' "$work/reset_build.log"
+      /usr/bin/time -v timeout "${GATE_TIMEOUT:-7200}" vvp -n "$work/reset.vvp" >"$work/reset.log" 2>&1 || true
+      grep -E 'Maximum resident|Elapsed' "$work/reset.log"
+      if grep -q '^PASS' "$work/reset.log" && ! grep -q '^FAIL' "$work/reset.log"; then
+        echo "PASS: tdv_top reset from unknown state"
+      else
+        grep -E '^(FAIL|unknown)' "$work/reset.log" | head -n 5
+        echo "FAIL: tdv_top reset from unknown state, see $work/reset.log"
+        status=1
+      fi
+    fi
+  fi
+  exit $status
+fi
 
 # The unit test runs with the netlist in place of the module's RTL, behind a
 # shell with the RTL ports, and the rest of its unit from the RTL.
 unit_vectors=()
 unit_flags=()
 unit_args=()
+unit_runner=run_single
 case $design in
   tdv_guard)
     unit_top=tb_guard
@@ -50,6 +184,37 @@ case $design in
     reset_top=tdv_tr_kernel_store_reset_tb
     reset_bench=(syn/gate/tdv_tr_kernel_store_reset_tb.sv)
     shell=(rtl/common/tdv_pkg.sv syn/gate/tdv_tr_kernel_store_shell.sv)
+    ;;
+  tdv_dpd_gain)
+    unit_top=tb_tdv_dpd
+    mapfile -t unit_rtl < <(grep -v "/$design.sv\$" rtl/dpd/dpd.f)
+    unit_bench=("${unit_rtl[@]}" dv/unit/dpd/tb_tdv_dpd.sv)
+    unit_flags=(--timescale 1ns/1ps)
+    unit_runner=run_dpd
+    reset_top=tdv_dpd_gain_reset_tb
+    reset_bench=(syn/gate/tdv_dpd_gain_reset_tb.sv)
+    shell=(rtl/common/tdv_pkg.sv syn/gate/tdv_dpd_gain_shell.sv)
+    ;;
+  tdv_regress)
+    unit_top=tb_tdv_regress
+    mapfile -t unit_rtl < <(ls rtl/common/*.sv | grep -v '_pkg\.sv$')
+    unit_bench=("${unit_rtl[@]}" dv/unit/regress/tb_tdv_regress.sv)
+    unit_flags=(--timescale 1ns/1ps)
+    unit_runner=run_regress
+    reset_top=tdv_regress_reset_tb
+    reset_bench=(syn/gate/tdv_regress_reset_tb.sv)
+    shell=(rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv syn/gate/tdv_regress_shell.sv)
+    ;;
+  tdv_solver)
+    unit_top=tb_solver
+    unit_bench=(dv/unit/solver/tb_solver.sv)
+    unit_vectors=(dv/unit/solver/solver_vectors.py gen "$work/vectors" 1)
+    unit_flags=(--timescale 1ns/1ps)
+    unit_runner=run_solver
+    reset_top=tdv_solver_reset_tb
+    reset_bench=(syn/gate/tdv_solver_reset_tb.sv)
+    shell=(rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv rtl/solver/tdv_solver_pkg.sv
+      syn/gate/tdv_solver_shell.sv)
     ;;
   *)
     echo "FAIL: no gate-level bench for $design"
@@ -90,7 +255,7 @@ check() {
 # cannot do on a netlist when TDV_GATE_LEVEL is defined.
 yosys -q -p "read_liberty -ignore_miss_func $liberty; read_verilog -sv -lib ${sram_models[*]};
   read_verilog $work/netlist.v;
-  hierarchy -top ${design}_netlist; flatten; opt_clean -purge;
+  hierarchy -top ${design}_netlist; flatten; hierarchy -top ${design}_netlist; opt_clean -purge;
   write_verilog -noattr $work/netlist_function.v" >"$work/function.log" 2>&1 || {
   tail -n 20 "$work/function.log"
   echo "FAIL: $design netlist to cell functions, see $work/function.log"
@@ -101,8 +266,11 @@ if [ ${#unit_vectors[@]} -gt 0 ] && ! python3 "${unit_vectors[@]}" >"$work/vecto
   echo "FAIL: $design unit test vectors, see $work/vectors.log"
   exit 1
 fi
+# The model is compiled at -O1 and its initial code at -O0, because -Os
+# takes hours of compiler time on a netlist of 200,000 cells.
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -DTDV_GATE_LEVEL -j "${JOBS:-2}" --x-assign unique --x-initial unique "${unit_flags[@]}" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   -Mdir "$work/obj" --top-module "$unit_top" -o "$unit_top" \
   "$work/netlist_function.v" "${sram_models[@]}" "${shell[@]}" "${unit_bench[@]}" \
   >"$work/unit_build.log" 2>&1; then
@@ -110,7 +278,63 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   echo "FAIL: $design unit test build, see $work/unit_build.log"
   exit 1
 fi
-timeout 1800 "$work/obj/$unit_top" +verilator+rand+reset+2 +verilator+seed+7 "${unit_args[@]}" >"$work/unit.log" 2>&1 || true
+bench=$work/obj/$unit_top
+seed_args=(+verilator+rand+reset+2 +verilator+seed+7)
+
+# One run of the bench, which prints its own verdict
+run_single() {
+  timeout 1800 "$bench" "${seed_args[@]}" "${unit_args[@]}" 2>&1 || true
+}
+
+# Every test of the DPD unit test, each compared with the model afterwards
+run_dpd() {
+  local tests=${DPD_TESTS:-"bitexact corners timeout nmse"} test
+  # shellcheck disable=SC2086
+  python3 dv/unit/dpd/dpd_vectors.py gen $tests --dir "$work" >"$work/vectors.log" 2>&1 ||
+    echo "FAIL dpd_vectors: see $work/vectors.log"
+  for test in $tests; do
+    if ! timeout 3600 "$bench" +plan="$work/$test.plan" +log="$work/$test.log" "${seed_args[@]}" \
+      >"$work/$test.sim.log" 2>&1; then
+      echo "FAIL ${test}_sim: see $work/$test.sim.log"
+      continue
+    fi
+    python3 dv/unit/dpd/dpd_vectors.py check "$test" --dir "$work" 2>&1
+  done
+}
+
+# The solver's matrices, then the relative error against SciPy
+run_solver() {
+  timeout 7200 "$bench" +VECTORS="$work/vectors" "${seed_args[@]}" >"$work/solver.sim.log" 2>&1
+  grep -E '^(PASS|FAIL)' "$work/solver.sim.log"
+  grep -q '^PASS simulation' "$work/solver.sim.log" || echo "FAIL solver_simulation: see $work/solver.sim.log"
+  python3 dv/unit/solver/solver_vectors.py check "$work/vectors" 2>&1
+}
+
+# The regression cases, JOBS at a time, each compared with the model
+run_regress() {
+  local cases=${REGRESS_CASES:-$(python3 dv/unit/regress/regress_ref.py list)} name
+  # shellcheck disable=SC2086
+  python3 dv/unit/regress/regress_ref.py gen $cases --dir "$work" --seed 1 >"$work/vectors.log" 2>&1 ||
+    echo "FAIL regress_vectors: see $work/vectors.log"
+  for name in $cases; do
+    while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do
+      wait -n || true
+    done
+    (
+      timeout 7200 "$bench" +case="$work/$name" "${seed_args[@]}" >"$work/$name.sim.log" 2>&1 ||
+        echo "FAIL $name: simulation stopped, see $work/$name.sim.log"
+      grep '^FAIL' "$work/$name.sim.log" | head -n 5
+      python3 dv/unit/regress/regress_ref.py check "$name" --dir "$work" --seed 1 2>&1
+    ) >"$work/$name.out" &
+  done
+  wait
+  for name in $cases; do
+    cat "$work/$name.out"
+    grep -q "^PASS $name:" "$work/$name.out" || echo "FAIL $name: no result line"
+  done
+}
+
+$unit_runner >"$work/unit.log" 2>&1 || true
 check "unit test on the netlist" "$work/unit.log"
 
 # -----------------------------------------------------------------------------
