@@ -26,7 +26,8 @@ sram_models=(syn/gate/tdv_gate_sram_1p.sv
   syn/gate/tdv_gate_sram_2p.sv
   syn/gate/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
   syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
-  syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv)
+  syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv
+  syn/gate/RM_IHPSG13_2P_256x32_c2_bm_bist.sv)
 
 # -----------------------------------------------------------------------------
 # Whole block
