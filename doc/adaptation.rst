@@ -545,9 +545,9 @@ which takes one tap of one column a cycle. Unit k forms the columns of slots
 2c + k, c = 0 to 7, so the 16 columns of a sample take 64 cycles, within T of
 the knot and input-filter accumulations. The lane values of the last eight samples
 (a_lo and a_hi at ``PROB_KNOTS``, the 16 D at ``PROB_HIN``) are held in a
-two-port store behind ``tdv_ram_2p`` (three ``RM_IHPSG13_2P_1024x32`` macros
-for a 96-bit word), as a ring of 16 sample slots. Word ``16 c + a`` holds the
-values of slots 2c and 2c + 1 of the sample in ring slot a, and word
+144-word two-port store behind ``tdv_ram_2p`` (three ``RM_IHPSG13_2P_256x32``
+macros for a 96-bit word), as a ring of 16 sample slots. Word ``16 c + a``
+holds the values of slots 2c and 2c + 1 of the sample in ring slot a, and word
 ``128 + a`` holds its a_lo and a_hi. A sample is written to the ring slot
 after the one in use while the previous sample's columns are formed, and the
 slot moves on when its own columns start. Lag t of the sample in slot a is
@@ -749,9 +749,10 @@ target is setup met at 13.672 ns after ``make place``. The unit was
 synthesized whole from the project's configuration and constraints, once
 flat as configured and once with ``SYNTH_HIERARCHICAL=1``, which maps each
 module on its own. The results are listed below. The cell counts include the
-buffers that ABC inserts, the area includes the nine macros (2.378 mm2), and
-the slack is that of the synthesized netlist at the slow corner, before
-placement.
+buffers that ABC inserts, and the area includes the nine macros (1.874 mm2),
+six ``RM_IHPSG13_2P_1024x32`` for the lane entries and three
+``RM_IHPSG13_2P_256x32`` for the lag store. The slack is that of the
+synthesized netlist at the slow corner, before placement.
 
 .. list-table:: Measured cells and slack (``make synth DESIGN=tdv_regress``)
    :header-rows: 1
@@ -762,11 +763,11 @@ placement.
      - Hierarchical
      - Note
    * - Cells
-     - 232,447
+     - 229,590
      - 138,804
      - target 166,704
    * - Buffers among them
-     - 122,636
+     - 121,212
      - 10,382
      -
    * - Flip-flops
@@ -774,16 +775,16 @@ placement.
      - 11,972
      -
    * - Area, mm2
-     - 4.779
-     - 4.152
+     - 4.256
+     - 3.649
      -
    * - Worst setup slack, ns
-     - -5.338
+     - -6.956
      - +4.751
      - before placement
 
-The flat netlist is 1.39 times the area target, so the target is not met.
-Without its buffers it takes 109,811 cells. In the flat netlist almost every
+The flat netlist is 1.38 times the area target, so the target is not met.
+Without its buffers it takes 108,378 cells. In the flat netlist almost every
 net with more than one load drives a chain of ``sg13g2_buf_1`` cells, about
 one per load. ABC buffers in this way under the large wire-load models that
 the library's wire-load table selects by the mapped area (``200k`` from
@@ -835,8 +836,10 @@ The hierarchical run gives the cells of each module, listed below.
      - three wrappers, 414 each
 
 The failing paths of the flat netlist start at a register of the classing
-sweep that drives 590 loads with no buffer, so they do not show the logic
-depth. Every module of the hierarchical netlist meets 13.672 ns before
+sweep that drives 596 loads with no buffer, so they do not show the logic
+depth. The same endpoint had -5.338 ns while the lag store took three 1024 x
+32 macros. The store is not on the path, so the difference lies in how ABC
+mapped the classing sweep. Every module of the hierarchical netlist meets 13.672 ns before
 placement.
 
 The unit of this build has not been placed, so the timing target has no

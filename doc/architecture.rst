@@ -57,9 +57,10 @@ The common blocks are the one-port RAM wrapper ``tdv_ram_1p`` (read data two
 cycles after the request, registered straight out of the macro), the two-port
 RAM wrapper ``tdv_ram_2p`` (one read port and one write port, read data
 registered in the same way, and never a read and a write of one address in
-one cycle), the pipelined integer square root ``tdv_isqrt``, the pipelined
-divider ``tdv_div`` and the output buffer ``tdv_skid_fifo``, whose write grant
-is registered one cycle ahead.
+one cycle, on 1024 x 32 macros or, for 256 words or fewer, 256 x 32 macros),
+the pipelined integer square root ``tdv_isqrt``, the pipelined divider
+``tdv_div`` and the output buffer ``tdv_skid_fifo``, whose write grant is
+registered one cycle ahead.
 
 A unit whose logic passes about 600 lines is split into modules below its top
 module. The solver and the sequencer are built from the modules in the table
