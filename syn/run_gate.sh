@@ -38,8 +38,7 @@ if [ "$design" = tdv_top ]; then
   syn_top=${BUILD:-build}/syn/tdv_top
   work=${BUILD:-build}/gate/tdv_top
   gate_case=${GATE_CASE:-dv/tests/cases/gate_tr_frozen.json}
-  block_models=("${sram_models[@]}" syn/gate/tdv_gate_sram_2p.sv
-    syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv)
+  block_models=("${sram_models[@]}")
   mapfile -t block_netlists < <(sed -n 's/^netlist //p' "$syn_top/netlists.txt" 2>/dev/null)
   if [ ${#block_netlists[@]} -eq 0 ]; then
     echo "FAIL: no block netlist list $syn_top/netlists.txt, run make synth DESIGN=tdv_top first"

@@ -224,7 +224,7 @@ if [ "$design" = tdv_top ]; then
   echo "$design worst slack $slack ns" | tee "$work/summary.txt"
 else
   # A run with kept modules gives the totals after its hierarchy line.
-  first=$(grep -n '=== design hierarchy ===' "$reports/synth_stat.txt" | tail -n 1 | cut -d: -f1)
+  first=$(grep -n '=== design hierarchy ===' "$reports/synth_stat.txt" | tail -n 1 | cut -d: -f1 || true)
   cells=$(tail -n +"${first:-1}" "$reports/synth_stat.txt" |
     grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ +cells$|Number of cells' | grep -oE '[0-9]+' | head -n 1)
   area=$(grep -m1 'Chip area' "$reports/synth_stat.txt" | grep -oE '[0-9.]+$')
