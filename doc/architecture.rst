@@ -639,7 +639,7 @@ logic. The run was made on the RTL of commit 0163f2d, which precedes this
 build's changes to the intake, TR pass engine, guard, alignment, regression,
 sequencer, registers and DAC buffer, so those rows are not this build's. The
 regression of this build synthesizes to 138,804 cells with its modules kept
-and 229,590 flat, with three 256x32 macros of 0.126 mm2 in all beside six
+and 229,590 flat, with three 256x32 macros of 0.289 mm2 in all beside six
 1024x32 ones (``make synth DESIGN=tdv_regress``).
 
 .. list-table:: Cells and area after synthesis (``make area``)
