@@ -383,6 +383,14 @@ module tdv_intake_buffers_formal
     end
   end
 
+  // The first beat of a symbol passes the input register of intake, so a
+  // start comes two cycles after reset ends at the earliest.
+  logic run_r;
+
+  always_ff @(posedge i_clk) begin
+    run_r <= i_rst_n;
+  end
+
   // ---------------------------------------------------------------------------
   // Properties for the proof
   // ---------------------------------------------------------------------------
@@ -401,6 +409,7 @@ module tdv_intake_buffers_formal
         fill_ptr
     )))));
     assume (!i_start || (i_start_desc.slot < SLOT_IDX_W'(NUM_SLOTS)));
+    assume (!i_start || run_r);
     assume (!i_close || (front_r == FRONT_DATA) || i_start);
     assume (!i_zero_end || (front_r == FRONT_ZERO));
     assume (!i_leave || peak_wait_r[fill_ptr]);
@@ -434,6 +443,7 @@ module tdv_intake_buffers_formal
       p_slot_busy : assert (busy_ok);
       p_rank : assert (rank_ok);
       p_support : assert (support_ok);
+      p_desc_reset : assert (u_dut.desc_rst_n_r || (busy_count == '0));
     end
   end
 
@@ -458,6 +468,8 @@ module tdv_intake_buffers_formal
       && ((in_ptr_r == fill_ptr) || (in_ptr_r == next_buf(
       fill_ptr
   ))));
+  m_start_after_reset :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> run_r);
   m_close :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       i_close |-> (front_r == FRONT_DATA) || i_start);
@@ -548,6 +560,9 @@ module tdv_intake_buffers_formal
       COUNT_W'(closed_count_r - freed_count_r) == held_count);
   s_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_ok);
+  s_desc_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.desc_rst_n_r || (busy_count == '0));
   s_rank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_ok);
   s_support :

@@ -76,7 +76,7 @@ module tdv_intake_buffers_formal_tb;
 
       start = (u_formal.front_r == 2'd0) && (u_formal.buf_state[u_formal.in_ptr_r] == BUF_FREE)
           && ((u_formal.in_ptr_r == u_formal.fill_ptr) || (u_formal.in_ptr_r == near_ptr))
-          && ($urandom_range(3) == 0);
+          && u_formal.run_r && ($urandom_range(3) == 0);
       start_desc = '0;
       start_desc.slot = SLOT_IDX_W'($urandom_range(NUM_SLOTS - 1));
       start_desc.tr_en = 1'($urandom_range(1));

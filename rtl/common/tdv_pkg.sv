@@ -66,7 +66,7 @@ package tdv_pkg;
   localparam int MACRO_DEPTH = 1024;
   localparam int MACRO_W = 64;
   localparam int ROW_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int STORE_RD_LATENCY = 4;  // request, macro read, output and return registers
+  localparam int STORE_RD_LATENCY = 5;  // request, macro read, output, return and read-data registers
   localparam int MAX_FFT = 32768;
   localparam int SAMPLE_IDX_W = 15;
 

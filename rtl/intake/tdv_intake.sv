@@ -85,10 +85,25 @@ module tdv_intake
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= port_fire;
+    end
+  end
+
+  // The configuration registers take a registered copy of the reset, because
+  // the reset port reaches them across the floorplan. They are read only with
+  // a beat, which comes two cycles after reset ends at the earliest.
+  logic cfg_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!cfg_rst_n_r) begin
       cfg_r        <= '0;
       slot_valid_r <= '0;
     end else begin
-      beat_valid_r <= port_fire;
       cfg_r        <= i_cfg;
       slot_valid_r <= i_slot_valid;
     end

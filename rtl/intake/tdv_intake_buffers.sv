@@ -154,17 +154,35 @@ module tdv_intake_buffers
     if (!i_rst_n) begin
       for (int b = 0; b < NUM_BUFFERS; b++) begin
         state_r[b] <= BUF_FREE;
-        desc_r[b]  <= '0;
       end
       fill_ptr_r   <= '0;
       reduce_ptr_r <= '0;
       drain_ptr_r  <= '0;
     end else begin
       state_r      <= state_nxt;
-      desc_r       <= desc_nxt;
       fill_ptr_r   <= fill_ptr_nxt;
       reduce_ptr_r <= reduce_ptr_nxt;
       drain_ptr_r  <= drain_ptr_nxt;
+    end
+  end
+
+  // The descriptors take a registered copy of the reset, because the reset
+  // port reaches them across the floorplan. A descriptor is first written by
+  // a start, two cycles after reset ends at the earliest, and is read only
+  // for a buffer that has left FREE.
+  logic desc_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    desc_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!desc_rst_n_r) begin
+      for (int b = 0; b < NUM_BUFFERS; b++) begin
+        desc_r[b] <= '0;
+      end
+    end else begin
+      desc_r <= desc_nxt;
     end
   end
 

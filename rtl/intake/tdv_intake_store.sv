@@ -38,6 +38,7 @@ module tdv_intake_store
   localparam int BANK_SEL_W = $clog2(ROW_BANKS);
   localparam int NUM_ROW_BANKS = NUM_BUFFERS * ROW_BANKS;
   localparam int NUM_PAIR_SELS = NUM_BUFFERS * 2;
+  localparam int RETURN_STAGE = STORE_RD_LATENCY - 1;  // request to return registers
 
   // ---------------------------------------------------------------------------
   // Role decode
@@ -203,21 +204,21 @@ module tdv_intake_store
   // ---------------------------------------------------------------------------
   // Drain read return
   // ---------------------------------------------------------------------------
-  logic                     drain_valid_r[1:STORE_RD_LATENCY];
-  logic [NUM_ROW_BANKS-1:0] drain_sel_r  [1:STORE_RD_LATENCY];
+  logic                     drain_valid_r[1:RETURN_STAGE];
+  logic [NUM_ROW_BANKS-1:0] drain_sel_r  [1:RETURN_STAGE];
   logic [       WORD_W-1:0] drain_word;
-  logic [       WORD_W-1:0] drain_hold_r;
+  logic [       WORD_W-1:0] drain_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 1; s <= STORE_RD_LATENCY; s++) begin
+      for (int s = 1; s <= RETURN_STAGE; s++) begin
         drain_valid_r[s] <= 1'b0;
         drain_sel_r[s]   <= '0;
       end
     end else begin
       drain_valid_r[1] <= |drain_hit;
       drain_sel_r[1]   <= drain_hit;
-      for (int s = 2; s <= STORE_RD_LATENCY; s++) begin
+      for (int s = 2; s <= RETURN_STAGE; s++) begin
         drain_valid_r[s] <= drain_valid_r[s-1];
         drain_sel_r[s]   <= drain_sel_r[s-1];
       end
@@ -227,45 +228,56 @@ module tdv_intake_store
   always_comb begin
     drain_word = '0;
     for (int k = 0; k < NUM_ROW_BANKS; k++) begin
-      drain_word = drain_word | (bank_rdata_r[k] & {WORD_W{drain_sel_r[STORE_RD_LATENCY][k]}});
+      drain_word = drain_word | (bank_rdata_r[k] & {WORD_W{drain_sel_r[RETURN_STAGE][k]}});
     end
   end
 
-  // A later TR read of the same macros would change the return register, so
-  // the returned word is held here until the next drain read.
+  // Read data registers
+  // The port sees only this register, so the read mux does not share a cycle
+  // with the output delay. It loads only on a drain return and holds the word
+  // until the next one, since a TR read of the same macros changes the
+  // return registers.
   always_ff @(posedge i_clk) begin
-    if (drain_valid_r[STORE_RD_LATENCY]) begin
-      drain_hold_r <= drain_word;
+    if (drain_valid_r[RETURN_STAGE]) begin
+      drain_data_r <= drain_word;
     end
   end
 
-  assign o_drain_rd_data = drain_valid_r[STORE_RD_LATENCY] ? drain_word : drain_hold_r;
+  assign o_drain_rd_data = drain_data_r;
 
   // ---------------------------------------------------------------------------
   // TR read return
   // ---------------------------------------------------------------------------
-  logic [NUM_PAIR_SELS-1:0] tr_sel_r[1:STORE_RD_LATENCY];
+  logic [NUM_PAIR_SELS-1:0] tr_sel_r [1:RETURN_STAGE];
+  logic [   2*WORD_W-1:0] tr_word;
+  logic [   2*WORD_W-1:0] tr_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 1; s <= STORE_RD_LATENCY; s++) begin
+      for (int s = 1; s <= RETURN_STAGE; s++) begin
         tr_sel_r[s] <= '0;
       end
     end else begin
       tr_sel_r[1] <= tr_sel;
-      for (int s = 2; s <= STORE_RD_LATENCY; s++) begin
+      for (int s = 2; s <= RETURN_STAGE; s++) begin
         tr_sel_r[s] <= tr_sel_r[s-1];
       end
     end
   end
 
   always_comb begin
-    o_tr_rd_data = '0;
+    tr_word = '0;
     for (int s = 0; s < NUM_PAIR_SELS; s++) begin
-      o_tr_rd_data = o_tr_rd_data |
-          ({bank_rdata_r[2*s+1], bank_rdata_r[2*s]} & {(2 * WORD_W) {tr_sel_r[STORE_RD_LATENCY][s]}});
+      tr_word = tr_word |
+          ({bank_rdata_r[2*s+1], bank_rdata_r[2*s]} & {(2 * WORD_W) {tr_sel_r[RETURN_STAGE][s]}});
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    tr_data_r <= tr_word;
+  end
+
+  assign o_tr_rd_data = tr_data_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -303,12 +315,11 @@ module tdv_intake_store
   a_drain_in_role :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_rd_en |-> $onehot(drain_role));
   a_drain_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_valid_r[STORE_RD_LATENCY] |-> $onehot(
-      drain_sel_r[STORE_RD_LATENCY]
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_valid_r[RETURN_STAGE] |-> $onehot(
+      drain_sel_r[RETURN_STAGE]
   ));
   a_tr_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tr_sel_r[STORE_RD_LATENCY]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tr_sel_r[RETURN_STAGE]));
   a_no_x_ctrl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_wr_en, i_drain_rd_en, i_tr_rd_en, i_tr_wr_en}
