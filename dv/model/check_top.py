@@ -83,7 +83,7 @@ PAPR_CCDF = 1e-3
 # Pass time used only to tell whether a deadline exit is possible. A symbol
 # whose passes could overrun its reserve is checked with the pass count that
 # TR_STAT0 reports, which exists only for the last reduced symbol.
-TR_PASS_OVERHEAD = 53
+TR_PASS_OVERHEAD = 54
 TR_START_MARGIN = 64
 
 CTRL = model.REGISTERS["CTRL"][0]

@@ -26,7 +26,7 @@ The budget comes from the events the testbench logs: the closing beat plus D_F
 clock cycles, placed on the time base from the DAC transfers, gives the
 fill-done time, and the DAC marker less L_TX the start. The
 table also lists the pass time that the architecture specification predicts
-(N/16 + 43 cycles a pass). The measured TR time is exact to the polling
+(N/16 + 44 cycles a pass). The measured TR time is exact to the polling
 interval, one read every two cycles with ``poll`` 0.
 """
 
@@ -45,7 +45,7 @@ STATE_WAIT_OUT = 4
 EXIT_COUNT = 0
 EXIT_SKIPPED = 3
 SLOT_CYCLES = 8
-PASS_OVERHEAD = 43
+PASS_OVERHEAD = 44
 
 
 def stat_reads(expected, transfers, closed):

@@ -245,6 +245,12 @@ module tdv_guard
   assign lane = sample_idx_r[LANE_W-1:0];
   assign pop  = load_cycle && sym_on_r && (lane == LANE_LAST);
 
+  // The first word is read in the cycle after the take and must be queued by
+  // the load cycle of the next slot.
+  if (STORE_RD_LATENCY > SLOT_CYCLES - 3) begin : g_latency_check
+    $error("tdv_guard: the first word of a symbol would miss its first slot");
+  end
+
   tdv_guard_fetch u_fetch (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -52,8 +52,9 @@ module tdv_tr_engine
 
   localparam int GROUP_W = KERNEL_ADDR_W - LANE_SEL_W;
   localparam int STEP_SUM_W = STEP_W + 1;
-  localparam int RMW_DELAY = 7;  // read to write of one pair, odd
-  localparam int KERNEL_ISSUE_DELAY = 1;
+  localparam int RMW_DELAY = 9;  // read to write of one pair, odd
+  localparam int PEAK_STAGE = RMW_DELAY - 1;  // written samples to the peak search
+  localparam int KERNEL_ISSUE_DELAY = 2;
   localparam int KERNEL_RD_LATENCY = 2;
   localparam int KERNEL_SUM_LATENCY = 1;
 
@@ -134,12 +135,15 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Kernel store
   // ---------------------------------------------------------------------------
-  // The kernel read of a pair is issued one cycle after its buffer read, so
+  // The kernel read of a pair is issued two cycles after its buffer read, so
   // the kernel returns one cycle before the samples and spends that cycle in
   // the kernel sum of each slot. The kernel and the samples of a pair reach
   // the multipliers together.
-  csample_t               kernel         [LANES];
+  csample_t               kernel             [LANES];
+  logic                   kernel_next_r;
   logic                   kernel_sweep_r;
+  logic     [GROUP_W-1:0] kernel_next_low_r;
+  logic     [GROUP_W-1:0] kernel_next_high_r;
   logic     [GROUP_W-1:0] kernel_low_r;
   logic     [GROUP_W-1:0] kernel_high_r;
 
@@ -150,15 +154,19 @@ module tdv_tr_engine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      kernel_next_r  <= 1'b0;
       kernel_sweep_r <= 1'b0;
     end else begin
-      kernel_sweep_r <= sweep_r;
+      kernel_next_r  <= sweep_r;
+      kernel_sweep_r <= kernel_next_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    kernel_low_r  <= group_low_r;
-    kernel_high_r <= group_high_r;
+    kernel_next_low_r  <= group_low_r;
+    kernel_next_high_r <= group_high_r;
+    kernel_low_r       <= kernel_next_low_r;
+    kernel_high_r      <= kernel_next_high_r;
   end
 
   tdv_tr_kernel_store u_kernel_store (
@@ -173,7 +181,7 @@ module tdv_tr_engine
       .i_kern_rd_addr    (i_kern_rd_addr),
       .o_kern_rd_valid   (o_kern_rd_valid),
       .o_kern_rd_data    (o_kern_rd_data),
-      .i_rd_next         (sweep_r),
+      .i_rd_next         (kernel_next_r),
       .i_rd_en           (kernel_sweep_r),
       .i_rd_base         (base_r),
       .i_rd_group_low    (kernel_low_r),
@@ -264,7 +272,7 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Step control holds the step from the third cycle after the pass start to
   // the end of the sweep. The registered copies below are valid from the
-  // fourth cycle, ahead of the fifth, when the first kernel and samples reach
+  // fourth cycle, ahead of the sixth, when the first kernel and samples reach
   // the multipliers.
   logic signed [    STEP_W-1:0] step_i_r;
   logic signed [STEP_SUM_W-1:0] step_sum_r;
@@ -304,16 +312,21 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Write back in lane order
   // ---------------------------------------------------------------------------
-  csample_t written_r[LANES];
+  // The write data register makes the read to write distance odd again after
+  // the read-data register of the store. The peak search takes the samples a
+  // cycle earlier.
+  csample_t written_r   [LANES];
+  csample_t write_data_r[LANES];
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < LANES; b++) begin
-      written_r[b] <= slot_result[scatter_sel_r[b]];
+      written_r[b]    <= slot_result[scatter_sel_r[b]];
+      write_data_r[b] <= written_r[b];
     end
   end
 
   for (genvar b = 0; b < LANES; b++) begin : g_write
-    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = written_r[b];
+    assign o_tr_wr_data[CSAMPLE_W*b+:CSAMPLE_W] = write_data_r[b];
   end
 
   assign o_tr_wr_en   = stage_valid_r[RMW_DELAY];
@@ -325,10 +338,10 @@ module tdv_tr_engine
   tdv_tr_peak u_peak (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (stage_valid_r[RMW_DELAY]),
-      .i_first (stage_first_r[RMW_DELAY]),
-      .i_last  (stage_last_r[RMW_DELAY]),
-      .i_pair  (stage_pair_r[RMW_DELAY]),
+      .i_valid (stage_valid_r[PEAK_STAGE]),
+      .i_first (stage_first_r[PEAK_STAGE]),
+      .i_last  (stage_last_r[PEAK_STAGE]),
+      .i_pair  (stage_pair_r[PEAK_STAGE]),
       .i_sample(written_r),
       .o_valid (o_peak_valid),
       .o_power (o_peak_power),

@@ -5,7 +5,7 @@ module tdv_tr_step
   import tdv_pkg::*;
 #(
     parameter  int STEP_W     = TR_STEP_W,
-    parameter  int PEAK_DELAY = 11,            // engine, last pair read to peak valid
+    parameter  int PEAK_DELAY = 12,            // engine, last pair read to peak valid
     localparam int POWER_W    = PEAK_POWER_W,
     localparam int ROOT_W     = SAMPLE_W,
     localparam int EXIT_W     = TR_EXIT_W

@@ -10,7 +10,7 @@ module tb_tr;
   localparam int PAIRS = MAX_FFT / LANES;
   localparam int MAX_CASES = 256;
   localparam int STEP_W = 18;
-  localparam int L_LIMIT = 52;
+  localparam int L_LIMIT = 55;
   localparam int READY_LEAD = 8;
   localparam int FIRST_OVERHEAD = 100;
   localparam longint TIMEOUT_CYCLES = 2_000_000;
