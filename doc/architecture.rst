@@ -174,9 +174,9 @@ symbol whose ``tr_en`` is set and whose slot is not valid raises
 ----------------------
 
 The drain port reads one word per request with ``i_drain_rd_en`` and
-``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word four cycles later
+``i_drain_rd_addr``, and ``o_drain_rd_data`` holds the word five cycles later
 until the next read returns. The TR port reads a word pair with ``i_tr_rd_en``
-and ``i_tr_rd_pair`` (data four cycles later on ``o_tr_rd_data``, word 2p in
+and ``i_tr_rd_pair`` (data five cycles later on ``o_tr_rd_data``, word 2p in
 the low half) and writes a pair with ``i_tr_wr_en``. The engine never reads and
 writes the same row bank in one cycle. Each port reaches only the buffer in its
 own role.
@@ -197,13 +197,24 @@ keep it beside its macro and the long clock-to-output of the macro is not
 followed by a long wire. The return register then has a whole cycle to cross
 the floorplan to the drain and TR read muxes. A TR read selects one buffer and one
 pair parity, and that one decode both enables the two row banks and, delayed
-with the request, selects the pair at the return.
+with the request, selects the pair at the return. The mux outputs are
+registered once more, and these read-data registers alone drive
+``o_drain_rd_data`` and ``o_tr_rd_data``, because the muxes span the floorplan
+and cannot share a cycle with the output delay of a port. The drain register
+loads only on a drain return and so holds its word until the next one.
 
 Fill writes are decoded in the same way from the write registers of the front
 end, so a word reaches its macros three cycles after the edge that accepts the
 beat completing it. That is still ahead of the buffer leaving FILL. The stream,
 sideband, configuration and slot inputs are registered at the input of intake
 (section 3.1 of the interface specification).
+
+The descriptor registers and the configuration and slot input registers take
+the reset through a register of their own, one cycle after the rest of the
+unit, because the reset port reaches them across the floorplan. Nothing reads
+them in that cycle: the first start after reset comes two cycles after reset
+ends at the earliest, and a descriptor is read only while its buffer is out of
+FREE.
 
 The unit was placed with these registers by ``make place DESIGN=tdv_intake``,
 whose figures are given below. The slow-corner slack is taken after global
@@ -262,10 +273,11 @@ a marker, ``o_evt_underflow`` in the first zero slot of an underflow and
 
 The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
-it writes the pair seven behind (L_RMW = 7, odd), so a read and a write never
+it writes the pair nine behind (L_RMW = 9, odd), so a read and a write never
 meet in one row bank. The store delays reads and writes alike, so this holds at
-the macros. The four-cycle store read, two cycles of the lane and the
-registered write data make up L_RMW. Samples are rotated onto the kernel banks
+the macros. The five-cycle store read, two cycles of the lane and two write
+data registers make up L_RMW. The second write data register only makes the
+distance odd, so the peak search takes the samples from the first. Samples are rotated onto the kernel banks
 before the multipliers and rotated back before the write, so the multipliers
 see no rotation mux. The peak of the written samples, with its index and
 value, is found in the same sweep by a pipelined sixteen-lane reduction.
@@ -275,7 +287,7 @@ step c = a + jb and the kernel sample p = c' + jd' with three multipliers, as
 ``a(c' + d') - d'(a + b)`` for the real part and ``a(c' + d') + c'(b - a)`` for
 the imaginary part. The result is exactly that of the four-multiplier product.
 The step sums are formed once for all lanes, and the kernel sum in each lane.
-The kernel read of a pair is issued one cycle after its buffer read. The kernel
+The kernel read of a pair is issued two cycles after its buffer read. The kernel
 returns one cycle before the samples and spends that cycle in the kernel sum.
 The peak search squares I and Q with squarers that form each cross product
 once.
@@ -314,15 +326,15 @@ Step control takes a buffer in WAIT_TR at the reduce pointer when its symbol
 wants TR, fetches the first peak's sample, and then decides before every pass,
 in this order: the pass count is reached (exit 0), the peak is at or below the
 clip (exit 1), or the pass would end after the deadline (exit 2). The deadline
-test is ``timestamp + N/16 + 53 <= deadline``, which covers the sweep, the next
+test is ``timestamp + N/16 + 54 <= deadline``, which covers the sweep, the next
 peak's square root, the hand-over and the eight-cycle lead of guard insertion.
 ``tr_done`` follows the final decision by one cycle, so the peak after the last
 pass is known for the statistics. A symbol that skips TR is reported with exit
 3 as intake releases it.
 
 The latency from the last read of one pass to the first write of the next is
-L = 51 cycles, and a pass takes N/16 + 43 cycles from one first read to the
-next. 32 passes at 1K take 3,442 cycles against the 4,128 of half the symbol
+L = 54 cycles, and a pass takes N/16 + 44 cycles from one first read to the
+next. 32 passes at 1K take 3,474 cycles against the 4,128 of half the symbol
 period with guard 1/128.
 
 5.3 Size and timing
@@ -330,8 +342,8 @@ period with guard 1/128.
 
 The pass engine contains 48 multipliers and 32 squarers, and a sweep of
 sixteen samples a cycle uses each of them in every cycle. They cannot be
-shared within the pass budget. With eight lanes a pass would take N/8 + 43
-cycles, and 32 passes at 1K would need 5,472 cycles against the 4,128 of half
+shared within the pass budget. With eight lanes a pass would take N/8 + 44
+cycles, and 32 passes at 1K would need 5,504 cycles against the 4,128 of half
 the symbol period. The three-multiplier lanes and the squarers of the peak
 search give the same results as a four-multiplier product and a general
 multiplier.
@@ -406,6 +418,13 @@ that starts inside a word (G = 76 at 1K, for example) costs nothing. It asserts
 ``o_drain_start`` in the cycle it takes a buffer and ``o_drain_done`` once the
 last word of that buffer has been read.
 
+A buffer is taken in the slot before its first sample. The first word is read
+in the next cycle and must be queued by the load cycle of that slot, seven
+cycles after the take, so the store read may take at most
+SLOT_CYCLES - 3 = 5 cycles. It takes exactly five, with no cycle to spare, and
+guard insertion fails to elaborate with a longer read. Later words are read a
+queue of two words ahead.
+
 7 Interpolator
 ==============
 
@@ -457,10 +476,10 @@ The constants below complete Table 10.2 of the interface specification.
      - 5
      - intake, clock cycles, with the input register
    * - STORE_RD_LATENCY
-     - 4
+     - 5
      - symbol store read, request to data, clock cycles
    * - L
-     - 51
+     - 54
      - TR, last read of one pass to the first write of the next
    * - L_INTERP
      - 119

@@ -293,39 +293,39 @@ figures below, in cycles, with 32 passes and exit 0 on every symbol.
      - TR time
      - Budget
      - Half period
-     - Specified, 32 (N/16 + 43)
+     - Specified, 32 (N/16 + 44)
    * - 32768
-     - 66930
+     - 66962
      - 132102
      - 132096
-     - 66912
+     - 66944
    * - 16384
-     - 34162
+     - 34194
      - 66054
      - 66048
-     - 34144
+     - 34176
    * - 8192
-     - 17778
+     - 17810
      - 33030
      - 33024
-     - 17760
+     - 17792
    * - 4096
-     - 9586
+     - 9618
      - 16518
      - 16512
-     - 9568
+     - 9600
    * - 2048
-     - 5490
+     - 5522
      - 8262
      - 8256
-     - 5472
+     - 5504
    * - 1024
-     - 3442
+     - 3474
      - 4134
      - 4128
-     - 3424
+     - 3456
 
-The worst case is 1K, where 32 passes take 83% of half the period.
+The worst case is 1K, where 32 passes take 84% of half the period.
 
 In ``tr_review_realtime_8k`` every reduced symbol had a budget of 36,871
 cycles, seven more than half the period, and ran all 16 passes.
