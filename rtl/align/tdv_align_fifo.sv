@@ -17,9 +17,10 @@ module tdv_align_fifo #(
     output logic [  PTR_W:0] o_count
 );
 
-  logic [WIDTH-1:0] entry_r [DEPTH];
+  logic [WIDTH-1:0] entry_r     [DEPTH];
   logic [PTR_W-1:0] write_r;
   logic [PTR_W-1:0] read_r;
+  logic [PTR_W-1:0] read_next_r;
   logic [  PTR_W:0] count_r;
   logic             pop;
 
@@ -27,15 +28,17 @@ module tdv_align_fifo #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      write_r <= '0;
-      read_r  <= '0;
-      count_r <= '0;
+      write_r     <= '0;
+      read_r      <= '0;
+      read_next_r <= PTR_W'(1);
+      count_r     <= '0;
     end else begin
       if (i_push) begin
         write_r <= write_r + 1'b1;
       end
       if (pop) begin
-        read_r <= read_r + 1'b1;
+        read_r      <= read_next_r;
+        read_next_r <= read_next_r + 1'b1;
       end
       count_r <= count_r + (PTR_W + 1)'(i_push) - (PTR_W + 1)'(pop);
     end
@@ -47,8 +50,25 @@ module tdv_align_fifo #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Head register
+  // ---------------------------------------------------------------------------
+  // The head entry is kept in a register of its own, so the output ports see
+  // no read mux. Both candidates for the next head are formed without the
+  // ready input, which only selects between them.
+  logic [WIDTH-1:0] head_r;
+  logic [WIDTH-1:0] head_keep;
+  logic [WIDTH-1:0] head_advance;
+
+  assign head_keep    = (count_r == '0) ? i_data : head_r;
+  assign head_advance = (count_r > (PTR_W + 1)'(1)) ? entry_r[read_next_r] : i_data;
+
+  always_ff @(posedge i_clk) begin
+    head_r <= pop ? head_advance : head_keep;
+  end
+
   assign o_valid = count_r != '0;
-  assign o_data  = entry_r[read_r];
+  assign o_data  = head_r;
   assign o_count = count_r;
 
   // ---------------------------------------------------------------------------
@@ -65,6 +85,12 @@ module tdv_align_fifo #(
   ));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (PTR_W + 1)'(DEPTH));
+  a_head_is_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_valid |-> head_r == entry_r[
+      read_r
+  ]);
+  a_read_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_next_r == read_r + 1'b1);
 `endif
 
 endmodule
