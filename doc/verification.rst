@@ -990,9 +990,12 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
      - 4
      - proved
 
-The intake proof assumes the start rule of the front end (a first beat only at
-the fill pointer or the one after it), which is checked in simulation but not
-proved. The predistorter proof does not cover the wiring of the full 34-stage
+The intake proof assumes two start rules of the front end (a first beat only
+at the fill pointer or the one after it, and no start in the first cycle after
+reset ends), which are checked in simulation but not proved. The second holds
+because the first beat passes the input register, and the descriptors take
+their reset one cycle late, which the proof also shows cannot clear a buffer
+out of FREE. The predistorter proof does not cover the wiring of the full 34-stage
 datapath.
 
 The sequencer proof runs the watchdog at 4 bits, so its timeout is reached,
