@@ -336,6 +336,12 @@ module tdv_intake_buffers
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> state_r[i_start_buf] == BUF_FREE);
+  a_start_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> desc_rst_n_r);
+  a_desc_reset_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !desc_rst_n_r |-> (state_r[0] == BUF_FREE) && (state_r[1] == BUF_FREE)
+      && (state_r[2] == BUF_FREE));
   a_close_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_close |-> (state_r[i_close_buf] == BUF_FILL) || (i_start && (i_start_buf == i_close_buf)));
