@@ -216,9 +216,11 @@ them in that cycle: the first start after reset comes two cycles after reset
 ends at the earliest, and a descriptor is read only while its buffer is out of
 FREE.
 
-The unit was placed with these registers by ``make place DESIGN=tdv_intake``,
-whose figures are given below. The slow-corner slack is taken after global
-placement and ``repair_design`` with estimated parasitics.
+The unit was placed by ``make place DESIGN=tdv_intake`` with the return
+registers but before the read-data registers and the late descriptor reset
+were added. Its figures are given below. The slow-corner slack is taken after
+global placement and ``repair_design`` with estimated parasitics. The current
+RTL synthesizes to 40,568 cells and has not been placed to the end.
 
 .. list-table:: Placement of the intake
    :header-rows: 1
@@ -245,7 +247,10 @@ and ``o_tr_rd_data`` (-1.983 ns), with the 4.102 ns output delay of the
 constraints. The descriptor registers of ``u_buffers`` and the input
 configuration register fail by up to 1.170 ns on paths that do not start at a
 register, since the worst path between registers in the flow's
-detailed-placement report has +0.25 ns.
+detailed-placement report has +0.25 ns. The only inputs that reach both
+groups are the reset and, for ``fill_done``, the time base, and the reset is
+the one with a net across the floorplan, so it is the one that was
+registered. The read-data registers and the late reset address these paths.
 
 3.4 Descriptor
 --------------
