@@ -41,7 +41,8 @@ below give the rules that the units meet on.
      - Capture RAMs, delay and gain estimation, replay
    * - Regression accumulator
      - ``tdv_regress``
-     - Post-inverse, column records, two accumulation lanes, solver load
+     - Post-inverse, two column units and their lag store, column records,
+       two accumulation lanes, solver load
    * - Solver
      - ``tdv_solver``
      - Complex Cholesky with Tikhonov term and pivot check
@@ -353,13 +354,14 @@ the symbol period. The three-multiplier lanes and the squarers of the peak
 search give the same results as a four-multiplier product and a general
 multiplier.
 
-The engine is synthesized whole with the operator mapping of section 10.1. It
-is far above the size at which a unit is placed whole, so it is placed in
-parts from the same configuration and constraints: one lane
-(``tdv_tr_slot``, of which the engine holds sixteen), the peak search
-(``tdv_tr_peak``) and the kernel store (``tdv_tr_kernel_store``). The table
-below gives each figure with the make target that measured it. Synthesis cells
-include the buffers that ABC inserts, which placement removes and rebuilds.
+The engine is synthesized with the operator mapping of section 10.1, flat and
+with its modules kept (``SYNTH_HIERARCHICAL=1``), and is placed whole from the
+kept-module netlist. Its parts were placed before from the same configuration
+and constraints: one lane (``tdv_tr_slot``, of which the engine holds
+sixteen), the peak search (``tdv_tr_peak``) and the kernel store
+(``tdv_tr_kernel_store``). The table below gives each figure with the make
+target that measured it. Synthesis cells include the buffers that ABC inserts,
+which placement removes and rebuilds.
 
 .. list-table:: TR pass engine size and slow-corner slack
    :header-rows: 1
@@ -372,6 +374,12 @@ include the buffers that ABC inserts, which placement removes and rebuilds.
      - Placed cells
      - Slack (ns)
    * - ``tdv_tr_engine``
+     - ``make place DESIGN=tdv_tr_engine SYNTH_HIERARCHICAL=1``
+     - 225,962
+     - 10,668,979
+     - 209,157
+     - -3.108
+   * - ``tdv_tr_engine``, flat
      - ``make synth DESIGN=tdv_tr_engine``
      - 358,776
      - 11,244,503
@@ -397,11 +405,24 @@ include the buffers that ABC inserts, which placement removes and rebuilds.
      - 1.475
 
 The areas of the engine and the kernel store each hold 7,866,148 um2 of SRAM
-macros, and 183,130 of the engine's synthesis cells are ABC buffers.
+macros. The placement of the whole engine reached 3.1 GB and took 1 hour and
+43 minutes with six threads, most of it in timing-driven global placement.
 
-The rotations, step sums and sweep control of the engine lie between the parts
-and are timed only on the synthesized engine. Its three failing paths each
-start at a register that drives several hundred loads without buffers: the
+Every path between the parts meets the clock after placement. The 13 failing
+endpoints (TNS -23.673 ns) all lie inside the RAM wrapper of kernel bank 8,
+from the macro's read data (9.075 ns clock-to-output at the slow corner) to
+the wrapper's read data register. The automatic macro placer put that macro
+far from its wrapper, so the path crosses 23 repeaters (5.4 ns of wire) and
+arrives at the register's load-enable mux with a 1.7 ns slew. The register
+already follows the macro directly, so another pipeline stage in the RTL
+would not shorten the wire. Bank 13 passes by 0.5 ns on the same kind of
+path. Placing the 16 macros by hand beside the request and read registers
+(``MACRO_PLACEMENT_TCL``), as the layout of the kernel store also needs, is
+the fix that remains. It was not run.
+
+The rotations, step sums and sweep control that lie between the parts were
+timed before only on the synthesized engine. Its three failing paths each
+started at a register that drives several hundred loads without buffers: the
 byte-mask pins of the kernel macros (-2.574 ns, 512 loads), the register read
 return of the kernel store (-1.624 ns) and the rotation selects (-0.340 ns).
 In those runs synthesis merged the per-bank request registers of the kernel
@@ -409,8 +430,8 @@ store into one register per signal. They are now kept per bank (section 10.3),
 so each mask bit drives the 32 mask pins of one half of one macro. With them,
 ``make synth DESIGN=tdv_tr_kernel_store`` gives 10,297 cells and
 8,035,558 um2, with a worst slack of +3.999 ns before placement, on a path
-from a macro's read data to its wrapper's output register. The table above and
-the engine's failing paths were measured before that change.
+from a macro's read data to its wrapper's output register. The flat engine
+row and the part rows were measured before that change.
 
 6 Guard Insertion
 =================
@@ -617,38 +638,175 @@ the flow defaults, in 4 % less area.
 
 ``make synth DESIGN=tdv_top`` maps every unit in a flow run of its own and
 then the top level with the units as black boxes, because ABC on the flat
-block runs out of memory. Unit runs are incremental, so a unit whose sources
-and configuration have not changed is not mapped again. The unit netlists and
-the glue are then read together into OpenSTA, which times the whole block at
-the slow corner and lists the worst slack between every pair of units.
+block runs out of memory. Two units are mapped at a time. The interpolator,
+TR pass engine, DPD, alignment, regression, solver and sequencer keep their
+modules (``SYNTH_HIERARCHICAL=1``), so that ABC maps each module alone,
+because ABC on the largest of them flat runs for hours. The registers,
+guard insertion, TR step control and intake are mapped flat. A unit is mapped
+again only when the hash of its sources, the configuration, the constraints
+and its flow variables differs from that of its last run, and the commit of
+its sources is kept beside its netlist.
 
-Cells and area of every unit and of the whole block are printed by
-``make area`` from the synthesis reports. The area of the SRAM macros is given
-apart from the logic.
+The unit netlists are then read together with the glue. Module names of the
+kept hierarchy take their unit's name as a prefix, so that no two netlists
+declare the same module. The synthesized netlist leaves many nets unbuffered,
+so OpenROAD first removes the ABC buffers of each unit, buffers its ports and
+runs ``repair_design -pre_placement``. OpenSTA then times the whole block at
+the slow corner and reports the worst path through every port of every unit,
+which is a path between units or to a block port. Reset paths are left out,
+because the reset net is buffered only at placement.
+
+The table below gives the cells and area of every unit after synthesis, as
+printed by ``make area``. The area of the SRAM macros is given apart from the
+logic.
 
 .. list-table:: Cells and area after synthesis (``make area``)
    :header-rows: 1
-   :widths: 30 20 25 25
+   :widths: 24 14 12 16 16 18
 
    * - Module
      - Cells
+     - Macros
      - Logic (mm2)
      - Macros (mm2)
+     - Mapping
+   * - ``tdv_intake``
+     - 39,940
+     - 48
+     - 0.789
+     - 12.700
+     - flat
+   * - ``tdv_tr_engine``
+     - 225,962
+     - 16
+     - 2.799
+     - 7.870
+     - modules kept
    * - ``tdv_tr_step``
-     - 13,757
+     - 13,997
+     - 0
      - 0.187
      - 0
+     - flat
    * - ``tdv_guard``
-     - 8,501
+     - 8,525
+     - 0
      - 0.112
      - 0
-   * - ``tdv_regs``
-     - 8,052
-     - 0.114
+     - flat
+   * - ``tdv_interp``
+     - 52,313
      - 0
+     - 0.680
+     - 0
+     - modules kept
+   * - ``tdv_dpd``
+     - 358,101
+     - 0
+     - 4.196
+     - 0
+     - modules kept
+   * - ``tdv_obs_align``
+     - 233,428
+     - 13
+     - 3.041
+     - 6.164
+     - modules kept
+   * - ``tdv_regress``
+     - 219,547
+     - 6
+     - 2.801
+     - 1.590
+     - modules kept
+   * - ``tdv_solver``
+     - 109,372
+     - 4
+     - 1.524
+     - 1.060
+     - modules kept
+   * - ``tdv_adapt``
+     - 109,684
+     - 0
+     - 1.132
+     - 0
+     - modules kept
+   * - ``tdv_regs``
+     - 7,930
+     - 0
+     - 0.112
+     - 0
+     - flat
+   * - top-level glue
+     - 929
+     - 0
+     - 0.013
+     - 0
+     - flat
+   * - whole block
+     - 1,379,728
+     - 87
+     - 17.388
+     - 29.384
+     -
 
-The other units and the whole block have not yet been synthesized with this
-mapping, so ``make area`` reports them as missing.
+About 403,000 of the synthesis cells are ABC buffers. After their removal and
+``repair_design`` the block holds 1,078,771 cells. Its worst slack at the slow
+corner is +2.774 ns before placement, with zero TNS. The worst path enters at
+``i_apb_paddr`` with the 4.102 ns input delay and crosses the register decode
+and the sequencer into a read register of the alignment. The worst path from
+a register of one unit to a register of another has +5.638 ns, from the
+intake's configuration register through ``o_slot_busy`` and the register file
+into the alignment. The outputs that reach no register (the busy outputs of
+the pass engine, regression and solver, three of the DPD taps) and
+``i_apb_pprot`` have no timed path.
+
+The unit boundaries that pass logic without a register on either side are
+timed by name. The table below gives the worst path through each of them, as
+printed by ``make synth DESIGN=tdv_top``. These figures carry the buffering
+of ``repair_design`` but no wires, so placement will lower them.
+
+.. list-table:: Worst slack through the combinational unit boundaries, slow corner, before placement
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Boundary
+     - Slack (ns)
+     - Worst path
+   * - ``tdv_tr_step`` ``o_tr_take``
+     - +9.820
+     - intake reduce pointer, through the take, to ``o_in_tready`` of intake
+   * - ``tdv_guard`` ``o_drain_start``
+     - +7.837
+     - guard time base to ``o_in_tready`` of intake
+   * - ``tdv_intake`` ``o_drain_rd_data``
+     - +11.060
+     - drain select register to the guard's fetch queue
+   * - ``tdv_intake`` ``o_tr_rd_data``
+     - +10.838
+     - TR select register to a lane input register
+   * - ``tdv_intake`` ``o_slot_busy``
+     - +5.638
+     - intake configuration register, through the register file, to an
+       alignment read register
+   * - ``tdv_guard`` ``o_valid``
+     - +10.940
+     - guard time base to the first half-band history
+   * - ``tdv_guard`` ``o_marker``
+     - +11.679
+     - guard time base to the first half-band marker history
+   * - ``tdv_adapt`` ``i_cmd_stop`` to ``o_coef_wr_en``
+     - +3.385
+     - ``i_apb_paddr``, through the register decode and the sequencer, to a
+       DPD bank register
+   * - ``tdv_intake`` TR read request (``i_tr_rd_en``, ``i_tr_rd_pair``)
+     - +11.608
+     - pass engine sweep register to a row-bank request register
+   * - ``tdv_intake`` TR write request (``i_tr_wr_en``, ``i_tr_wr_pair``)
+     - +11.794
+     - pass engine stage register to a row-bank request register
+   * - ``tdv_intake`` drain request (``i_drain_rd_en``, ``i_drain_rd_addr``)
+     - +11.066
+     - guard fetch counter to a row-bank request register
 
 10.3 Register Copies
 --------------------
@@ -728,14 +886,21 @@ found every count of the table in their netlists.
 11 Layout
 =========
 
+11.1 Flow and settings
+----------------------
+
 ``make pnr DESIGN=<module>`` takes one module through the stock OpenROAD flow
 from synthesis to the final report: floorplan with the SRAM macros, power
 grid, placement, clock tree, global and detailed route, and extraction. Every
-unit uses the same configuration and constraints, given below. Setup is
-signed off at the slow corner and hold at the fast corner, both after
-extraction of the routed design. ``make pnr-report`` prints the stage reached
-and the figures of every layout in the build folder, and fails on a missing
-report, a negative slack or a router DRC violation.
+unit uses the same configuration and constraints, given below, and a few
+modules have settings of their own in the same configuration. Setup and hold
+are both checked at the slow and the fast corner after extraction of the
+routed design. ``make pnr-report`` prints the stage reached and the figures of
+every layout in the build folder, and fails on a missing report section, an
+unparsed line, an unfinished layout, a negative slack or a router DRC
+violation.
+
+The settings are listed in the table below.
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -752,15 +917,18 @@ report, a negative slack or a router DRC violation.
      - maximum 4.102 ns (30 % of the period), minimum 0.5 ns, on every
        input but the clock and on every output
    * - Corners
-     - slow (1.08 V, 125 C) for setup, fast (1.32 V, -40 C) for hold
+     - slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
    * - Hold margin
      - 0.2 ns (``HOLD_SLACK_MARGIN``)
    * - Core utilization
-     - 40 %, placement density 0.6
+     - 40 %, placement density 0.6, and 30 % with density 0.5 for
+       ``tdv_dpd_gain`` and ``tdv_dpd_bank``
+   * - Floorplan of ``tdv_tr_kernel_store``
+     - die of 3,280 x 2,852 um with the macros placed by hand (section 11.2)
    * - Core margin
      - 20 um between die and core, for the power ring
    * - Macro halo
-     - 20 um at placement, 2 um in the power grid
+     - 20 um at automatic placement, 2 um in the power grid
    * - Routing layers
      - Metal2 to Metal5
    * - Power grid
@@ -768,49 +936,233 @@ report, a negative slack or a router DRC violation.
        rails, Metal5 stripes at 20 um pitch over the macros joined to their
        Metal4 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` bars
 
-A unit of more than about 40,000 cells is routed at reduced size or not at
-all, because the route takes about an hour per 30,000 cells on one machine.
-The table below gives the routed units, as printed by ``make pnr-report``
-after ``make pnr``. Power is vectorless at the slow corner, with the default
-input activity of the timer.
+A unit of more than about 40,000 cells is laid out in parts or not at all,
+because the route takes about an hour per 30,000 cells on one machine. A part
+is laid out with the parameters of its instance in the unit.
 
-.. list-table:: Routed units
+11.2 Kernel store floorplan
+---------------------------
+
+The automatic macro placer spread the sixteen kernel macros over a core of
+4.47 mm, and global route failed on congestion over them. The macros are now
+placed by ``syn/kernel_store_floorplan.tcl`` in four rows of four, every
+macro in R0 with its pins on its lower edge. Bank j sits in row j/4 and
+column j%4. The logic of a row is placed in the channel below the row, and a
+vertical corridor between columns 1 and 2 joins the four channels. Each
+macro's upper edge lies 1.5 um above a multiple of 6.9 um.
+
+The table below gives the floorplan in die coordinates.
+
+.. list-table:: Kernel store floorplan
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 40 60
+
+   * - Item
+     - Position (um)
+   * - Die and core
+     - 0 to 3,280 by 0 to 2,852, and 20 um inside
+   * - Macro columns (lower-left x)
+     - 20.16, 805.44, 1,689.60, 2,474.88 (the flow snaps them to the
+       track grid by up to 0.5 um)
+   * - Macro rows (lower-left y)
+     - 113.10, 810.00, 1,506.90, 2,203.80
+   * - Channels
+     - 93 um below row 0 and 70 um below each other row
+   * - Corridor
+     - 100 um between columns 1 and 2
+   * - Pins of lane j of ``o_rd_kernel``
+     - left edge for columns 0 and 1, right edge for columns 2 and 3, beside
+       the channel of bank j, on Metal3 and Metal5
+   * - Other pins
+     - lower edge
+
+A placement blockage covers each pair of adjacent macros and reaches 4 um
+past it (``syn/kernel_store_blockages.tcl``), because the power grid keeps
+its rails 2 um from a macro and a row within that distance would lose a rail.
+The pin regions are set by ``syn/kernel_store_pins.tcl``.
+
+11.3 Results
+------------
+
+The table below gives the routed modules, as printed by ``make pnr-report``
+after ``make pnr DESIGN=<module>``. Power is
+vectorless at the slow corner, with the default input activity of the timer.
+
+.. list-table:: Routed modules
+   :header-rows: 1
+   :widths: 18 8 9 9 9 9 6 6 8 9 9
 
    * - Module
+     - Stage
      - Setup WNS, slow (ns)
+     - Setup WNS, fast (ns)
      - Hold WNS, fast (ns)
+     - Hold WNS, slow (ns)
+     - TNS (ns)
      - Router DRC
      - Die (mm2)
      - Cells
      - Power (mW)
    * - ``tdv_guard``
+     - final
      - 0.744
+     - not recorded
      - 0.192
+     - not recorded
+     - 0
      - 0
      - 0.324
      - 10,561
      - 6.24
    * - ``tdv_tr_step``
+     - final
      - 1.985
+     - not recorded
      - 0.175
+     - not recorded
+     - 0
      - 0
      - 0.523
      - 17,021
      - 11.93
    * - ``tdv_regs``
-     - 0.330
-     - 0.193
+     - final
+     - 0.387
+     - not recorded
+     - 0.192
+     - not recorded
+     - 0
      - 0
      - 0.328
-     - 10,696
-     - 5.31
+     - 10,663
+     - 5.34
+   * - ``tdv_tr_slot``
+     - final
+     - 3.590
+     - 6.993
+     - 0.241
+     - 0.254
+     - 0
+     - 0
+     - 0.267
+     - 8,440
+     - 11.46
+   * - ``tdv_dpd_switch``
+     - final
+     - 3.543
+     - 4.530
+     - 0.214
+     - 0.456
+     - 0
+     - 0
+     - 0.022
+     - 463
+     - 0.17
 
-Setup and hold TNS are zero at both corners. The core of ``tdv_guard``
-(0.278 mm2) is 48.4 % utilized and that of ``tdv_regs`` (0.282 mm2) 49.0 %.
-The register file was routed from its RTL before the adaptation timeout
-status bit and the wider ``GAIN`` field were added.
+Every row was measured by ``make pnr DESIGN=<module>`` and printed by
+``make pnr-report``. ``tdv_tr_slot`` and ``tdv_dpd_switch`` were routed from
+the RTL of this build, ``tdv_guard`` and ``tdv_tr_step`` from RTL that this
+build keeps unchanged, and ``tdv_regs`` from the RTL before the
+``NMSE_MARGIN`` reset value changed to 0xA000. The earlier reports of the
+first three modules were kept for the slow setup and fast hold figures only.
+The cores of ``tdv_guard``, ``tdv_regs``, ``tdv_tr_slot`` and
+``tdv_dpd_switch`` are 48.4 %, 49.0 %, 40.1 % and 49.5 % utilized.
+
+The layouts in the next table did not finish. Each row gives the furthest
+stage and its figure.
+
+.. list-table:: Layouts not finished
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - Furthest stage and figure
+     - State in this build
+   * - ``tdv_tr_kernel_store``
+     - Clock tree with +0.181 ns setup and +0.200 ns hold. Global route failed
+       with an overflow of 94,567 over the macros of the automatic placer.
+       With a 40 um halo, global route finished but the incremental route of
+       the repair after it failed on congestion (GRT-0232), and the estimate
+       without that repair was -8.497 ns.
+     - The floorplan of section 11.2 replaces the automatic placement. Its
+       macro placement, blockages, power grid and pin regions were applied
+       to the synthesized netlist (10,297 cells) in OpenROAD, outside the
+       flow, without error. The layout itself has not run.
+   * - ``tdv_dpd_gain``
+     - Stopped after the first detailed-route pass with 31,271 violations,
+       +2.394 ns setup after global route, at 40 % utilization.
+     - Set to 30 % and density 0.5 and synthesized (40,649 cells, +3.182 ns
+       before placement), not laid out.
+   * - ``tdv_dpd_bank``
+     - Stopped in the first detailed-route iteration with 44,569 violations,
+       at 40 % utilization.
+     - Set to 30 % and density 0.5 and synthesized (21,970 cells, +7.266 ns
+       before placement), not laid out.
+
+The synthesis figures in the last column were measured by ``make synth
+DESIGN=<module>`` on the RTL of this build.
+
+11.4 Units and their layouts
+----------------------------
+
+The table below says for every unit what its layouts cover and what is not
+routed.
+
+.. list-table:: Layout coverage by unit
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Covered by a routed layout
+     - Not routed
+   * - Symbol intake
+     - nothing
+     - the whole unit (83,041 cells placed, -1.983 ns at its ports)
+   * - TR pass engine
+     - one of the sixteen lanes (``tdv_tr_slot``)
+     - the kernel store, the peak search (``tdv_tr_peak``, 43,248 cells
+       placed) and the rotations and sweep control between the parts
+   * - TR step control
+     - the whole unit
+     - nothing
+   * - Guard insertion
+     - the whole unit
+     - nothing
+   * - Interpolator
+     - nothing
+     - the three ``tdv_hb_stage`` instances and ``tdv_limiter`` (27,966 cells
+       after synthesis, +4.785 ns before placement)
+   * - Predistorter datapath
+     - the bank switch (``tdv_dpd_switch``)
+     - the two ``tdv_dpd_fir`` instances (79,849 cells placed for the input
+       filter), ``tdv_dpd_gain`` and ``tdv_dpd_bank``
+   * - Observation alignment
+     - nothing
+     - the whole unit (-6.377 ns after synthesis)
+   * - Regression accumulator
+     - nothing
+     - the whole unit (233,679 cells placed)
+   * - Solver
+     - nothing
+     - the whole unit (114,883 cells placed) and its parts, among them
+       ``tdv_solver_gather``, ``tdv_solver_pivot`` and ``tdv_solver_commit``
+       (5,788, 4,256 and 2,037 cells after synthesis)
+   * - Adaptation sequencer
+     - nothing
+     - the whole unit (73,344 cells placed) and its parts, among them
+       ``tdv_adapt_compare``, ``tdv_adapt_writer`` and ``tdv_adapt_coef``
+       (5,627, 4,198 and 96,154 cells after synthesis)
+   * - Registers
+     - the whole unit, from the RTL before the last ``NMSE_MARGIN`` change
+     - nothing
+
+Except for the synthesis counts, the figures of this table are those of the
+Implementation section of the README, measured by ``make place`` or ``make
+synth``. ``tdv_limiter`` and the solver and sequencer parts were measured by
+``make synth DESIGN=<module>`` on the RTL of this build.
+
+11.5 Gate-level runs
+--------------------
 
 The routed netlist of ``tdv_guard`` is checked by ``make gate`` in two runs.
 The unit testbench runs on the netlist in Verilator from random register
@@ -819,3 +1171,32 @@ the time base wrap, because the netlist has no register to deposit into. The
 same netlist then runs in Icarus with the Verilog cell models of the PDK and
 their timing checks off. Every register starts at X, and every control output
 must be known in every cycle after reset.
+
+The kernel store has no routed netlist. Its synthesized netlist passes both
+runs of ``make gate DESIGN=tdv_tr_kernel_store GATE_STAGE=synth`` on the RTL of
+this build, with the sixteen macros on the project's own macro models: the TR
+unit test with the netlist in place of the kernel store RTL, and the reset
+check from X with every control output known.
+
+The whole block is checked by ``make gate DESIGN=tdv_top`` on the netlists of
+``make synth DESIGN=tdv_top``, the glue and every unit under its own module
+prefix, with the project's own models of the three SRAM macros. The reset
+check runs the whole netlist in Icarus from X with the inputs idle and the DAC
+ready, reads the registers from 0x000 to 0x03C from the first cycle after
+reset and runs 400 cycles more. Its build takes 12.0 GB and 2.6 minutes, and
+its run 4.2 GB and 3.2 minutes. Every control output but one is known in
+every cycle after reset, and every read returns known data. ``o_dac_tuser``
+is X in the first two cycles, while ``o_dac_tvalid`` is low, because the DAC
+output buffer holds its entries, the marker among them, in registers without
+reset. The check counts the marker as a control output, so it fails.
+
+The top-level case of the same target (``gate_tr_frozen``, three 1K symbols
+with TR on and the DPD frozen on a random bank) is meant to run the netlist in
+Verilator from random register values, with each unit verilated as a library
+of its own (``--lib-create``). One model of the whole netlist passed 7.6 GB in
+its first two minutes of parsing and was stopped. Seven units were built as
+libraries, the sequencer and the solver (about 110,000 cells each) in 10.5 and
+15.8 minutes. The TR pass engine and the DPD (about 226,000 and 358,000 cells)
+were still being verilated after 20 minutes, without C++, and the alignment
+and regression after 17 minutes, so they were stopped. The case was therefore
+not run on the netlist. It passes on the RTL.

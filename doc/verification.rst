@@ -52,7 +52,8 @@ below with the make target that runs them.
      - ``make test``
    * - ``unit_regs``
      - Reset values, access types, every PSLVERR case, wait states, locks,
-       events, counters and interrupt
+       events, counters and interrupt, and every phase value in
+       ``ADAPT_STATUS``
      - ``make test``
    * - ``unit_tr``
      - TR engine and step control bit-exact against the model on 140 symbols
@@ -74,7 +75,9 @@ below with the make target that runs them.
      - Capture and alignment against a double-precision evaluation of the
        specification's equations: full 16K captures at d0 = 0 and 63, fractions
        across [0, 1), gain and phase, every rejection cause and the clip limit,
-       correlation ties, replay under random back-pressure, reset in mid-capture
+       correlation ties, replay under random back-pressure, reset in mid-capture,
+       and the alignment flag raised for every accepted capture and for no
+       rejected one
      - ``make test``
    * - ``unit_regress``
      - Loaded Gram and cross entries, block exponents, size, trained mask and
@@ -97,7 +100,8 @@ below with the make target that runs them.
        abort pulse, the bank in use and a new sequence, a switch left
        outstanding by an exit, a capture of the other bank, switch timeouts of
        a round switch and a rollback, the watchdog on each of the four waits,
-       reset
+       reset, and the phase against the step and the stand-ins' handshakes in
+       every cycle, every sequencer state and every phase value reached
      - ``make test``
 
 2.2 Top-level tests
@@ -275,6 +279,36 @@ the model.
    * - ``adapt_reset_mid_round``
      - reset during the regression of a round with an access on every port
        in the first cycle after it, then one round and its final check
+   * - ``adapt_stop_phases``
+     - ``STOP`` in mid-regression and mid-solve of the knot, output-filter and
+       input-filter problems at a 64-pair capture, each written once
+       ``ADAPT_STATUS`` has shown the step and phase for a set time, with
+       ``BUSY`` read as zero within 32 cycles of every ``STOP``, both banks
+       read back unchanged across every stopped round, and a new ``START``
+       whose round and final check end with ``ROUND_DONE`` and
+       ``ADAPT_DONE`` and no rejection or rollback
+
+Every ``ADAPT_STATUS`` read of every case is also held to the phase rules of
+section 5.1 of the adaptation specification. ``PHASE`` reads ``IDLE`` whenever
+``BUSY`` reads zero, and otherwise a phase that the step read with it allows,
+because both change in the same cycle. The table below gives the pairs.
+
+.. list-table:: Step and phase pairs of a running sequence
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Phases
+   * - ``SETTLE``
+     - ``SETTLE``
+   * - ``CAPTURE``
+     - ``CAPTURE``, ``ALIGN``
+   * - ``CHECK``, ``ROLLBACK``
+     - ``CHECK``
+   * - ``KNOTS``, ``HOUT``, ``HIN``
+     - ``REGRESS``, ``SOLVE``, ``UPDATE``
+   * - ``DAMP``, ``WRITE``, ``SWITCH``
+     - ``WRITE``
 
 ``dv/tests/run_tr_review.sh`` runs the four ``tr_review`` cases and then
 ``check_tr_review.py``, which pairs every ``TR_STAT0`` read with the symbol
@@ -642,8 +676,11 @@ up to 0.3 dB at that noise level.
 ``make coverage`` builds the top-level testbench and every unit testbench
 listed in ``dv/coverage/builds.txt``, ``unit_align``, ``unit_regress``,
 ``unit_solver`` and ``unit_adapt`` included, with Verilator line and branch
-coverage. It runs each test with the pass rule of its own run script, merges
-the passing runs and counts ``rtl/`` only. These instrumented runs are also the
+coverage, merges the passing runs and counts ``rtl/`` only. The pass rule of
+each unit test, and a final check that compares the runs of one build, are
+written only in the build list. The coverage runner and the unit's own run
+script both read them through ``dv/coverage/build_list.sh``, so a unit gives
+the same verdict either way. These instrumented runs are also the
 unit and top-level tests of ``make test``, so in ``make ci`` every simulation
 runs once and its result serves both steps. Every top-level case runs, the
 short closed-loop cases included, except the closed-loop cases marked long,
@@ -665,8 +702,8 @@ as well, and are read from the coverage database. They cover every FFT size
 and guard, the input errors, the schedule, the bank switch and modes, the
 limiter and TR exits, and on the adaptation path the accepted capture and each
 rejection cause, each problem, knot and solver rejection, rollback, failed
-check, round and sequence done, and ``STOP``, mode changes and reset in
-mid-round. A cover point that no test reaches yet is listed with its reason in
+check, round and sequence done, every sequencer phase, and ``STOP``, mode
+changes and reset in mid-round and in the solve. A cover point that no test reaches yet is listed with its reason in
 ``dv/coverage/known_missed.txt`` and reported as known failing. The run fails
 below 90% of lines or of branches, on any other missed cover point, on an
 exclusion that does not resolve, and on a failed build or run.
@@ -813,6 +850,10 @@ adaptation specification does. Every case is checked as follows:
 * after an abort, busy low within 16 cycles, no done, load or replay request
   until the next start, a start in the first cycle after busy falls taken and
   its first replay request in the next cycle
+
+The assertion of the two-port RAM wrapper that no read and write of one
+address meet in one cycle runs in every case, on the entry stores of both
+lanes and on the lag store of the column units.
 
 The cases are listed below.
 
@@ -989,6 +1030,11 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
      - k-induction
      - 4
      - proved
+   * - The sequencer phase is ``IDLE`` exactly when the sequencer is idle,
+       and each phase value appears only in the steps that allow it
+     - k-induction
+     - 4
+     - proved
 
 The intake proof assumes two start rules of the front end (a first beat only
 at the fill pointer or the one after it, and no start in the first cycle after
@@ -1097,3 +1143,114 @@ of each suite in that run is given below.
    * - ``mutants``
      - 942 s
      - 63 rows on 7 jobs (at most one per 3 GiB of free memory), ends the run
+
+6 Netlist Checks
+================
+
+6.1 Signed selects
+------------------
+
+slang, and with it the Yosys ``read_slang`` front end that synthesis uses,
+types a bit, part or element select of a variable of a named signed type as
+signed. This covers a typedef such as ``sample_t``, a port or struct member
+of such a type and an element of an unpacked array of one. The language
+makes every such select unsigned, and Verilator and Icarus follow it. Where
+the select is widened, the netlist sign-extends it and the simulation
+zero-extends it. The forms below were compared on small designs outside the
+RTL, with Verilator against a ``sat`` evaluation of the ``read_slang``
+netlist.
+
+.. list-table:: Select forms under both readings
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Form
+     - Verilator
+     - ``read_slang``
+   * - ``t[7:4]``, ``t[4+:4]`` or ``t[7]`` of a named signed type, assigned
+       to a wider target, size-cast or given to a wider signed expression,
+       a signed compare, ``>>>`` or a product
+     - zero-extends
+     - sign-extends
+   * - The same of a struct member or array element of a named signed type
+     - zero-extends
+     - sign-extends
+   * - ``m[1]`` of a named signed multi-dimensional packed type
+     - zero-extends
+     - sign-extends
+   * - Selects of ``logic signed`` variables, of ``logic signed`` struct
+       members, of signed packed structs and of ``int``, ``shortint`` or
+       ``byte``
+     - zero-extends
+     - zero-extends
+   * - Any select under ``$unsigned()`` or ``$signed()``, in a concatenation,
+       into a target of its own width, as a condition or under a logical
+       operator
+     - agree
+     - agree
+
+``make lint`` elaborates every module of ``rtl/tdv_top.f`` as a top in the
+macro build, so that each unit is seen with the default parameters of its own
+synthesis, writes slang's AST and runs ``scripts/signed_select.py`` on it.
+The check fails on every select that slang types signed where the language
+does not, unless it sits in one of the places of the last row. It also lists
+a select widened in an unsigned expression, where both readings agree, so
+that such a select is cast as well. The lint suite fails when the check does
+not report, and the check fails when slang or its AST is missing.
+
+The search of the RTL of this build found no occurrence. Seven selects are
+typed signed by slang, all in places where the sign is lost: the accumulator
+selects into the saturation of ``tdv_hb_stage`` (same width), the L-RAM
+write data of ``tdv_solver`` (concatenations), three selects in
+``tdv_solver_rsqrt`` (a concatenation, one bit under a logical or, a
+same-width argument) and the sign bit used as a condition in
+``tdv_solver_scale``. On a copy of the RTL with three planted occurrences (a
+full-width part-select of ``u_relay_r[3].i`` in ``tdv_regress_post``, a size
+cast of ``l_wdata.q[...]`` in ``tdv_solver`` and a narrower accumulator
+select in ``tdv_hb_stage``), the check failed on all three.
+
+6.2 Gate-level unit tests
+-------------------------
+
+``make gate DESIGN=<unit> GATE_STAGE=synth`` runs the unit test of a unit
+with its synthesized netlist in place of the unit's RTL, behind a shell with
+the RTL ports, and the rest of the unit from the RTL. Verilator runs the
+netlist as the Liberty functions of its cells from random register values.
+The SRAM macros run on the project's own behavioural models, which return X
+for a read of an unwritten word and for a read that meets a write of the
+other port on the same address. The bench's own checks and the model's
+comparison decide the result, as in the RTL run. A reset check then starts
+the netlist from X in Icarus with the PDK cell models and fails on any
+unknown control output after reset. The gain stage has no control output,
+so its check fails on any unknown output one latency after reset. The
+results on the netlists of this build's RTL are given below.
+
+.. list-table:: Gate-level unit tests on the synthesized netlists
+   :header-rows: 1
+   :widths: 16 24 44 16
+
+   * - Unit
+     - Netlist
+     - Unit test on the netlist
+     - Reset from X
+   * - ``tdv_dpd_gain``
+     - 40,649 cells, flat
+     - ``dpd`` tests ``bitexact``, ``corners``, ``timeout`` and ``nmse`` in
+       ``tdv_dpd``, 34 of 34 checks, bit-exact, NMSE -80.59 dB
+     - pass
+   * - ``tdv_solver``
+     - 201,856 cells and 4 one-port macros, flat
+     - ``unit_solver``, 255 cases with 80 aborts, worst relative error
+       2^-26.9 against SciPy, worst cycle count 30,553, as on the RTL
+     - pass
+   * - ``tdv_regress``
+     - 6 two-port macros, ``SYNTH_HIERARCHICAL=1``
+     - ``unit_regress``, 20 of 20 cases bit-exact against the fixed-point
+       model (the cycle formula check is left out)
+     - pass
+
+Each row was measured with ``make gate DESIGN=<unit> GATE_STAGE=synth`` after
+``make synth DESIGN=<unit>``. On a copy of the gain stage's netlist with one
+XNOR cell changed to an XOR, the ``bitexact`` test failed on 27,398 samples.
+The regression ran on its hierarchical netlist only, and no netlist of these
+units was placed or routed for these runs.

@@ -5,9 +5,7 @@ module tdv_regress_bounds
   import tdv_pkg::*;
   import tdv_adapt_pkg::*;
   import tdv_regress_pkg::*;
-#(
-    localparam int LATENCY = 42
-) (
+(
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_abort,
@@ -57,8 +55,10 @@ module tdv_regress_bounds
   localparam int LANE_DROP = COEF_FRAC + Z_FRAC - LANE_FRAC;
   localparam int SWEEP_W = 6;
   localparam int STEP_LAMBDA = NUM_KNOTS;
-  localparam int STEP_LANE = NUM_KNOTS + 2;
+  localparam int STEP_LANE = NUM_KNOTS + 1;
   localparam int STEP_LAST = STEP_LANE;
+  localparam int MUL_BITS = OPERAND_W;
+  localparam int PHASE_W = $clog2(MUL_BITS + 1);
   localparam int BFP_OFFSET = RAW_FRAC;
 
   localparam logic [OPERAND_W-1:0] LANE_CAP = OPERAND_W'(1) << (LANE_W - 1);
@@ -108,19 +108,50 @@ module tdv_regress_bounds
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Knot banks
+  // ---------------------------------------------------------------------------
+  // Knots s and s + 1 of a sample are one even and one odd knot, so the
+  // counts and maxima are kept in an even and an odd bank of 16, and each
+  // sample updates one entry of each bank.
+  localparam int BANK_KNOTS = NUM_KNOTS / 2;
+  localparam int BANK_W = SEG_W - 1;
+
+  function automatic logic [BANK_W-1:0] even_entry(input logic [SEG_W-1:0] seg);
+    return BANK_W'((SEG_W'(1) + seg) >> 1);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] odd_entry(input logic [SEG_W-1:0] seg);
+    return BANK_W'(seg >> 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Knot counts over the summed samples
   // ---------------------------------------------------------------------------
-  logic [KNOT_COUNT_W-1:0] count_r[NUM_KNOTS];
+  logic [KNOT_COUNT_W-1:0] count_even_r   [BANK_KNOTS];
+  logic [KNOT_COUNT_W-1:0] count_odd_r    [BANK_KNOTS];
+  logic [KNOT_COUNT_W-1:0] count_even_nxt;
+  logic [KNOT_COUNT_W-1:0] count_odd_nxt;
+  logic [      BANK_W-1:0] count_even_at;
+  logic [      BANK_W-1:0] count_odd_at;
+
+  assign count_even_at  = even_entry(i_seg);
+  assign count_odd_at   = odd_entry(i_seg);
+  assign count_even_nxt = count_even_r[count_even_at] + KNOT_COUNT_W'(1);
+  assign count_odd_nxt  = count_odd_r[count_odd_at] + KNOT_COUNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        count_r[k] <= '0;
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        count_even_r[k] <= '0;
+        count_odd_r[k]  <= '0;
       end
     end else if (i_scan && i_seg_valid && i_seg_sum) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        if (i_seg == SEG_W'(k) || i_seg + SEG_W'(1) == SEG_W'(k)) begin
-          count_r[k] <= count_r[k] + KNOT_COUNT_W'(1);
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        if (count_even_at == BANK_W'(k)) begin
+          count_even_r[k] <= count_even_nxt;
+        end
+        if (count_odd_at == BANK_W'(k)) begin
+          count_odd_r[k] <= count_odd_nxt;
         end
       end
     end
@@ -133,7 +164,8 @@ module tdv_regress_bounds
   logic [ SEG_W-1:0] peak_seg_r;
   logic [LANE_W-1:0] peak_lo_r;
   logic [LANE_W-1:0] peak_hi_r;
-  logic [LANE_W-1:0] knot_max_r   [NUM_KNOTS];
+  logic [LANE_W-1:0] max_even_r   [BANK_KNOTS];
+  logic [LANE_W-1:0] max_odd_r    [BANK_KNOTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -149,30 +181,48 @@ module tdv_regress_bounds
     peak_hi_r  <= lane_part_max(i_a_hi);
   end
 
-  // A knot is the lower knot of the sample or the upper one, never both
-  logic [LANE_W-1:0] peak_of[NUM_KNOTS];
+  // a_lo goes to knot s and a_hi to knot s + 1, so an even s gives a_lo to
+  // the even bank
+  logic [LANE_W-1:0] peak_even;
+  logic [LANE_W-1:0] peak_odd;
+  logic [BANK_W-1:0] max_even_at;
+  logic [BANK_W-1:0] max_odd_at;
+  logic              raise_even;
+  logic              raise_odd;
 
-  always_comb begin
-    for (int k = 0; k < NUM_KNOTS; k++) begin
-      peak_of[k] = (peak_seg_r == SEG_W'(k)) ? peak_lo_r : peak_hi_r;
-    end
-  end
+  assign peak_even   = peak_seg_r[0] ? peak_hi_r : peak_lo_r;
+  assign peak_odd    = peak_seg_r[0] ? peak_lo_r : peak_hi_r;
+  assign max_even_at = even_entry(peak_seg_r);
+  assign max_odd_at  = odd_entry(peak_seg_r);
+  assign raise_even  = peak_even > max_even_r[max_even_at];
+  assign raise_odd   = peak_odd > max_odd_r[max_odd_at];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        knot_max_r[k] <= '0;
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        max_even_r[k] <= '0;
+        max_odd_r[k]  <= '0;
       end
     end else if (peak_valid_r) begin
-      for (int k = 0; k < NUM_KNOTS; k++) begin
-        if (peak_seg_r == SEG_W'(k) || peak_seg_r + SEG_W'(1) == SEG_W'(k)) begin
-          if (peak_of[k] > knot_max_r[k]) begin
-            knot_max_r[k] <= peak_of[k];
-          end
+      for (int k = 0; k < BANK_KNOTS; k++) begin
+        if (raise_even && max_even_at == BANK_W'(k)) begin
+          max_even_r[k] <= peak_even;
+        end
+        if (raise_odd && max_odd_at == BANK_W'(k)) begin
+          max_odd_r[k] <= peak_odd;
         end
       end
     end
   end
+
+  // Count and maximum of one knot, for the classing sweep
+  function automatic logic [KNOT_COUNT_W-1:0] knot_count(input logic [SEG_W-1:0] knot);
+    return knot[0] ? count_odd_r[knot[SEG_W-1:1]] : count_even_r[knot[SEG_W-1:1]];
+  endfunction
+
+  function automatic logic [LANE_W-1:0] knot_max(input logic [SEG_W-1:0] knot);
+    return knot[0] ? max_odd_r[knot[SEG_W-1:1]] : max_even_r[knot[SEG_W-1:1]];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Largest w, z, target and Lambda
@@ -275,61 +325,99 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   // Output-filter gain H1
   // ---------------------------------------------------------------------------
-  logic [H1_W-1:0] h1_half_r[2];
-  logic [H1_W-1:0] h1_r;
+  // The sum takes one part of one tap a cycle from the start of the scan
+  // pass, long before the classing sweep reads it.
+  localparam int H1_PARTS = 2 * FIR_TAPS;
+  localparam int H1_PART_W = $clog2(H1_PARTS);
+
+  logic                        h1_run_r;
+  logic        [H1_PART_W-1:0] h1_part_r;
+  logic        [     H1_W-1:0] h1_r;
+  logic signed [   COEF_W-1:0] h1_value;
+  logic        [   COEF_W-1:0] h1_abs;
+
+  assign h1_value = h1_part_r[0] ? i_h_out[h1_part_r[H1_PART_W-1:1]].q
+      : i_h_out[h1_part_r[H1_PART_W-1:1]].i;
+  assign h1_abs = h1_value[COEF_W-1] ? $unsigned(-h1_value) : $unsigned(h1_value);
 
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < 2; h++) begin
-      logic [H1_W-1:0] sum;
-      sum = '0;
-      for (int t = FIR_TAPS / 2 * h; t < FIR_TAPS / 2 * (h + 1); t++) begin
-        sum = sum +
-            H1_W'(i_h_out[t].i[COEF_W-1] ? $unsigned(-i_h_out[t].i) : $unsigned(i_h_out[t].i));
-        sum = sum +
-            H1_W'(i_h_out[t].q[COEF_W-1] ? $unsigned(-i_h_out[t].q) : $unsigned(i_h_out[t].q));
+    if (!i_rst_n || i_abort) begin
+      h1_run_r  <= 1'b0;
+      h1_part_r <= '0;
+    end else if (i_clear) begin
+      h1_run_r  <= 1'b1;
+      h1_part_r <= '0;
+    end else if (h1_run_r) begin
+      h1_part_r <= h1_part_r + H1_PART_W'(1);
+      if (h1_part_r == H1_PART_W'(H1_PARTS - 1)) begin
+        h1_run_r <= 1'b0;
       end
-      h1_half_r[h] <= sum;
     end
-    h1_r <= h1_half_r[0] + h1_half_r[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      h1_r <= '0;
+    end else if (h1_run_r) begin
+      h1_r <= h1_r + H1_W'(h1_abs);
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Classing sweep
   // ---------------------------------------------------------------------------
-  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 34 takes
-  // its capped result times H1 once step 32 has left the bound stage.
+  // Steps 0 to 31 bound the knots, step 32 forms Lambda Z, and step 33 takes
+  // its capped result times H1. Each bound is a shift-add product over the
+  // operand's bits, and a step is issued only when the one before has its
+  // product.
   class_state_e                     state_r;
   logic         [      SWEEP_W-1:0] sweep_r;
-  logic         [        LATENCY:1] done_r;
+  logic         [      PHASE_W-1:0] phase_r;
+  logic                             classify_r;
+  logic         [              2:0] finish_r;
   logic         [UNKNOWN_CNT_W-1:0] rank_r;
+  logic                             issue;
+  logic                             step_trained;
+
+  assign issue = state_r == CLASS_SWEEP && phase_r == '0;
+  assign step_trained = sweep_r < SWEEP_W'(NUM_KNOTS) && knot_count(
+      sweep_r[SEG_W-1:0]
+  ) >= i_knot_min_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       state_r <= CLASS_IDLE;
       sweep_r <= '0;
-      done_r  <= '0;
-      rank_r  <= '0;
+      phase_r <= '0;
+      classify_r <= 1'b0;
+      rank_r <= '0;
     end else begin
-      done_r <= {done_r[LATENCY-1:1], i_classify};
+      classify_r <= i_classify;
       case (state_r)
         CLASS_IDLE: begin
           if (i_classify) begin
             state_r <= CLASS_SWEEP;
             sweep_r <= '0;
+            phase_r <= '0;
             rank_r  <= '0;
           end
         end
         CLASS_SWEEP: begin
-          if (sweep_r < SWEEP_W'(NUM_KNOTS) && count_r[sweep_r[SEG_W-1:0]] >= i_knot_min_count) begin
+          if (issue && step_trained) begin
             rank_r <= rank_r + UNKNOWN_CNT_W'(1);
           end
-          sweep_r <= sweep_r + SWEEP_W'(1);
-          if (sweep_r == SWEEP_W'(STEP_LAST)) begin
-            state_r <= CLASS_DRAIN;
+          if (phase_r == PHASE_W'(MUL_BITS)) begin
+            phase_r <= '0;
+            sweep_r <= sweep_r + SWEEP_W'(1);
+            if (sweep_r == SWEEP_W'(STEP_LAST)) begin
+              state_r <= CLASS_DRAIN;
+            end
+          end else begin
+            phase_r <= phase_r + PHASE_W'(1);
           end
         end
         CLASS_DRAIN: begin
-          if (done_r[LATENCY]) begin
+          if (finish_r[2]) begin
             state_r <= CLASS_IDLE;
           end
         end
@@ -341,12 +429,12 @@ module tdv_regress_bounds
   // Operand stage
   logic [    OPERAND_W-1:0] operand;
   logic [     FACTOR_W-1:0] factor;
-  logic                     op_valid_r;
   logic [      SWEEP_W-1:0] op_step_r;
   logic                     op_trained_r;
   logic [UNKNOWN_IDX_W-1:0] op_rank_r;
   logic [    OPERAND_W-1:0] op_a_r;
   logic [     FACTOR_W-1:0] op_b_r;
+  logic [      PHASE_W-1:0] op_bits_r;
   logic [        RAW_W-1:0] bound_r;
   logic [    OPERAND_W-1:0] lane_level;
   logic [        RAW_W-1:0] lane_raw;
@@ -355,7 +443,7 @@ module tdv_regress_bounds
   assign lane_level = (lane_raw >= RAW_W'(LANE_CAP)) ? LANE_CAP : OPERAND_W'(lane_raw);
 
   always_comb begin
-    operand = knot_max_r[sweep_r[SEG_W-1:0]];
+    operand = knot_max(sweep_r[SEG_W-1:0]);
     factor  = FACTOR_W'(h1_r);
     if (sweep_r == SWEEP_W'(STEP_LAMBDA)) begin
       operand = OPERAND_W'(z_max_r);
@@ -367,39 +455,62 @@ module tdv_regress_bounds
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      op_valid_r <= 1'b0;
-    end else begin
-      op_valid_r <= state_r == CLASS_SWEEP;
+      op_bits_r <= '0;
+    end else if (issue) begin
+      op_bits_r <= PHASE_W'(MUL_BITS);
+    end else if (op_bits_r != '0) begin
+      op_bits_r <= op_bits_r - PHASE_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    op_step_r <= sweep_r;
-    op_trained_r <= sweep_r < SWEEP_W'(NUM_KNOTS) && count_r[sweep_r[SEG_W-1:0]] >= i_knot_min_count;
-    op_rank_r <= rank_r[UNKNOWN_IDX_W-1:0];
-    op_a_r <= operand;
-    op_b_r <= factor;
+    if (issue) begin
+      op_step_r    <= sweep_r;
+      op_trained_r <= step_trained;
+      op_rank_r    <= rank_r[UNKNOWN_IDX_W-1:0];
+      op_b_r       <= factor;
+    end
   end
 
-  // Bound product
+  // Bound product, operand bits from the top
   logic                     bound_valid_r;
   logic [      SWEEP_W-1:0] bound_step_r;
   logic                     bound_trained_r;
   logic [UNKNOWN_IDX_W-1:0] bound_rank_r;
+  logic [        RAW_W-1:0] product_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      op_a_r    <= operand;
+      product_r <= '0;
+    end else if (op_bits_r != '0) begin
+      op_a_r    <= op_a_r << 1;
+      product_r <= (product_r << 1) + (op_a_r[OPERAND_W-1] ? RAW_W'(op_b_r) : '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       bound_valid_r <= 1'b0;
     end else begin
-      bound_valid_r <= op_valid_r;
+      bound_valid_r <= op_bits_r == PHASE_W'(1);
     end
   end
+
+  assign bound_r = product_r;
 
   always_ff @(posedge i_clk) begin
     bound_step_r    <= op_step_r;
     bound_trained_r <= op_trained_r;
     bound_rank_r    <= op_rank_r;
-    bound_r         <= RAW_W'(op_a_r) * RAW_W'(op_b_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      finish_r <= '0;
+    end else begin
+      finish_r <= {finish_r[1:0], bound_valid_r && bound_step_r == SWEEP_W'(STEP_LAST)};
+    end
   end
 
   // Shift stage
@@ -434,7 +545,7 @@ module tdv_regress_bounds
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_r[1]) begin
+    if (classify_r) begin
       tap_shift_r    <= shift_for(w_length);
       target_shift_r <= shift_for(bit_length(e_max_r));
     end
@@ -448,7 +559,7 @@ module tdv_regress_bounds
     if (bound_valid_r && bound_step_r == SWEEP_W'(STEP_LANE)) begin
       lane_shift_r <= bound_shift;
     end
-    if (done_r[LATENCY-1]) begin
+    if (finish_r[0]) begin
       rhs_exp_r <= exponent(target_shift_r);
       for (int j = 0; j < MAX_UNKNOWNS; j++) begin
         if (i_problem == PROB_HOUT) begin
@@ -465,7 +576,7 @@ module tdv_regress_bounds
   // ---------------------------------------------------------------------------
   assign o_busy          = state_r != CLASS_IDLE || peak_valid_r || lambda_valid_r || w_abs_valid_r
       || z_abs_valid_r || e_abs_valid_r;
-  assign o_classify_done = done_r[LATENCY];
+  assign o_classify_done = finish_r[1];
   assign o_trained = trained_r;
   assign o_trained_count = trained_count_r;
   assign o_col_exp = col_exp_r;
@@ -480,10 +591,8 @@ module tdv_regress_bounds
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  initial begin
-    assert (LATENCY > STEP_LAST + 4)
-    else $error("tdv_regress_bounds: LATENCY must pass the last sweep step");
-  end
+  a_h1_before_classing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_classify |-> !h1_run_r);
 
   a_classify_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)

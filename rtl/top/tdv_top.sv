@@ -382,7 +382,9 @@ module tdv_top
 
   assign dac_transfer = o_dac_tvalid && i_dac_tready;
   assign o_dac_tdata  = dac_head.u;
-  assign o_dac_tuser  = dac_head.marker;
+  // The buffer entries carry no reset, so the marker is held low while the
+  // stream is not valid to keep the control output known from reset.
+  assign o_dac_tuser  = dac_head.marker && o_dac_tvalid;
 
   csample_t capture_x;
   csample_t capture_u;
@@ -414,6 +416,7 @@ module tdv_top
   logic                                             adapt_busy;
   logic                                             adapt_unchecked;
   logic                                             adapt_prev_bank;
+  adapt_phase_e                                     adapt_phase;
   logic                                             evt_capture_done;
   logic                                             evt_capture_reject;
   logic                                             evt_knot_reject;
@@ -426,6 +429,7 @@ module tdv_top
 
   logic                                             capture_start;
   logic                                             capture_busy;
+  logic                                             capture_aligning;
   logic                                             capture_done;
   capture_result_t                                  capture_result;
   logic                                             cap_rd_en;
@@ -478,6 +482,7 @@ module tdv_top
       .i_cfg          (capture_cfg),
       .i_capture_start(capture_start),
       .o_busy         (capture_busy),
+      .o_aligning     (capture_aligning),
       .o_capture_done (capture_done),
       .o_result       (capture_result),
       .i_replay_start (replay_start),
@@ -562,6 +567,7 @@ module tdv_top
       .o_switch_req        (adapt_switch_req),
       .o_capture_start     (capture_start),
       .i_capture_busy      (capture_busy),
+      .i_capture_aligning  (capture_aligning),
       .i_capture_done      (capture_done),
       .i_capture_result    (capture_result),
       .i_read_active       (cap_read_active),
@@ -586,6 +592,7 @@ module tdv_top
       .o_busy              (adapt_busy),
       .o_unchecked         (adapt_unchecked),
       .o_prev_bank         (adapt_prev_bank),
+      .o_phase             (adapt_phase),
       .o_evt_capture_done  (evt_capture_done),
       .o_evt_capture_reject(evt_capture_reject),
       .o_evt_knot_reject   (evt_knot_reject),
@@ -683,6 +690,7 @@ module tdv_top
       .i_adapt_busy         (adapt_busy),
       .i_adapt_unchecked    (adapt_unchecked),
       .i_adapt_prev_bank    (adapt_prev_bank),
+      .i_adapt_phase        (adapt_phase),
       .i_evt_capture_done   (evt_capture_done),
       .i_evt_capture_reject (evt_capture_reject),
       .i_evt_knot_reject    (evt_knot_reject),
