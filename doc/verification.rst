@@ -332,39 +332,39 @@ figures below, in cycles, with 32 passes and exit 0 on every symbol.
      - TR time
      - Budget
      - Half period
-     - Specified, 32 (N/16 + 43)
+     - Specified, 32 (N/16 + 44)
    * - 32768
-     - 66930
+     - 66962
      - 132102
      - 132096
-     - 66912
+     - 66944
    * - 16384
-     - 34162
+     - 34194
      - 66054
      - 66048
-     - 34144
+     - 34176
    * - 8192
-     - 17778
+     - 17810
      - 33030
      - 33024
-     - 17760
+     - 17792
    * - 4096
-     - 9586
+     - 9618
      - 16518
      - 16512
-     - 9568
+     - 9600
    * - 2048
-     - 5490
+     - 5522
      - 8262
      - 8256
-     - 5472
+     - 5504
    * - 1024
-     - 3442
+     - 3474
      - 4134
      - 4128
-     - 3424
+     - 3456
 
-The worst case is 1K, where 32 passes take 83% of half the period.
+The worst case is 1K, where 32 passes take 84% of half the period.
 
 In ``tr_review_realtime_8k`` every reduced symbol had a budget of 36,871
 cycles, seven more than half the period, and ran all 16 passes.
@@ -1297,9 +1297,12 @@ sequencer captures, rounds, rollbacks and ``ADAPT_DONE`` all occur.
      - 4
      - proved
 
-The intake proof assumes the start rule of the front end (a first beat only at
-the fill pointer or the one after it), which is checked in simulation but not
-proved. The predistorter proof does not cover the wiring of the full 34-stage
+The intake proof assumes two start rules of the front end (a first beat only
+at the fill pointer or the one after it, and no start in the first cycle after
+reset ends), which are checked in simulation but not proved. The second holds
+because the first beat passes the input register, and the descriptors take
+their reset one cycle late, which the proof also shows cannot clear a buffer
+out of FREE. The predistorter proof does not cover the wiring of the full 34-stage
 datapath.
 
 The sequencer proof runs the watchdog at 4 bits, so its timeout is reached,
