@@ -63,12 +63,12 @@ below with the test or run that covers each fix.
        guard 1/128.
      - high
      - Two words per cycle (sixteen lanes), four row banks per buffer. A pass
-       takes N/16 + 41 cycles, and 41 <= N/16 + G/8 holds at every size and
-       guard.
+       takes N/16 + 44 cycles with the registered store read ports, and
+       44 <= N/16 + G/8 holds at every size and guard.
      - Top case ``tr_review_passes_half_period``: 32 passes with exit 0 at
        every size with guard 1/128, each within a budget measured at half the
-       period plus at most seven cycles. The measured TR time is at most 82%
-       of half the period (1K). Store geometry: ``unit_intake``.
+       period plus at most seven cycles. The measured TR time is at most 84%
+       of half the period (1K, 3,474 of 4,128 cycles). Store geometry: ``unit_intake``.
    * - R8
      - A 32-bit significand gives about 2^-15 forward error at condition 1e4.
      - high
