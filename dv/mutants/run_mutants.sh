@@ -10,7 +10,7 @@ export TMPDIR=/tmp
 table=dv/mutants/mutants.md
 work=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
-limit=${MUTANT_TIMEOUT:-1200}
+limit=${MUTANT_TIMEOUT:-1800}
 
 # Copy of the sources without build output or history
 make_copy() {
