@@ -149,7 +149,7 @@ A4 is built in the predistorter, and the others in the adaptation units.
        floating-point figure, and misses -40 dB on its final capture because
        the DPD output saturates at the DAC full scale (known issue).
        ``loop_a3_backoff``, the same amplifier at 0.75 of the drive, reaches
-       -75.95 dB.
+       -68.06 dB.
    * - A4
      - Bank A identity, bank B with h_in = j and h_out = -j. At a switch, old
        samples already past the input filter meet B's output filter and leave

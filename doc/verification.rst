@@ -479,10 +479,8 @@ section 5.
        of -39.78 dB, figures below and in section 2.6
    * - ``loop_a3_backoff``
      - ``LOOP_LONG=1``
-     - 6433f92
-     - loop checker passes, NMSE -75.95 dB, final capture E/P -56.15 dB,
-       figures below; listed as known failing until it runs on the RTL with
-       the sequencer phase field (see below)
+     - 48dcebb
+     - pass, final check E/P -56.47 dB, figures below
    * - ``loop_aclr_periodic``
      - ``LOOP_LONG=1``
      - 905720e
@@ -542,37 +540,37 @@ marked as not recorded.
      - ``loop_8rounds``, 6433f92
      - ``loop_aclr_periodic``, 905720e
      - ``loop_a3_cubic``, 6433f92
-     - ``loop_a3_backoff``, 6433f92
+     - ``loop_a3_backoff``, 48dcebb
    * - Output NMSE after eight rounds
      - -40 dB or less
      - -49.87 dB, spread 13.97 dB, pass
      - -59.38 dB, pass
      - -42.41 dB, spread 3.61 dB, pass
-     - -75.95 dB, spread 0.41 dB, pass
+     - -68.06 dB, spread 1.87 dB, pass
    * - Floating-point ALS, same chain
      - within 1.5 dB
      - +0.00 dB, pass
      - +0.02 dB, pass
      - -0.00 dB, pass
-     - +0.97 dB, pass
+     - +0.14 dB, pass
    * - Adjacent-channel power below bypass
      - 20 dB or more
      - 2.07 dB, fail
      - 25.23 dB, pass
      - 2.66 dB, fail
-     - 1.39 dB, not judged
+     - 0.95 dB, not judged
    * - Bound, bypass ratio less the ratio of x
      - none
      - 2.22 dB
      - 45.14 dB
      - 3.22 dB
-     - 1.39 dB
+     - 0.96 dB
    * - Ratio of the DPD input x
      - none
      - -37.36 dB
      - not recorded
      - -35.18 dB
-     - -35.37 dB
+     - -33.76 dB
    * - Gain over the three windows inside a symbol
      - none
      - 21.66 dB
@@ -1170,6 +1168,15 @@ output NMSE was -75.95 dB against -40 dB, and the floating-point ALS bank
 -76.92 dB, 0.97 dB apart. The adjacent-channel figure is printed and not
 judged in this case, because the DPD input's own adjacent power sets its
 bound at 1.39 dB, and the adapted output reaches that bound.
+
+The case ran again on the RTL of commit 48dcebb, whose regression round is
+longer, so its captures fall later in the stream. The E/P went from
+-34.53 dB to -56.42 dB at the fourth capture and stayed within -56.22 and
+-56.50 dB after it, with the reported E/P within 0.01 dB of the checker's, and the final check
+kept round 8's bank at -56.47 dB. Over the four windows the output NMSE was
+-68.06 dB and the floating-point ALS bank 0.14 dB better, both passing. The
+adjacent-channel figure on these windows was 0.95 dB against a bound of
+0.96 dB, and the table above gives the figures of this run.
 
 3 Correctness Properties
 ========================
