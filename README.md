@@ -30,13 +30,15 @@ input and output filters around a 32-knot complex gain curve) before the DAC.
 ## Release state
 
 This build is not yet a release. Every feature below is built and tested at
-the top level, every requirement target has a measured figure, and no data
-corruption or hang is known. What a release still needs is a routed layout of
-every unit, whole, reduced or in parts, with setup and hold met at both
-corners: only guard insertion, TR step control and the registers have one,
-with one TR lane and the DPD bank switch as parts (see Layout). The targets
-the build misses, the checks it skips and the units without a placed or
-routed figure are listed under known issues with their reasons.
+the top level, and no data corruption or hang is known. What a release still
+needs is a routed layout of every unit, whole, reduced or in parts, with setup
+and hold met at both corners: only guard insertion, TR step control and the
+registers have one, with one TR lane and the DPD bank switch as parts (see
+Layout). Several units also lack a placed figure on this build's RTL, the TR
+pass engine placed whole misses the clock, the regression misses its area
+target, and the whole-block netlist has not run a top-level case. These, the
+other missed targets and the skipped checks are listed under known issues
+with their reasons.
 
 ## Features in this build
 
@@ -57,6 +59,7 @@ The features below are built and tested at the top level.
 | Complex Cholesky solver with Tikhonov term and pivot check, up to 32 unknowns | built |
 | Adaptation sequencer with damping, per-bank E/P check, rollback and final check | built |
 | STOP and mode change within 32 cycles, abort of capture, regression and solve, sequencer watchdog | built |
+| Sequencer step and phase in `ADAPT_STATUS`, so software can follow a round through capture, alignment, each problem's regression, solve and update, write and check | built |
 | DAC output buffer with a registered transmit enable, one sample per clock under random ready | built |
 
 ## Ports and modes
@@ -110,7 +113,7 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the simulation and macro builds |
+| `make lint` | Verilator `-Wall` and slang on the simulation and macro builds, and a check on slang's syntax tree for selects of signed typed variables that Yosys `read_slang` would sign-extend |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
 | `make test` | model self-tests, filter checks, unit and top-level tests (the instrumented runs that `make coverage` merges), the short closed-loop cases, the TR review and mutants |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points |
@@ -125,10 +128,10 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 | `make place DESIGN=tdv_guard` | OpenROAD flow to global placement and `repair_design` of one module, then its setup slack with estimated parasitics, in the synthesis run's folder |
 | `make pnr DESIGN=tdv_guard` | OpenROAD flow from synthesis to the routed, extracted layout of one module at the slow and fast corners |
 | `make pnr-report` | stage, setup and hold slack, DRC count, area, cells and power of every layout in the build folder |
-| `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus; `GATE_STAGE=synth` takes the synthesized netlist, and units with SRAM macros run on the project's own macro models |
+| `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus; `GATE_STAGE=synth` takes the synthesized netlist, and units with SRAM macros run on the project's own macro models; `DESIGN=tdv_top` runs the whole-block netlist of `make synth DESIGN=tdv_top` (`GATE_BLOCK=reset` or `case` selects one check) |
 
 The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
-`loop_aclr_periodic`, `loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`,
+`loop_a3_backoff`, `loop_aclr_periodic`, `loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`,
 `loop_scatter` and `loop_margin`) are left out of `make test` to keep CI
 inside its time budget. They run with `LOOP_LONG=1 dv/tests/run_loop.sh
 <case>` and, for the requirement's case, with `make adapt-figures`; their last
@@ -144,10 +147,10 @@ RTL of this build unless the row says otherwise.
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
-| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 52 of 52 | bit-exact |
+| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 54 of 54 (see the CI row) | bit-exact |
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
-| TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,442 cycles | 4,128 (half the symbol period) |
+| TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
 | Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -49.87 dB (window spread 13.97 dB) | -40 dB or lower |
 | Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.00 dB apart | within 1.5 dB |
 | Adjacent-channel power against bypass, same windows | `make adapt-figures` | 2.07 dB lower, bound 2.22 dB | at least 20 dB lower |
@@ -156,33 +159,53 @@ RTL of this build unless the row says otherwise.
 | Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples | 0.003 samples |
 | E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
+| STOP at the top level found by `ADAPT_STATUS` in mid-regression of each problem and in mid-solve, six stops (`adapt_stop_phases`) | `make test` | `BUSY` zero 2 cycles after each STOP, both banks unchanged, next round clean and DAC stream bit-exact | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
 | Solver cycles for 32 unknowns | `make solver-figures` | 30,553 | 50,000 or fewer |
 | Regression loads, block exponents and knot classing bit-exact to the fixed-point model, 20 cases (unit test) | `make test` | 20 of 20 exact | bit-exact |
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.580 of the bound | 1 |
-| Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` | 3,016,283 | 4,000,000 or fewer |
-| Regression multipliers, each with a registered output | adaptation specification, section 3.8 | 32 | 64 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,638 of 5,673) | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 97.4% (1,975 of 2,028) | 90% |
-| Test-plan cover points hit | `make coverage` | 58 of 58 | all |
-| Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived | all, at most two waived |
+| Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` | 3,641,122 | 4,000,000 or fewer |
+| Regression multipliers, each with a registered output | adaptation specification, section 3.8 | 22 | 64 or fewer |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,714 of 5,749) | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 97.4% (2,019 of 2,072) | 90% |
+| Test-plan cover points hit | `make coverage` | 68 of 68 | all |
+| Mutants killed or proved equivalent | `make mutants` | 63 rows: 58 killed in the CI run below, the 3 rows of the sequencer unit killed in a run of their own on the same sequencer RTL, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
-| CI wall time, clean clone with an empty home folder, 219 checks | `.ci/run` (`make ci`) | 978 s on 8 cores | 30 minutes |
+| CI wall time, clean clone with an empty home folder, 228 checks | `.ci/run` (`make ci`) | 978 s on 8 cores for the previous build; 4,310 s for this build's candidate beside two layouts and a long case, with 221 passed and 7 failed (see below) | 30 minutes |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
+
+The last `.ci/run` of this build's candidate ran on a clean clone beside two
+layouts and a long closed-loop case, which is why it took 4,310 s. Three of
+its seven failures were two top-level cases whose stimulus ended before the
+longer regression round of this build let their last round finish
+(`adapt_stop_steps` and the short closed-loop case `loop_rollback_1k`), and
+the coverage step that counts their runs. Their
+streams were lengthened (130 and 1,200 symbols) and both pass when rerun
+alone on this build's RTL.
+The other four were the sequencer unit's mutant baseline, which hit the
+mutant time limit of 20 minutes after a 13-minute build under that load, and
+its three rows, which were therefore not run. The limit is now 30
+minutes, and the three rows were killed in a run of the sequencer, register
+and alignment rows on the same sequencer RTL. `.ci/run` was not repeated on
+the final commit.
 
 The closed-loop figures are measured by one procedure, given in the
 verification plan, on the amplifier output before the observation noise over
 four disjoint 16K windows after the last round. The floating-point bank is
 measured on the same windows through the fixed-point DPD model and the
 amplifier copy. The adjacent-channel bound is the bypass output's adjacent
-power over the DPD input's own, which no bank can exceed. `loop_8rounds` ran
-on this build's RTL. The other long cases ran on the sample-major regression
-of commit 905720e, whose later changes are timing and area changes in the
-regression front that keep the unit test's loads bit-exact and its cycle
-counts the same (`loop_8rounds` gave the same figures on both), and
-`loop_a3_cubic` on commit 6383e7e with its stream lengthened to 560 symbols.
-The last results are listed below.
+power over the DPD input's own, which no bank can exceed.
+
+The long cases did not run on this build's RTL, except where the table says
+so. `loop_8rounds` ran on commit 6433f92, the other long cases on the
+sample-major regression of commit 905720e (its later changes keep the unit
+test's loads bit-exact and its cycle counts), and `loop_a3_cubic` and
+`loop_a3_backoff` on commit 6433f92, and `loop_a3_backoff` again on this
+build's RTL. This build keeps the regression's loads
+bit-exact to the same model but lengthens its round to 3,641,122 cycles, so
+the captures of a long case fall later in its stream. Their results are not
+carried over to this build.
 
 | Case | Command | Result |
 | --- | --- | --- |
@@ -193,7 +216,8 @@ The last results are listed below.
 | `loop_scatter` | same runner | pass |
 | `loop_margin` | same runner | known failing on the alignment bound of one noisy capture; the margin rule itself holds (+6.63 dB kept, +26.95 dB rolled back) |
 | `loop_knot_gap` | same runner | known failing on the fractional delay of two captures; the knot checks pass |
-| `loop_a3_cubic` | same runner | known failing: windowed NMSE -42.41 dB and the floating-point figure (-0.00 dB) pass, adjacent-channel power 2.66 dB lower against a bound of 3.22 dB, final capture E/P -39.78 dB |
+| `loop_a3_cubic` | same runner | known failing: windowed NMSE -42.41 dB and the floating-point figure (-0.00 dB) pass, adjacent-channel power 2.66 dB lower against a bound of 3.22 dB, final capture E/P -39.78 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) |
+| `loop_a3_backoff` | same runner | pass on this build's RTL (commit 48dcebb): NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) |
 
 ## Implementation
 
@@ -209,29 +233,51 @@ from the synthesis and placement reports in one build folder.
 
 | Unit | Synthesized cells | Placed cells | Setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| `tdv_intake` | 39,988 (48 macros) | 83,041 | -1.983 ns at its ports (-2.079 ns before the row-bank return registers) | `make place DESIGN=tdv_intake` |
-| `tdv_tr_engine` | 358,776 (16 macros) | not placed whole | -2.574 ns before placement, from unbuffered registers of 500 to 770 loads | `make synth DESIGN=tdv_tr_engine` |
+| `tdv_intake` | 40,568 (48 macros) | not placed on this RTL; 83,041 before its read-data registers | -1.983 ns at its ports before its read-data registers | `make place DESIGN=tdv_intake` |
+| `tdv_tr_engine` | 225,962 with modules kept (16 macros) | 209,157, placed whole from commit 06e1d79 | -3.108 ns, from kernel bank 8's macro to its read register across 5.4 ns of repeated wire; every path between the parts meets the clock | `make place DESIGN=tdv_tr_engine` with `SYNTH_HIERARCHICAL=1` |
 | parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 10,297 (request registers kept per bank) | 8,337, 43,248, 18,465 (kernel store placed before the kept registers) | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
 | `tdv_tr_step` | 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
 | `tdv_guard` | 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
 | `tdv_interp` | 87,751 | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
-| `tdv_dpd` | 333,408 | not placed whole | | `make synth DESIGN=tdv_dpd` |
+| `tdv_dpd` | 333,408 flat, 358,101 with modules kept | not placed whole | | `make synth DESIGN=tdv_dpd` |
 | parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
-| `tdv_obs_align` | 255,370 | not placed | -6.377 ns before placement, to the replay output | `make synth DESIGN=tdv_obs_align` |
-| `tdv_regress` (6 two-port macros) | 346,501 flat, 219,553 with `SYNTH_HIERARCHICAL=1` | 233,679, placed from the hierarchical netlist | +1.707 ns (-9.620 ns flat before placement) | `make place DESIGN=tdv_regress` |
-| `tdv_solver` | 192,672 (4 macros) | 114,883 | +1.745 ns | `make place DESIGN=tdv_solver` |
+| `tdv_obs_align` | 233,441 with modules kept (13 macros) | not placed | +4.040 ns before placement with modules kept, on macro read paths | `make synth DESIGN=tdv_obs_align` with `SYNTH_HIERARCHICAL=1` |
+| `tdv_regress` (6 two-port macros of 1024x32, 3 of 256x32) | 229,590 flat (121,212 of them buffers), 138,804 with `SYNTH_HIERARCHICAL=1` | not placed on this RTL | -6.956 ns flat before placement on an unbuffered register of 596 loads, +4.751 ns with modules kept | `make synth DESIGN=tdv_regress` |
+| `tdv_solver` | 201,856 flat, 109,372 with modules kept (4 macros) | 114,883 on earlier RTL | +1.745 ns on earlier RTL; -2.306 ns flat before placement on this RTL | `make place DESIGN=tdv_solver` |
 | `tdv_solver_ctrl`, with its gather, pivot check and commit | 37,939 | not placed | +3.777 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
 | parts: `tdv_solver_gather`, `tdv_solver_pivot`, `tdv_solver_commit` | 5,788, 4,256, 2,037 | not placed | +4.891, +5.850, +6.390 ns before placement | `make synth DESIGN=<part>` |
 | `tdv_adapt` | 115,726 | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
 | `tdv_regs` | 8,056 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
 
-The regression, intake and solver-control figures are from this build's RTL.
-The TR parts, the DPD parts, the interpolator and `tdv_adapt` were measured on
-earlier RTL that differs from this build's only in other units, except the
-kernel store's placed figure and `tdv_adapt`, whose round control has since
-moved into a module of its own with the same logic (an equivalence proof of
-the split was run). No figure exists for the whole block (see the known
-issues).
+The regression, intake and alignment synthesis figures and the flat solver
+figure are from this build's RTL. The TR pass engine was placed whole from
+commit 06e1d79, before this build's longer store read, which adds a cycle in
+the engine's sweep and leaves its kernel store unchanged. The TR parts, the
+DPD parts, the interpolator, the solver's placement and `tdv_adapt` were
+measured on earlier RTL, and `tdv_adapt` has since gained the phase register.
+
+`make synth DESIGN=tdv_top` maps every unit in a run of its own, two at a
+time, with the large units' modules kept, and times the units' netlists
+together. On the RTL of commit 0163f2d it gives 1,379,728 cells and 87
+macros, 17.388 mm2 of logic and 29.384 mm2 of macros, and a worst setup slack
+of +2.774 ns at the slow corner before placement, after `repair_design` on the
+unplaced netlists. The worst path between registers of two units has
++5.638 ns. Every unit boundary that passes logic without a register meets the
+clock there, the worst being the sequencer's path from `i_cmd_stop` to
+`o_coef_wr_en` at +3.385 ns (architecture specification, section 10.2).
+
+The synthesized netlists of `tdv_dpd_gain`, `tdv_solver` (with its four
+macros) and `tdv_regress` (with its modules kept and its six two-port macros,
+from the RTL before this build's area changes) pass their unit tests at gate
+level, `make gate DESIGN=<unit> GATE_STAGE=synth`, bit-exact where the RTL
+test is, and leave reset from X in Icarus with every control output known.
+The whole-block netlist of commit 0163f2d, read in Icarus from X by `make gate
+DESIGN=tdv_top GATE_BLOCK=reset`, left reset with every control output known
+but `o_dac_tuser`, which the DAC buffer's unreset entries held at X for two
+cycles while `o_dac_tvalid` was low. The marker is now held low while the
+stream is not valid, and the check was not run again on a new whole-block
+netlist. The top-level case on the whole-block netlist (`GATE_BLOCK=case`,
+`gate_tr_frozen`) did not build (see the known issues).
 
 ## Layout
 
@@ -265,6 +311,17 @@ detailed-route pass with 31,271 violations (+2.394 ns setup after global
 route), and `tdv_dpd_bank` in its first detailed-route iteration with 44,569
 violations.
 
+On this build both were run again. The kernel store took a hand-placed
+array of its 16 macros in four rows of four with its logic in channels
+between them (`syn/kernel_store_floorplan.tcl`, with placement blockages and
+pin regions beside it). It reached the clock tree with +1.39 ns of setup
+slack, and global route then did not clear its overflow in three rounds of
+30 extra iterations, so the run was stopped after 55 minutes in global route.
+`tdv_dpd_gain` at 30% core utilization and a placement density of 0.5 passed
+global route with +1.866 ns and was in its first detailed-route pass (26,482
+violations at 40%) when this build was committed. Both ran from commit
+fb6f1f5.
+
 The routed netlist of `tdv_guard` passes `make gate`: the unit test runs on the
 netlist in Verilator from random register values, and the same netlist leaves
 reset in Icarus from X with every control output known. The synthesized
@@ -283,18 +340,18 @@ and feature not yet built, with its reason.
 | Item | Reason |
 | --- | --- |
 | Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 2.07 dB against 20 dB by the windowed procedure. The DPD input itself holds adjacent power from symbol boundaries and limiter events (-37.36 dB over the windows after the last round), so no bank can lower the output by more than 2.22 dB on these windows; inside the symbols the gain is 21.66 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.23 dB |
-| Closed loop stalls on the cubic amplifier (`loop_a3_cubic`, known failing) | the adjacent-channel power falls 2.66 dB against 20 dB, with a bound of 3.22 dB set by the DPD input's own adjacent power (symbol boundaries, limiter at full scale), and the final capture's E/P of -39.78 dB misses -40 dB although the windowed NMSE (-42.41 dB) and the floating-point figure pass. From round 5 on every round keeps round 4's bank, while the model's floating-point loop on its own captures reaches -52.8 dB; the cause (saturation of the fixed-point DPD output at full scale was seen on this case before) was not traced |
+| Closed loop on the cubic amplifier at full scale (`loop_a3_cubic`, known failing) | the DPD output saturates at the DAC full scale. Inverting the amplifier needs an output above full scale wherever the input exceeds 0.85 of it, so from the third capture on 15 to 104 words per capture sit at full scale and the samples beside them carry 62% to 96% of the error. Each capture's E/P then follows the peaks it holds (-41.19 to -49.24 dB) while the banks differ by 0.04 to 0.36 dB on one input, and the case's `NMSE_MARGIN` of 0x80 rolls rounds 5 to 7 back on capture content. The sequencer log shows every decision following the rollback rule with the RTL's E/P equal to the model's, and the model's floating-point loop with the same saturation stalls at -42.37 dB (-56.43 dB without it). At 0.75 of the drive (`loop_a3_backoff`) the loop reaches -68.06 dB on this build's RTL. The final capture misses -40 dB (-39.78 dB) and the adjacent-channel figure its target (2.66 dB, bound 3.22 dB) |
+| Long closed-loop cases not run on this build's RTL | the regression round is 3,641,122 cycles on this build against 3,016,283 before, and the long cases (run outside CI, each 30 to 60 minutes and a 12 GB checker) ran on earlier commits, as the closed-loop table says. Only `loop_a3_backoff` ran on this build's RTL, and it passes. The cases whose streams were sized for the shorter round may now end before their last windows, as the short cases `adapt_stop_steps` and `loop_rollback_1k` did |
 | Long closed-loop checker memory | `dv/model/check_top.py` holds about 12 GB on a long case, so two long cases checked at once exceed a 24 GiB machine; run the long cases with `JOBS=1`, or at most two at a time |
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0085 samples from the delay of least error, and on `loop_knot_gap`'s tone captures 0.004 and more, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.63 dB is kept and +26.95 dB is rolled back |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
-| Regression accumulator above its area target | 346,501 cells flat (`make synth DESIGN=tdv_regress`, 183,160 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping; without buffers about 163,000 against about 162,000. The front (24 multipliers of about 3,000 cells each, 5,376 lane-history flip-flops, scan bounds) holds most of it; the lanes, controller and RAM wrappers are about 34,000 cells of the hierarchical count |
-| Intake fails timing at its ports after placement | -1.983 ns (`make place DESIGN=tdv_intake`) on the drain and TR read data, from the select registers through the read multiplexers to `o_drain_rd_data` and `o_tr_rd_data`, and down to -1.170 ns into the descriptor and input configuration registers from inputs, against port delays of 0.3 of the period. The macro read path (-2.079 ns before the row-bank return registers) is no longer among the 20 worst endpoints, and the worst register-to-register path is +0.25 ns. A register at the store's read port or a floorplan with the ports near their logic was not tried |
-| Synthesis front end and signed part-selects | a check of `read_slang` found that it sign-extends a part-select of a signed typed variable when the result is widened, where the language and Verilator do not; `tdv_solver_rsqrt` avoids the pattern, but the rest of the RTL was not searched for it, so a synthesized netlist may differ from simulation where the pattern occurs. The gate-level runs so far (guard, kernel store) pass |
-| Units not placed whole | `tdv_tr_engine`, `tdv_dpd` and `tdv_obs_align` were synthesized but not placed whole; the TR and DPD parts meet the clock after placement, and the alignment's parts were last placed under the default mapping. The flow slots of this machine went to the intake and regression placements. `tdv_regress` was placed from its hierarchical netlist only, not its flat one |
-| No whole-block synthesis | `make synth DESIGN=tdv_top` maps the units one by one and keeps a unit's netlist while its sources are unchanged, but a run over every unit takes several hours on an 8-core machine and was not made, so `make area` has no whole-block row and the paths between units were not timed |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. The kernel store layout failed twice, at global route with congestion over its spread macros and, with a wider halo, at the incremental route after global route (-8.497 ns estimated without that repair); placing the macros by hand in a compact array with `MACRO_PLACEMENT_TCL` was not tried. `tdv_dpd_gain` was stopped after its first detailed-route pass with 31,271 violations on its second attempt and `tdv_dpd_bank` in its first with 44,569, and the other units and parts were not routed because the flow slots went to placements |
-| Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store ran only on its synthesized netlist, which has no clock tree |
-| TR pass latency above the architecture's 32 cycles | L is 51 with the registered intake store port, so a pass takes N/16 + 43 cycles; 32 passes still fit in half the symbol period at every size and guard (3,442 of 4,128 cycles at 1K with guard 1/128) |
-| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, the intake's read-data selects after the RAM registers, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle; the intake's TR and drain requests enter its bank registers through a decode without an input register |
+| Regression accumulator above its area target (second attempt, missed) | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
+| Units without a placed figure on this build's RTL | `tdv_intake` (its read-data registers, which aim at the -1.983 ns port paths, were not placed: the run was stopped in global placement), `tdv_obs_align` (never placed; its replay head now comes from a register), `tdv_regress` (the area changes were not placed), `tdv_dpd` and `tdv_solver` with its control (not placed whole). The flow's placement lane was held by the 1 h 43 min whole placement of the TR pass engine for most of the session, and one placement over 40,000 cells runs at a time here |
+| TR pass engine fails the clock placed whole | -3.108 ns (`make place DESIGN=tdv_tr_engine`, 209,157 cells, commit 06e1d79), on the 13 read-data bits of kernel bank 8, whose macro the automatic placer put 5.4 ns of repeated wire away from its read register. The register already follows the macro directly, so the fix is the macro array of the kernel store floorplan (`syn/kernel_store_floorplan.tcl`) applied to the engine, which was not run. Every path between the engine's parts meets the clock |
+| Whole-block netlist has not run a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` could not be built: one Verilator model of the 1.38 million-cell netlist passed 7.6 GB in two minutes of parsing, and with each unit verilated as a library the TR pass engine, DPD, alignment and regression were still being converted after 17 to 20 minutes. `gate_tr_frozen` passes on the RTL only |
+| Whole-block reset check from an earlier netlist | `make gate DESIGN=tdv_top GATE_BLOCK=reset` ran on the netlist of commit 0163f2d and failed on `o_dac_tuser` alone, X for two cycles while `o_dac_tvalid` was low. The marker is now gated by the valid in the RTL, and the check was not rerun, because the whole-block synthesis was not repeated on this build's RTL |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. This was the second attempt at these layouts: the kernel store with its macros placed by hand in an array passed the clock tree (+1.39 ns) but not global route, `tdv_dpd_gain` reached detailed route, and the other units and parts were not started, because the placement lane was taken by the whole-unit placements for most of the session and one run over 40,000 cells holds it alone. No routed netlist with a macro exists, so the gate-level run with a macro is on the synthesized kernel store netlist only |
+| Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store, DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree |
+| TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
+| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
-| Solver mid-solve STOP shown at unit level only | the registers cannot tell a regression from a solve, so `adapt_halt_bound` stops in mid-solve only by chance; `dv/unit/adapt` and `dv/unit/solver` abort in every state |
