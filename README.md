@@ -315,8 +315,9 @@ On this build both were run again. The kernel store took a hand-placed
 array of its 16 macros in four rows of four with its logic in channels
 between them (`syn/kernel_store_floorplan.tcl`, with placement blockages and
 pin regions beside it). It reached the clock tree with +1.39 ns of setup
-slack, and global route then did not clear its overflow in three rounds of
-30 extra iterations, so the run was stopped after 55 minutes in global route.
+slack, and global route then did not clear its overflow in repeated rounds
+of 30 extra iterations, so the run was stopped after about an hour in global
+route.
 `tdv_dpd_gain` at 30% core utilization and a placement density of 0.5 passed
 global route with +1.866 ns and was in its first detailed-route pass (26,482
 violations at 40%) when this build was committed. Both ran from commit
