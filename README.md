@@ -319,9 +319,9 @@ slack, and global route then did not clear its overflow in repeated rounds
 of 30 extra iterations, so the run was stopped after about an hour in global
 route.
 `tdv_dpd_gain` at 30% core utilization and a placement density of 0.5 passed
-global route with +1.866 ns and was in its first detailed-route pass (26,482
-violations at 40%) when this build was committed. Both ran from commit
-fb6f1f5.
+global route with +1.866 ns and was stopped in its first detailed-route pass
+(23,258 violations at 70% of the pass), to leave the machine to the final CI
+run. Both ran from commit fb6f1f5.
 
 The routed netlist of `tdv_guard` passes `make gate`: the unit test runs on the
 netlist in Verilator from random register values, and the same netlist leaves
@@ -351,7 +351,7 @@ and feature not yet built, with its reason.
 | TR pass engine fails the clock placed whole | -3.108 ns (`make place DESIGN=tdv_tr_engine`, 209,157 cells, commit 06e1d79), on the 13 read-data bits of kernel bank 8, whose macro the automatic placer put 5.4 ns of repeated wire away from its read register. The register already follows the macro directly, so the fix is the macro array of the kernel store floorplan (`syn/kernel_store_floorplan.tcl`) applied to the engine, which was not run. Every path between the engine's parts meets the clock |
 | Whole-block netlist has not run a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` could not be built: one Verilator model of the 1.38 million-cell netlist passed 7.6 GB in two minutes of parsing, and with each unit verilated as a library the TR pass engine, DPD, alignment and regression were still being converted after 17 to 20 minutes. `gate_tr_frozen` passes on the RTL only |
 | Whole-block reset check from an earlier netlist | `make gate DESIGN=tdv_top GATE_BLOCK=reset` ran on the netlist of commit 0163f2d and failed on `o_dac_tuser` alone, X for two cycles while `o_dac_tvalid` was low. The marker is now gated by the valid in the RTL, and the check was not rerun, because the whole-block synthesis was not repeated on this build's RTL |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. This was the second attempt at these layouts: the kernel store with its macros placed by hand in an array passed the clock tree (+1.39 ns) but not global route, `tdv_dpd_gain` reached detailed route, and the other units and parts were not started, because the placement lane was taken by the whole-unit placements for most of the session and one run over 40,000 cells holds it alone. No routed netlist with a macro exists, so the gate-level run with a macro is on the synthesized kernel store netlist only |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. This was the second attempt at these layouts: the kernel store with its macros placed by hand in an array passed the clock tree (+1.39 ns) but not global route, `tdv_dpd_gain` was stopped in its first detailed-route pass, and the other units and parts were not started, because the placement lane was taken by the whole-unit placements for most of the session and one run over 40,000 cells holds it alone. No routed netlist with a macro exists, so the gate-level run with a macro is on the synthesized kernel store netlist only |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store, DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
