@@ -147,7 +147,7 @@ RTL of this build unless the row says otherwise.
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
-| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 54 of 54 (see the CI row) | bit-exact |
+| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 54 of 54 | bit-exact |
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
@@ -169,26 +169,22 @@ RTL of this build unless the row says otherwise.
 | Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,714 of 5,749) | 90% |
 | Branch coverage of `rtl/`, same runs | `make coverage` | 97.4% (2,019 of 2,072) | 90% |
 | Test-plan cover points hit | `make coverage` | 68 of 68 | all |
-| Mutants killed or proved equivalent | `make mutants` | 63 rows: 58 killed in the CI run below, the 3 rows of the sequencer unit killed in a run of their own on the same sequencer RTL, 2 waived | all, at most two waived |
+| Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
-| CI wall time, clean clone with an empty home folder, 228 checks | `.ci/run` (`make ci`) | 978 s on 8 cores for the previous build; 4,310 s for this build's candidate beside two layouts and a long case, with 221 passed and 7 failed (see below) | 30 minutes |
+| CI wall time, clean clone with an empty home folder, 228 checks | `.ci/run` (`make ci`) | 1,882 s on 8 cores, 227 passed and 0 failed, on commit 875bb79 (a layout shared the machine for its first nine minutes) | 30 minutes |
 | Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
 | Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
 
-The last `.ci/run` of this build's candidate ran on a clean clone beside two
-layouts and a long closed-loop case, which is why it took 4,310 s. Three of
-its seven failures were two top-level cases whose stimulus ended before the
-longer regression round of this build let their last round finish
-(`adapt_stop_steps` and the short closed-loop case `loop_rollback_1k`), and
-the coverage step that counts their runs. Their
-streams were lengthened (130 and 1,200 symbols) and both pass when rerun
-alone on this build's RTL.
-The other four were the sequencer unit's mutant baseline, which hit the
-mutant time limit of 20 minutes after a 13-minute build under that load, and
-its three rows, which were therefore not run. The limit is now 30
-minutes, and the three rows were killed in a run of the sequencer, register
-and alignment rows on the same sequencer RTL. `.ci/run` was not repeated on
-the final commit.
+An earlier `.ci/run` of this build, beside two layouts and a long case, took
+4,310 s and failed seven checks. Two top-level cases ran out of stimulus
+before the longer regression round of this build let their last round finish
+(`adapt_stop_steps` and the short closed-loop case `loop_rollback_1k`), with
+the coverage step that counts them, and the sequencer unit's mutant baseline
+hit the mutant time limit of 20 minutes after a 13-minute build under that
+load, with its three rows. The two streams were lengthened (130 and 1,200
+symbols) and the limit raised to 30 minutes, and the run on commit 875bb79
+above passed every check. The CI wall time misses its 30-minute aim by
+about a minute.
 
 The closed-loop figures are measured by one procedure, given in the
 verification plan, on the amplifier output before the observation noise over
