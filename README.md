@@ -351,4 +351,5 @@ and feature not yet built, with its reason.
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store, DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
+| CI wall time above its 30-minute aim | 1,882 s on 8 cores (`.ci/run`), with a layout on the machine for the first nine minutes; the longer regression round and the lengthened top-level streams added simulation time, and an idle run was not measured |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
