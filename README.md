@@ -342,12 +342,12 @@ and feature not yet built, with its reason.
 | Long closed-loop checker memory | `dv/model/check_top.py` holds about 12 GB on a long case, so two long cases checked at once exceed a 24 GiB machine; run the long cases with `JOBS=1`, or at most two at a time |
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0085 samples from the delay of least error, and on `loop_knot_gap`'s tone captures 0.004 and more, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.63 dB is kept and +26.95 dB is rolled back |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
-| Regression accumulator above its area target (second attempt, missed) | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
-| Units without a placed figure on this build's RTL | `tdv_intake` (its read-data registers, which aim at the -1.983 ns port paths, were not placed: the run was stopped in global placement), `tdv_obs_align` (never placed; its replay head now comes from a register), `tdv_regress` (the area changes were not placed), `tdv_dpd` and `tdv_solver` with its control (not placed whole). The flow's placement lane was held by the 1 h 43 min whole placement of the TR pass engine for most of the session, and one placement over 40,000 cells runs at a time here |
+| Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
+| Units without a placed figure on this build's RTL | `tdv_intake` (its read-data registers, which aim at the -1.983 ns port paths, were not placed: the run was stopped in global placement), `tdv_obs_align` (never placed; its replay head now comes from a register), `tdv_regress` (the area changes were not placed), `tdv_dpd` and `tdv_solver` with its control (not placed whole). The placement lane of the build machine was held by the 1 h 43 min whole placement of the TR pass engine, and one placement over 40,000 cells runs there at a time |
 | TR pass engine fails the clock placed whole | -3.108 ns (`make place DESIGN=tdv_tr_engine`, 209,157 cells, commit 06e1d79), on the 13 read-data bits of kernel bank 8, whose macro the automatic placer put 5.4 ns of repeated wire away from its read register. The register already follows the macro directly, so the fix is the macro array of the kernel store floorplan (`syn/kernel_store_floorplan.tcl`) applied to the engine, which was not run. Every path between the engine's parts meets the clock |
 | Whole-block netlist has not run a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` could not be built: one Verilator model of the 1.38 million-cell netlist passed 7.6 GB in two minutes of parsing, and with each unit verilated as a library the TR pass engine, DPD, alignment and regression were still being converted after 17 to 20 minutes. `gate_tr_frozen` passes on the RTL only |
 | Whole-block reset check from an earlier netlist | `make gate DESIGN=tdv_top GATE_BLOCK=reset` ran on the netlist of commit 0163f2d and failed on `o_dac_tuser` alone, X for two cycles while `o_dac_tvalid` was low. The marker is now gated by the valid in the RTL, and the check was not rerun, because the whole-block synthesis was not repeated on this build's RTL |
-| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. This was the second attempt at these layouts: the kernel store with its macros placed by hand in an array passed the clock tree (+1.39 ns) but not global route, `tdv_dpd_gain` was stopped in its first detailed-route pass, and the other units and parts were not started, because the placement lane was taken by the whole-unit placements for most of the session and one run over 40,000 cells holds it alone. No routed netlist with a macro exists, so the gate-level run with a macro is on the synthesized kernel store netlist only |
+| Layout of the other units | `make pnr` routed `tdv_guard`, `tdv_tr_step`, `tdv_regs`, one TR lane (`tdv_tr_slot`) and `tdv_dpd_switch`, so no unit but guard, TR step control and registers is routed whole or in parts that cover it. The kernel store with its macros placed by hand in an array passed the clock tree (+1.39 ns) but not global route, `tdv_dpd_gain` was stopped in its first detailed-route pass, and the other units and parts were not started, because the whole-unit placements held the placement lane, which one run over 40,000 cells holds alone. No routed netlist with a macro exists, so the gate-level run with a macro is on the synthesized kernel store netlist only |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The kernel store, DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
