@@ -27,9 +27,3 @@ export MAX_ROUTING_LAYER = TopMetal1
 # The slice is the block of the intake layout, so its own layout takes the
 # block grid as well
 export PDN_AS_BLOCK = 1
-
-# The macros' data and address pins ask about 1 ns of hold at the slow
-# corner, and their hold slack fell by about 0.6 ns between the repair after
-# global route and the routed report. The repair therefore aims 0.9 ns above
-# hold, so that the routed figure keeps about 0.3 ns.
-export HOLD_SLACK_MARGIN = 0.9

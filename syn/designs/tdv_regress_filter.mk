@@ -20,9 +20,3 @@ export PLACE_DENSITY = 0.5
 
 # The die above sets the core, so no utilization is given
 export CORE_UTILIZATION =
-
-# The macros' data and address pins ask about 1 ns of hold at the slow
-# corner, and their hold slack fell by about 0.6 ns between the repair after
-# global route and the routed report. The repair therefore aims 0.9 ns above
-# hold, so that the routed figure keeps about 0.3 ns.
-export HOLD_SLACK_MARGIN = 0.9

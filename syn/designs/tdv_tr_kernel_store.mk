@@ -16,9 +16,3 @@ export CORE_UTILIZATION =
 # between the two channels had to take a corridor, and global route kept an
 # overflow at the corridors and over the central macros.
 export MAX_ROUTING_LAYER = TopMetal1
-
-# The macros' data and address pins ask about 1 ns of hold at the slow
-# corner, and their hold slack fell by about 0.6 ns between the repair after
-# global route and the routed report. The repair therefore aims 0.9 ns above
-# hold, so that the routed figure keeps about 0.3 ns.
-export HOLD_SLACK_MARGIN = 0.9
