@@ -362,6 +362,8 @@ is vectorless at the slow corner.
 | `tdv_solver` (over its five routed parts) | final | +1.873 ns | +0.664 ns | 0 | 0 | 8.373 mm2 | 65.6% | 1,003 | 0.00 mW |
 | `tdv_align_error` | final | +2.707 ns | +0.182 ns | 0 | 0 | 0.901 mm2 | 32.5% | 21,985 | 67.59 mW |
 | `tdv_align_farrow` | final | +3.226 ns | +0.195 ns | 0 | 0 | 0.749 mm2 | 29.8% | 18,969 | 33.57 mW |
+| `tdv_dpd_gain` | final | +2.666 ns | +0.184 ns | 0 | 0 | 1.688 mm2 | 29.6% | 40,500 | 22.73 mW |
+| `tdv_dpd_bank` | final | +3.130 ns | +0.195 ns | 0 | 0 | 1.241 mm2 | 34.8% | 30,382 | 17.59 mW |
 
 Setup at the fast corner and hold at the slow corner are given in the table
 below for every module whose report holds them. The layouts of `tdv_guard`,
@@ -399,6 +401,8 @@ below for every module whose report holds them. The layouts of `tdv_guard`,
 | `tdv_solver` (over its five routed parts) | +5.222 ns | +0.730 ns |
 | `tdv_align_error` | +6.741 ns | +0.461 ns |
 | `tdv_align_farrow` | +6.952 ns | +0.334 ns |
+| `tdv_dpd_gain` | +6.719 ns | +0.445 ns |
+| `tdv_dpd_bank` | +6.894 ns | +0.470 ns |
 
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
 changed to 0xA000, and `tdv_guard` and `tdv_tr_step` from RTL that this build
@@ -483,5 +487,5 @@ and feature not yet built, with its reason.
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
-| No complete CI run of this build | the run on a clean machine of the previous build (commit 5826574) took 1,515 s and failed one check of 228: a coverage exclusion named the FIR saturation line in `tdv_dpd_fir.sv` after the line moved to `tdv_dpd_fir_sum.sv`. The exclusion now names the new file, and the exclusion list resolves with no error. This build's local `.ci/run` (commit 23dd31e, beside three layouts and three long simulations at a load of about 40) passed lint, elaboration, the model and filter checks, the SymbiYosys tasks and the SVA runs, and had not finished its unit, top-level, coverage and mutant runs when the build was recorded. The later merges were checked by the runs that cover them. On the final RTL, `scripts/lint.sh`, `scripts/elab.sh`, the alignment unit test (128 checks) and `capture_read_adapt`, `capture_align_time` and `capture_sweep_half` passed; the stream cut passed the 13 `capture_*` and 6 `adapt_*` cases and `loop_rollback_1k` before its merge, and nine `adapt_*`, `tr_*` and `capture_*` cases passed after the assertion changes of the part review. The rest of the suite, the TR review and the mutants (but the three moved alignment rows) did not run on the final RTL |
+| CI run of this build | `.ci/run` on a fresh clone of commit ee42a56 with an empty home folder on an idle 8-core machine gave 233 passed, 0 failed in 18 min 35 s. Later commits change only layout settings and this README |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
