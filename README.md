@@ -208,10 +208,12 @@ and `loop_knot_gap` ran on the RTL of commit 3fc5857, which holds every part cut
 of this build but the alignment stream's, with every DAC sample equal to the
 model and the same figures and cycle counts as on commit 62a8e68
 (`loop_a3_backoff` against 48dcebb). `make adapt-figures` (`loop_8rounds`),
-`loop_rollback_32k`, `loop_scatter` and `loop_margin` last ran on commit
+`loop_rollback_32k`, `loop_scatter` and `loop_margin` ran on commit
 0b811b2, which holds the part cuts of the alignment, solver and DPD filter and
 the regression's register copies, with the same figures as on commit 62a8e68.
-`loop_a3_backoff` plays the
+`loop_margin`, `loop_knot_gap`, `loop_scatter` and `loop_rollback_32k`
+ran again on commit d905a10 with the same figures. The other long cases
+did not run on this RTL. `loop_a3_backoff` plays the
 647 symbols of `loop_a3_cubic`; on commit 3fc5857 its last capture was done
 18.5% of the case's span before the end of its last symbol, and its closing
 operations end 11.2% before it by the stream sizing rule of the verification
@@ -224,10 +226,10 @@ three layouts.
 | `loop_8rounds` | `make adapt-figures` | on 0b811b2: NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB |
 | `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | pass on 3fc5857, with all three figures and the DAC stream compared to the end |
 | `loop_limiter_r2` | same runner | pass on 3fc5857, final E/P -52.50 dB, 21 knots trained |
-| `loop_rollback_32k` | same runner | pass on 0b811b2, final E/P -45.03 dB |
-| `loop_scatter` | same runner | pass on 0b811b2, E/P standard deviation 4.37 dB, delay offset -0.0001 samples |
-| `loop_margin` | same runner | known failing on 0b811b2 on the alignment bound of one noisy capture; the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) |
-| `loop_knot_gap` | same runner | known failing on 3fc5857 on the fractional delay of two captures (0.004 and 0.016 samples); the knot checks pass |
+| `loop_rollback_32k` | same runner | pass on d905a10, final E/P -45.03 dB |
+| `loop_scatter` | same runner | pass on d905a10, E/P standard deviation 4.37 dB, delay offset -0.0001 samples |
+| `loop_margin` | same runner | known failing on d905a10 on the alignment bound of one noisy capture; the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) |
+| `loop_knot_gap` | same runner | known failing on d905a10 on the fractional delay of the round capture (0.004 samples), as on 3fc5857; the knot checks pass |
 | `loop_a3_cubic` | same runner | known failing on 3fc5857 on the adjacent-channel figure only, figures unchanged: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) |
 | `loop_a3_backoff` | same runner | pass on 3fc5857 at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) |
 
