@@ -71,3 +71,19 @@ export TNS_END_PERCENT   = 100
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 export FASTROUTE_TCL ?= $(PROJECT_ROOT)/syn/fastroute.tcl
+
+# -----------------------------------------------------------------------------
+# Hold margin at the SRAM macros
+# -----------------------------------------------------------------------------
+# A module .mk sets MACRO_HOLD_MARGIN (ns) to raise the hold target of the
+# repairs after the clock tree and after global route on the macro inputs
+# alone (syn/macro_hold.tcl). The hook takes both PRE hooks of those stages.
+MACRO_HOLD_TCL = $(PROJECT_ROOT)/syn/macro_hold.tcl
+ifneq ($(MACRO_HOLD_MARGIN),)
+ifneq ($(filter-out $(MACRO_HOLD_TCL),$(PRE_CTS_TCL) $(PRE_GLOBAL_ROUTE_TCL)),)
+$(error MACRO_HOLD_MARGIN needs PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL, which the module already sets)
+endif
+export MACRO_HOLD_MARGIN
+export PRE_CTS_TCL          = $(MACRO_HOLD_TCL)
+export PRE_GLOBAL_ROUTE_TCL = $(MACRO_HOLD_TCL)
+endif

@@ -1,0 +1,83 @@
+# =============================================================================
+# macro_hold.tcl : extra hold margin at the SRAM macro inputs
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Macro pins
+# -----------------------------------------------------------------------------
+proc macro_hold_cells {} {
+  set cells {}
+  foreach cell [get_cells -hierarchical *] {
+    set lib_cell [get_lib_cells -quiet -of_objects $cell]
+    if {$lib_cell ne "" && [get_property $lib_cell is_memory]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+# Only the pins that a clock reaches, which leaves out the tied BIST clocks
+proc macro_hold_clock_pins {cells} {
+  set pins {}
+  foreach pin [get_pins -of_objects $cells -filter "direction == input"] {
+    if {[get_property $pin is_clock] && [llength [get_property $pin clocks]] > 0} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+proc macro_hold_data_pins {cells} {
+  set pins {}
+  foreach pin [get_pins -of_objects $cells -filter "direction == input"] {
+    if {![get_property $pin is_clock] && [get_property $pin slack_min] < 1e29} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+proc macro_hold_worst {pins} {
+  set worst 1e30
+  foreach pin $pins {
+    set worst [expr {min($worst, [get_property $pin slack_min])}]
+  }
+  return $worst
+}
+
+# -----------------------------------------------------------------------------
+# Repair wrapper
+# -----------------------------------------------------------------------------
+# The flow's helper is wrapped so that the margin exists only while a repair
+# runs, and the SDC that each stage writes never holds it.
+# The buffer cap is the flow's 20 % of the instances plus four buffers for
+# every timed macro input, because the buffers that the margin needs follow
+# the macro pin count and not the instance count.
+if {[info commands flow_repair_timing_helper] eq ""} {
+  rename repair_timing_helper flow_repair_timing_helper
+}
+
+proc repair_timing_helper {args} {
+  set margin $::env(MACRO_HOLD_MARGIN)
+  set cells  [macro_hold_cells]
+  set clocks [macro_hold_clock_pins $cells]
+  if {[llength $clocks] == 0} {
+    error "MACRO_HOLD_MARGIN is set but no SRAM macro clock pin was found"
+  }
+  set data   [macro_hold_data_pins $cells]
+  set insts  [llength [[ord::get_db_block] getInsts]]
+  set cap    [expr {20 + int(ceil(400.0 * [llength $data] / $insts))}]
+
+  puts [format "Macro hold margin %.3f ns on %d clock pins of %d macros, %d timed inputs, buffer cap %d %%" \
+    $margin [llength $clocks] [llength $cells] [llength $data] $cap]
+
+  # A pin uncertainty replaces the clock's own, which the SDC sets to zero for
+  # hold, so the macro checks see the margin and nothing else.
+  set_clock_uncertainty -hold $margin $clocks
+  try {
+    flow_repair_timing_helper -max_buffer_percent $cap {*}$args
+    puts [format "Macro hold slack with the margin %.3f ns" [macro_hold_worst $data]]
+  } finally {
+    unset_clock_uncertainty -hold $clocks
+  }
+}
