@@ -325,6 +325,20 @@ spacing and shorts, and did not converge in the time they had. With them
 every part routed in the last two builds converged in four to eight
 iterations, but for the kernel store with its 16 macros, which took fourteen.
 
+Parts with SRAM macros can set `MACRO_HOLD_MARGIN` (ns) in their
+`syn/designs/<module>.mk`. `syn/macro_hold.tcl` then places that value as a
+hold uncertainty on the clock pins of the macros for the duration of each
+timing repair after the clock tree and after global route, so the repair
+adds the extra delay on the paths into the macro inputs alone. The
+uncertainty is removed when each repair ends, so no stage writes it into its
+SDC and the final report gives the plain hold slack. With the setting, the
+buffer cap of the repair is raised by four buffers for every timed macro
+input. The parts with macros that still wait for a layout
+(`tdv_align_store`, `tdv_regress_lane`, `tdv_regress_filter`,
+`tdv_intake_store_slice` and `tdv_tr_kernel_store`) set 0.8 ns, above the
+common `HOLD_SLACK_MARGIN` of 0.2 ns, and none of them has been laid out with
+it yet.
+
 The routed modules are listed in the table below, as `make pnr-report` prints
 them. Setup is given at the slow corner and hold at the fast corner, and power
 is vectorless at the slow corner.
