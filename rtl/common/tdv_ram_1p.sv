@@ -24,6 +24,9 @@ module tdv_ram_1p #(
   // ---------------------------------------------------------------------------
   // IHP SG13G2 macros
   // ---------------------------------------------------------------------------
+  // The test address, data and mask inputs share the functional nets. The
+  // macro ignores them while A_BIST_EN is low, and a shared net needs no tie
+  // cell of its own.
   if (DEPTH == 1024 && WIDTH == 64) begin : g_1024x64
     RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
         .A_CLK      (i_clk),
@@ -40,9 +43,9 @@ module tdv_ram_1p #(
         .A_BIST_MEN (1'b0),
         .A_BIST_WEN (1'b0),
         .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
+        .A_BIST_ADDR(i_addr),
+        .A_BIST_DIN (i_wdata),
+        .A_BIST_BM  (i_wmask)
     );
   end else if (DEPTH == 2048 && WIDTH == 64) begin : g_2048x64
     RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
@@ -60,9 +63,9 @@ module tdv_ram_1p #(
         .A_BIST_MEN (1'b0),
         .A_BIST_WEN (1'b0),
         .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
+        .A_BIST_ADDR(i_addr),
+        .A_BIST_DIN (i_wdata),
+        .A_BIST_BM  (i_wmask)
     );
   end else begin : g_unsupported
     $error("tdv_ram_1p: no macro for this depth and width");

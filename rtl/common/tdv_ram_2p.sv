@@ -26,7 +26,8 @@ module tdv_ram_2p #(
   // ---------------------------------------------------------------------------
   // Port A reads and port B writes, each macro one 32-bit slice of the word.
   // A store of 256 words or fewer takes the 256-word macro, its address
-  // zero-extended.
+  // zero-extended. The test inputs of each port share the nets of its
+  // functional inputs, which the macro ignores while the test enable is low.
   localparam int MACRO_W = 32;
   localparam int MACROS = WIDTH / MACRO_W;
 
@@ -49,7 +50,7 @@ module tdv_ram_2p #(
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR('0),
+          .A_BIST_ADDR(i_rd_addr),
           .A_BIST_DIN ('0),
           .A_BIST_BM  ('0),
           .B_CLK      (i_clk),
@@ -66,9 +67,9 @@ module tdv_ram_2p #(
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR('0),
-          .B_BIST_DIN ('0),
-          .B_BIST_BM  ('0)
+          .B_BIST_ADDR(i_wr_addr),
+          .B_BIST_DIN (i_wdata[m*MACRO_W+:MACRO_W]),
+          .B_BIST_BM  ('1)
       );
       /* verilator lint_on PINCONNECTEMPTY */
     end
@@ -102,7 +103,7 @@ module tdv_ram_2p #(
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR('0),
+          .A_BIST_ADDR(macro_rd_addr),
           .A_BIST_DIN ('0),
           .A_BIST_BM  ('0),
           .B_CLK      (i_clk),
@@ -119,9 +120,9 @@ module tdv_ram_2p #(
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR('0),
-          .B_BIST_DIN ('0),
-          .B_BIST_BM  ('0)
+          .B_BIST_ADDR(macro_wr_addr),
+          .B_BIST_DIN (i_wdata[m*MACRO_W+:MACRO_W]),
+          .B_BIST_BM  ('1)
       );
       /* verilator lint_on PINCONNECTEMPTY */
     end
