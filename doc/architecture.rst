@@ -250,27 +250,50 @@ own role.
 
 The store is built from four identical bit slices (``tdv_intake_store_slice``).
 Slice c holds bits 64c to 64c + 63 of every word of all three buffers, one
-macro per row bank, twelve macros in all, and decodes the roles and requests
-for itself. The store module contains only the four slices and their wiring,
+macro per row bank, twelve macros in all, and registers the roles and decodes
+the requests for itself. The store module contains only the four slices and their wiring,
 so a slice can be laid out once and placed four times.
 
-Each row bank of a slice has its own request registers (enable, write, row
-and data), which drive the pins of its macro. A TR or drain request is decoded into these
-registers in the cycle it is issued, against the roles of that cycle, so a
-client can release its buffer on the edge of its last request. The request
-reaches the macros one cycle later. The row and write data of a bank follow
-the role of its buffer, and only the choice between the TR read and write rows
-depends on the request itself. Banks of one buffer, and the four slices, often
-decode the same row or data, so the request registers carry a keep attribute
-and synthesis keeps one copy per bank and slice (section 10.3).
+The buffer manager gives three role bits per buffer for the next cycle,
+decoded from its next state and pointers, as the table below shows.
+
+.. list-table:: Role bits of buffer b
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bit
+     - Set when, in the next cycle
+   * - ``o_fill_role_nxt[b]``
+     - buffer b is in FILL
+   * - ``o_tr_role_nxt[b]``
+     - buffer b is in TR and the reduce pointer is b
+   * - ``o_drain_role_nxt[b]``
+     - buffer b is in WAIT_OUT or DRAIN and the drain pointer is b
+
+Each row bank of a slice registers the three bits of its own buffer (reset
+to zero), so the role registers hold the decode of the present state in every
+cycle. An assertion in the buffer manager checks this against a registered
+copy, and the buffer rotation proof checks it as well. The decode thus stays
+out of the request paths, which start at these registers.
+
+Each row bank also has its own request registers (enable, write, row and
+data), which drive the pins of its macro. A TR or drain request is decoded
+into these registers in the cycle it is issued, against the role registers of
+that cycle, so a client can release its buffer on the edge of its last
+request. The request reaches the macros one cycle later. The row and write
+data of a bank follow its role registers, and only the choice between the TR
+read and write rows depends on the request itself. Banks of one buffer, and
+the four slices, often decode the same row or data, so the role and request
+registers carry a keep attribute and synthesis keeps one copy per bank and
+slice (section 10.3).
 
 The read data passes two registers before the read muxes. The output register
 of each macro wrapper loads only the bank's return register, so placement can
 keep it beside its macro and the long clock-to-output of the macro is not
 followed by a long wire. The return register then has a whole cycle to cross
-the slice to its drain and TR read muxes. A TR read selects one buffer and one
-pair parity, and that one decode both enables the two row banks and, delayed
-with the request, selects the pair at the return. The mux outputs are
+the slice to its drain and TR read muxes. A TR read enables the two row banks of one buffer and one
+pair parity, and the decode of the even bank, delayed with the request,
+selects the pair at the return. The mux outputs are
 registered once more in each slice, and these read-data registers alone
 drive ``o_drain_rd_data`` and ``o_tr_rd_data``, because the muxes span the
 height of the slice and cannot share a cycle with the output delay of a port. The drain register
@@ -282,18 +305,25 @@ beat completing it. That is still ahead of the buffer leaving FILL. The stream,
 sideband, configuration and slot inputs are registered at the input of intake
 (section 3.1 of the interface specification).
 
-The descriptor registers and the configuration and slot input registers take
-the reset through a register of their own, one cycle after the rest of the
-unit, because the reset port reaches them across the floorplan. Nothing reads
-them in that cycle: the first start after reset comes two cycles after reset
-ends at the earliest, and a descriptor is read only while its buffer is out of
-FREE.
+Reset reaches every part of the intake through one register inside that
+part: the control logic of ``tdv_intake``, the buffer manager, the peak
+tracker and each store slice. Every part therefore enters and leaves reset
+one cycle after the port, on the same edges as the others, and the port reset
+drives only these six flip-flops. The state outputs (``o_buf_state``, the
+three pointers, ``o_slot_busy`` and the events) are forced to their reset
+values while the control register is low, so the other units see the intake
+in reset from the edge that samples ``i_rst_n`` low, as before, even after a
+reset of one cycle. ``o_in_tready`` is forced low in the same way, and rises
+no earlier than the second cycle after reset ends (section 3.1 of the
+interface specification). The descriptors are not forced, because a
+descriptor is read only while its buffer is out of FREE.
 
 The unit was placed by ``make place DESIGN=tdv_intake`` with the return
-registers but before the read-data registers and the late descriptor reset
+registers but before the read-data registers and the registered resets
 were added. Its figures are given below. The slow-corner slack is taken after
-global placement and ``repair_design`` with estimated parasitics. The current
-RTL synthesizes to 40,568 cells and has not been placed to the end.
+global placement and ``repair_design`` with estimated parasitics. The RTL
+before the role and reset registers synthesized to 40,568 cells and was not
+placed to the end.
 
 .. list-table:: Placement of the intake
    :header-rows: 1
@@ -323,7 +353,7 @@ register, since the worst path between registers in the flow's
 detailed-placement report has +0.25 ns. The only inputs that reach both
 groups are the reset and, for ``fill_done``, the time base, and the reset is
 the one with a net across the floorplan, so it is the one that was
-registered. The read-data registers and the late reset address these paths.
+registered. The read-data registers and the registered resets address these paths.
 
 3.4 Descriptor
 --------------

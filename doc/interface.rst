@@ -151,7 +151,8 @@ length are allowed inside a symbol.
 beats of a discarded symbol after its first are being dropped. The first beat
 of every symbol, valid or not, waits for a free buffer. ``o_in_tready`` is low
 when no buffer is free, while the remaining words of a short symbol are
-zero-filled (at most 1,024 cycles), and in reset.
+zero-filled (at most 1,024 cycles), in reset, and in the first cycle after
+reset ends.
 
 Every accepted beat, with its sideband and the configuration of the cycle that
 accepted it, is registered at the input and handled one cycle later. For this
@@ -1159,8 +1160,8 @@ transfers from the first rising edge at which ``i_rst_n`` is sampled low until
 the first rising edge at which it is sampled high: ``o_in_tready``,
 ``o_obs_tready``, ``o_apb_pready`` and ``o_dac_tvalid`` are low in that time.
 They may be high from the cycle that follows the first rising edge with
-``i_rst_n`` high, except ``o_dac_tvalid``, which rises one cycle later
-(section 4.1). Reset empties the DAC output buffer.
+``i_rst_n`` high, except ``o_in_tready`` and ``o_dac_tvalid``, which rise one
+cycle later (sections 3.1 and 4.1). Reset empties the DAC output buffer.
 
 Reset returns every buffer to FREE and discards every symbol in flight,
 clears the kernel slot valid bits, loads identity coefficients into both banks,

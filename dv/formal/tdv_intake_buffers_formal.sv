@@ -67,6 +67,9 @@ module tdv_intake_buffers_formal
   logic                         evt_late_last;
   logic                         evt_symbol_in;
   logic                         evt_kernel_invalid;
+  logic       [NUM_BUFFERS-1:0] fill_role_nxt;
+  logic       [NUM_BUFFERS-1:0] tr_role_nxt;
+  logic       [NUM_BUFFERS-1:0] drain_role_nxt;
 
   tdv_intake_buffers u_dut (
       .i_clk               (i_clk),
@@ -94,11 +97,20 @@ module tdv_intake_buffers_formal
       .o_reduce_ptr        (reduce_ptr),
       .o_drain_ptr         (drain_ptr),
       .o_slot_busy         (slot_busy),
+      .o_fill_role_nxt     (fill_role_nxt),
+      .o_tr_role_nxt       (tr_role_nxt),
+      .o_drain_role_nxt    (drain_role_nxt),
       .o_evt_early_last    (evt_early_last),
       .o_evt_late_last     (evt_late_last),
       .o_evt_symbol_in     (evt_symbol_in),
       .o_evt_kernel_invalid(evt_kernel_invalid)
   );
+
+  // The buffer manager takes the reset through a register of its own, and the
+  // models and monitors below follow that register.
+  logic dut_rst_n;
+
+  assign dut_rst_n = u_dut.rst_n_r;
 
   // ---------------------------------------------------------------------------
   // Front end model
@@ -139,7 +151,7 @@ module tdv_intake_buffers_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!dut_rst_n) begin
       front_r     <= FRONT_IDLE;
       in_ptr_r    <= '0;
       peak_wait_r <= '0;
@@ -223,7 +235,7 @@ module tdv_intake_buffers_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!dut_rst_n) begin
       for (int b = 0; b < NUM_BUFFERS; b++) begin
         prev_state_r[b] <= BUF_FREE;
         buf_seq_r[b]    <= '0;
@@ -383,12 +395,44 @@ module tdv_intake_buffers_formal
     end
   end
 
+  // Store roles as the store registers them, against the present states
+  logic [NUM_BUFFERS-1:0] fill_role_r;
+  logic [NUM_BUFFERS-1:0] tr_role_r;
+  logic [NUM_BUFFERS-1:0] drain_role_r;
+  logic                   roles_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!dut_rst_n) begin
+      fill_role_r  <= '0;
+      tr_role_r    <= '0;
+      drain_role_r <= '0;
+    end else begin
+      fill_role_r  <= fill_role_nxt;
+      tr_role_r    <= tr_role_nxt;
+      drain_role_r <= drain_role_nxt;
+    end
+  end
+
+  always_comb begin
+    roles_ok = 1'b1;
+    for (int b = 0; b < NUM_BUFFERS; b++) begin
+      if (fill_role_r[b] != (buf_state[b] == BUF_FILL)) roles_ok = 1'b0;
+      if (tr_role_r[b] != ((buf_state[b] == BUF_TR) && (reduce_ptr == BUF_IDX_W'(b)))) begin
+        roles_ok = 1'b0;
+      end
+      if (drain_role_r[b] != ((buf_state[b] inside {BUF_WAIT_OUT, BUF_DRAIN})
+          && (drain_ptr == BUF_IDX_W'(b)))) begin
+        roles_ok = 1'b0;
+      end
+    end
+  end
+
   // The first beat of a symbol passes the input register of intake, so a
   // start comes two cycles after reset ends at the earliest.
   logic run_r;
 
   always_ff @(posedge i_clk) begin
-    run_r <= i_rst_n;
+    run_r <= dut_rst_n;
   end
 
   // ---------------------------------------------------------------------------
@@ -421,7 +465,7 @@ module tdv_intake_buffers_formal
 
   // Properties
   always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
+    if (i_rst_n && dut_rst_n) begin
       p_one_state : assert (states_legal);
       p_one_tr : assert (at_most_one(in_tr));
       p_one_drain : assert (at_most_one(in_drain));
@@ -443,13 +487,13 @@ module tdv_intake_buffers_formal
       p_slot_busy : assert (busy_ok);
       p_rank : assert (rank_ok);
       p_support : assert (support_ok);
-      p_desc_reset : assert (u_dut.desc_rst_n_r || (busy_count == '0));
+      p_store_roles : assert (roles_ok);
     end
   end
 
   // Reachability
   always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
+    if (i_rst_n && dut_rst_n) begin
       c_all_busy : cover (busy_count == COUNT_W'(NUM_BUFFERS));
       c_two_filling : cover ((wait_count != '0) && (front_r == FRONT_DATA));
       c_reduced_out : cover (to_free[0] && passed_r[0][1] && (buf_seq_r[0] != '0));
@@ -463,90 +507,90 @@ module tdv_intake_buffers_formal
 `ifdef VERILATOR
   // Environment, checked as assertions on the driver
   m_start :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       i_start |-> (front_r == FRONT_IDLE) && (buf_state[in_ptr_r] == BUF_FREE)
       && ((in_ptr_r == fill_ptr) || (in_ptr_r == next_buf(
       fill_ptr
   ))));
   m_start_after_reset :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> run_r);
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) i_start |-> run_r);
   m_close :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       i_close |-> (front_r == FRONT_DATA) || i_start);
   m_zero_end :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_zero_end |-> front_r == FRONT_ZERO);
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) i_zero_end |-> front_r == FRONT_ZERO);
   m_leave :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_leave |-> peak_wait_r[fill_ptr]);
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) i_leave |-> peak_wait_r[fill_ptr]);
   m_tr_take :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       i_tr_take |-> (buf_state[reduce_ptr] == BUF_WAIT_TR) && tr_wanted);
   m_tr_done :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       i_tr_done |-> buf_state[reduce_ptr] == BUF_TR);
   m_drain_start :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       i_drain_start |-> buf_state[drain_ptr] == BUF_WAIT_OUT);
   m_drain_done :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       i_drain_done |-> buf_state[drain_ptr] == BUF_DRAIN);
 
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
     localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
 
     s_one_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] inside {BUF_FREE, BUF_FILL, BUF_WAIT_TR, BUF_TR, BUF_WAIT_OUT, BUF_DRAIN});
 
     // Rotation edges
     s_from_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_FREE |=> buf_state[b] inside {BUF_FREE, BUF_FILL});
     s_from_fill :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_FILL |=> buf_state[b] inside {BUF_FILL, BUF_WAIT_TR});
     s_from_wait_tr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_WAIT_TR |=> buf_state[b] inside {BUF_WAIT_TR, BUF_TR, BUF_WAIT_OUT});
     s_from_tr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_TR |=> buf_state[b] inside {BUF_TR, BUF_WAIT_OUT});
     s_from_drain :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_DRAIN |=> buf_state[b] inside {BUF_DRAIN, BUF_FREE});
 
     // Path to DRAIN
     s_path :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] != BUF_DRAIN ##1 buf_state[b] == BUF_DRAIN |-> passed_r[b] == 3'b111);
     s_drain_by_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         (buf_state[b] == BUF_WAIT_OUT) && !(i_drain_start && (drain_ptr == BUF_ID))
         |=> buf_state[b] == BUF_WAIT_OUT);
 
     // Order of entry at each stage exit
     s_order_wait_tr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_FILL ##1 buf_state[b] == BUF_WAIT_TR
         |-> buf_seq_r[b] == expect_wait_tr_r);
     s_order_wait_out :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] inside {BUF_WAIT_TR, BUF_TR} ##1 buf_state[b] == BUF_WAIT_OUT
         |-> buf_seq_r[b] == expect_wait_out_r);
     s_order_drain :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_WAIT_OUT ##1 buf_state[b] == BUF_DRAIN
         |-> buf_seq_r[b] == expect_drain_r);
     s_order_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
         buf_state[b] == BUF_DRAIN ##1 buf_state[b] == BUF_FREE |-> buf_seq_r[b] == expect_free_r);
   end
 
   s_one_tr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(in_tr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) $onehot0(in_tr));
   s_one_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(in_drain));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) $onehot0(in_drain));
   s_single_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) $onehot0(
       to_wait_tr
   ) && $onehot0(
       to_wait_out
@@ -556,17 +600,16 @@ module tdv_intake_buffers_formal
       to_free
   ));
   s_conserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n)
       COUNT_W'(closed_count_r - freed_count_r) == held_count);
   s_slot_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_ok);
-  s_desc_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_dut.desc_rst_n_r || (busy_count == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) busy_ok);
+  s_store_roles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) roles_ok);
   s_rank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) rank_ok);
   s_support :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) support_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dut_rst_n) support_ok);
 `endif
 
 endmodule

@@ -66,6 +66,18 @@ module tdv_intake
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Reset register
+  // ---------------------------------------------------------------------------
+  // The control logic, the buffer manager, the peak tracker and every store
+  // slice take the port reset through one register each, so they enter and
+  // leave reset on the same edges, and the port reset reaches only these.
+  (* keep *) logic ctrl_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    ctrl_rst_n_r <= i_rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
   // Every beat is taken into these registers and handled one cycle later,
@@ -80,27 +92,18 @@ module tdv_intake
   logic        [    NUM_SLOTS-1:0] slot_valid_r;
   logic        [KERNEL_BASE_W-1:0] slot_base_r  [NUM_SLOTS];
 
-  assign port_fire = i_in_tvalid && tready_r;
+  assign port_fire = i_in_tvalid && o_in_tready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!ctrl_rst_n_r) begin
       beat_valid_r <= 1'b0;
     end else begin
       beat_valid_r <= port_fire;
     end
   end
 
-  // The configuration registers take a registered copy of the reset, because
-  // the reset port reaches them across the floorplan. They are read only with
-  // a beat, which comes two cycles after reset ends at the earliest.
-  logic cfg_rst_n_r;
-
   always_ff @(posedge i_clk) begin
-    cfg_rst_n_r <= i_rst_n;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!cfg_rst_n_r) begin
+    if (!ctrl_rst_n_r) begin
       cfg_r        <= '0;
       slot_valid_r <= '0;
     end else begin
@@ -328,7 +331,7 @@ module tdv_intake
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!ctrl_rst_n_r) begin
       in_state_r   <= IN_IDLE;
       tready_r     <= 1'b0;
       in_ptr_r     <= '0;
@@ -363,7 +366,7 @@ module tdv_intake
 
   assign wr_data = wr_zero_r ? '0 : pack_r;
 
-  assign o_in_tready = tready_r;
+  assign o_in_tready = tready_r && ctrl_rst_n_r;
 
   // ---------------------------------------------------------------------------
   // Beat events
@@ -372,7 +375,7 @@ module tdv_intake
   logic evt_bad_code_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!ctrl_rst_n_r) begin
       evt_late_beat_r <= 1'b0;
       evt_bad_code_r  <= 1'b0;
     end else begin
@@ -381,8 +384,8 @@ module tdv_intake
     end
   end
 
-  assign o_evt_late_beat = evt_late_beat_r;
-  assign o_evt_bad_code  = evt_bad_code_r;
+  assign o_evt_late_beat = evt_late_beat_r && ctrl_rst_n_r;
+  assign o_evt_bad_code  = evt_bad_code_r && ctrl_rst_n_r;
 
   // ---------------------------------------------------------------------------
   // First peak
@@ -407,11 +410,19 @@ module tdv_intake
   // ---------------------------------------------------------------------------
   // Buffer states and descriptors
   // ---------------------------------------------------------------------------
-  buf_state_e                 buf_state        [NUM_BUFFERS];
-  logic       [NUM_SLOTS-1:0] stored_slot_busy;
-  logic       [BUF_IDX_W-1:0] fill_ptr;
-  logic       [BUF_IDX_W-1:0] reduce_ptr;
-  logic       [BUF_IDX_W-1:0] drain_ptr;
+  buf_state_e                   buf_state          [NUM_BUFFERS];
+  logic       [  NUM_SLOTS-1:0] stored_slot_busy;
+  logic       [  BUF_IDX_W-1:0] fill_ptr;
+  logic       [  BUF_IDX_W-1:0] reduce_ptr;
+  logic       [  BUF_IDX_W-1:0] drain_ptr;
+  logic       [  NUM_SLOTS-1:0] slot_busy;
+  logic                         evt_early_last;
+  logic                         evt_late_last;
+  logic                         evt_symbol_in;
+  logic                         evt_kernel_invalid;
+  logic       [NUM_BUFFERS-1:0] fill_role_nxt;
+  logic       [NUM_BUFFERS-1:0] tr_role_nxt;
+  logic       [NUM_BUFFERS-1:0] drain_role_nxt;
 
   tdv_intake_buffers u_buffers (
       .i_clk               (i_clk),
@@ -439,57 +450,68 @@ module tdv_intake
       .o_reduce_ptr        (reduce_ptr),
       .o_drain_ptr         (drain_ptr),
       .o_slot_busy         (stored_slot_busy),
-      .o_evt_early_last    (o_evt_early_last),
-      .o_evt_late_last     (o_evt_late_last),
-      .o_evt_symbol_in     (o_evt_symbol_in),
-      .o_evt_kernel_invalid(o_evt_kernel_invalid)
+      .o_fill_role_nxt     (fill_role_nxt),
+      .o_tr_role_nxt       (tr_role_nxt),
+      .o_drain_role_nxt    (drain_role_nxt),
+      .o_evt_early_last    (evt_early_last),
+      .o_evt_late_last     (evt_late_last),
+      .o_evt_symbol_in     (evt_symbol_in),
+      .o_evt_kernel_invalid(evt_kernel_invalid)
   );
 
   // A first beat in the input registers holds its slot from the cycle after
   // the edge that accepted it, as the count does from the edge that starts it.
   always_comb begin
-    o_slot_busy = stored_slot_busy;
+    slot_busy = stored_slot_busy;
     if (start) begin
-      o_slot_busy[first_slot] = 1'b1;
+      slot_busy[first_slot] = 1'b1;
     end
   end
 
-  assign o_buf_state  = buf_state;
-  assign o_fill_ptr   = fill_ptr;
-  assign o_reduce_ptr = reduce_ptr;
-  assign o_drain_ptr  = drain_ptr;
+  // ---------------------------------------------------------------------------
+  // Outputs held in reset
+  // ---------------------------------------------------------------------------
+  // In the cycle after the edge that samples i_rst_n low, the state registers
+  // still hold the state from before the reset. The other units leave reset
+  // one cycle ahead of the intake, and after a single-cycle reset they would
+  // otherwise act on it. The descriptors need no mask, because they are read
+  // only for a buffer that has left FREE.
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_out_state
+    assign o_buf_state[b] = ctrl_rst_n_r ? buf_state[b] : BUF_FREE;
+  end
+
+  assign o_fill_ptr           = fill_ptr & {BUF_IDX_W{ctrl_rst_n_r}};
+  assign o_reduce_ptr         = reduce_ptr & {BUF_IDX_W{ctrl_rst_n_r}};
+  assign o_drain_ptr          = drain_ptr & {BUF_IDX_W{ctrl_rst_n_r}};
+  assign o_slot_busy          = slot_busy & {NUM_SLOTS{ctrl_rst_n_r}};
+  assign o_evt_early_last     = evt_early_last && ctrl_rst_n_r;
+  assign o_evt_late_last      = evt_late_last && ctrl_rst_n_r;
+  assign o_evt_symbol_in      = evt_symbol_in && ctrl_rst_n_r;
+  assign o_evt_kernel_invalid = evt_kernel_invalid && ctrl_rst_n_r;
 
   // ---------------------------------------------------------------------------
   // Symbol store
   // ---------------------------------------------------------------------------
-  // The store takes the states as one packed vector, because its layout is a
-  // block whose timing model has plain bus ports.
-  buf_state_e [NUM_BUFFERS-1:0] store_state;
-
-  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_store_state
-    assign store_state[b] = buf_state[b];
-  end
-
   tdv_intake_store u_store (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_buf_state    (store_state),
-      .i_reduce_ptr   (reduce_ptr),
-      .i_drain_ptr    (drain_ptr),
-      .i_wr_en        (wr_en_r),
-      .i_wr_buf       (wr_buf_r),
-      .i_wr_row       (wr_row_r),
-      .i_wr_banks     (wr_banks_r),
-      .i_wr_data      (wr_data),
-      .i_drain_rd_en  (i_drain_rd_en),
-      .i_drain_rd_addr(i_drain_rd_addr),
-      .o_drain_rd_data(o_drain_rd_data),
-      .i_tr_rd_en     (i_tr_rd_en),
-      .i_tr_rd_pair   (i_tr_rd_pair),
-      .o_tr_rd_data   (o_tr_rd_data),
-      .i_tr_wr_en     (i_tr_wr_en),
-      .i_tr_wr_pair   (i_tr_wr_pair),
-      .i_tr_wr_data   (i_tr_wr_data)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fill_role_nxt (fill_role_nxt),
+      .i_tr_role_nxt   (tr_role_nxt),
+      .i_drain_role_nxt(drain_role_nxt),
+      .i_wr_en         (wr_en_r),
+      .i_wr_buf        (wr_buf_r),
+      .i_wr_row        (wr_row_r),
+      .i_wr_banks      (wr_banks_r),
+      .i_wr_data       (wr_data),
+      .i_drain_rd_en   (i_drain_rd_en),
+      .i_drain_rd_addr (i_drain_rd_addr),
+      .o_drain_rd_data (o_drain_rd_data),
+      .i_tr_rd_en      (i_tr_rd_en),
+      .i_tr_rd_pair    (i_tr_rd_pair),
+      .o_tr_rd_data    (o_tr_rd_data),
+      .i_tr_wr_en      (i_tr_wr_en),
+      .i_tr_wr_pair    (i_tr_wr_pair),
+      .i_tr_wr_data    (i_tr_wr_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -514,31 +536,37 @@ module tdv_intake
       {i_in_tlast, i_in_tuser}
   ));
   a_zero_not_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_state_r == IN_ZERO) |-> !tready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r) (in_state_r == IN_ZERO) |-> !tready_r);
   a_ready_needs_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
       (tready_r && (in_state_r == IN_IDLE)) |-> (buf_state[in_ptr_r] == BUF_FREE));
   a_in_ptr_near_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
       (in_ptr_r == fill_ptr) || (in_ptr_r == next_buf(
       fill_ptr
   )));
   a_in_buffer_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
       ((in_state_r == IN_DATA) || (in_state_r == IN_ZERO)) |-> buf_state[in_ptr_r] == BUF_FILL);
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
       (in_state_r == IN_DATA) |-> (count_r <= last_index_r) && (count_r != '0));
   a_zero_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
       (in_state_r == IN_ZERO) |-> (zero_word_r <= last_index_r[SAMPLE_IDX_W-1:LANE_W]));
   a_no_beat_into_zero_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_fire |-> in_state_nxt != IN_ZERO);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r) port_fire |-> in_state_nxt != IN_ZERO);
   a_beat_after_close_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && ends_symbol) |-> !tready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r) (fire && ends_symbol) |-> !tready_r);
   a_peak_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
       peak_done |-> buf_state[fill_ptr] == BUF_FILL);
+  a_fill_in_role :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ctrl_rst_n_r)
+      wr_en_r |-> buf_state[wr_buf_r] == BUF_FILL);
+  a_reset_outputs_free :
+  assert property (@(posedge i_clk) !i_rst_n |=> (o_buf_state[0] == BUF_FREE)
+      && (o_buf_state[1] == BUF_FREE) && (o_buf_state[2] == BUF_FREE) && (o_slot_busy == '0));
 `endif
 
 endmodule

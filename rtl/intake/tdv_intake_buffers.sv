@@ -36,6 +36,11 @@ module tdv_intake_buffers
     output logic       [BUF_IDX_W-1:0] o_drain_ptr,
     output logic       [NUM_SLOTS-1:0] o_slot_busy,
 
+    // Store roles of the next cycle
+    output logic [NUM_BUFFERS-1:0] o_fill_role_nxt,
+    output logic [NUM_BUFFERS-1:0] o_tr_role_nxt,
+    output logic [NUM_BUFFERS-1:0] o_drain_role_nxt,
+
     // Events
     output logic o_evt_early_last,
     output logic o_evt_late_last,
@@ -50,6 +55,18 @@ module tdv_intake_buffers
   function automatic logic [BUF_IDX_W-1:0] next_buf(input logic [BUF_IDX_W-1:0] ptr);
     return (ptr == LAST_BUF) ? '0 : ptr + 1'b1;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset register
+  // ---------------------------------------------------------------------------
+  // Every part of the intake takes the port reset through one register of its
+  // own, so the buffer states and the role copies in the store slices enter
+  // and leave reset on the same edges.
+  (* keep *) logic rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
 
   // ---------------------------------------------------------------------------
   // State registers
@@ -150,8 +167,20 @@ module tdv_intake_buffers
     end
   end
 
+  // Store roles
+  // The store registers these per bank, so its role copies equal the decode
+  // of state_r in every cycle without the decode on its request paths.
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role_nxt
+    localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
+
+    assign o_fill_role_nxt[b] = state_nxt[b] == BUF_FILL;
+    assign o_tr_role_nxt[b] = (state_nxt[b] == BUF_TR) && (reduce_ptr_nxt == BUF_ID);
+    assign o_drain_role_nxt[b] = (drain_ptr_nxt == BUF_ID) &&
+        ((state_nxt[b] == BUF_WAIT_OUT) || (state_nxt[b] == BUF_DRAIN));
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int b = 0; b < NUM_BUFFERS; b++) begin
         state_r[b] <= BUF_FREE;
       end
@@ -166,18 +195,8 @@ module tdv_intake_buffers
     end
   end
 
-  // The descriptors take a registered copy of the reset, because the reset
-  // port reaches them across the floorplan. A descriptor is first written by
-  // a start, two cycles after reset ends at the earliest, and is read only
-  // for a buffer that has left FREE.
-  logic desc_rst_n_r;
-
   always_ff @(posedge i_clk) begin
-    desc_rst_n_r <= i_rst_n;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!desc_rst_n_r) begin
+    if (!rst_n_r) begin
       for (int b = 0; b < NUM_BUFFERS; b++) begin
         desc_r[b] <= '0;
       end
@@ -200,7 +219,7 @@ module tdv_intake_buffers
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         busy_cnt_r[s] <= '0;
       end
@@ -224,7 +243,7 @@ module tdv_intake_buffers
   logic evt_kernel_invalid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       evt_early_last_r     <= 1'b0;
       evt_late_last_r      <= 1'b0;
       evt_symbol_in_r      <= 1'b0;
@@ -311,58 +330,84 @@ module tdv_intake_buffers
   end
 
   a_ptr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       (int'(fill_ptr_r) < NUM_BUFFERS) && (int'(reduce_ptr_r) < NUM_BUFFERS)
       && (int'(drain_ptr_r) < NUM_BUFFERS));
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       (state_r[0] <= BUF_DRAIN) && (state_r[1] <= BUF_DRAIN) && (state_r[2] <= BUF_DRAIN));
   a_pointer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       rank_ordered && (reduce_ptr_r == reduce_expect) && (fill_ptr_r == fill_expect));
   a_one_reducer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reduce_count <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) reduce_count <= 1);
   a_one_drainer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_count <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) drain_count <= 1);
   a_fill_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_count <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) fill_count <= 2);
   a_busy_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(busy_count) <= NUM_BUFFERS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) int'(busy_count) <= NUM_BUFFERS);
   a_reset_free :
   assert property (@(posedge i_clk)
-      !i_rst_n |=> (state_r[0] == BUF_FREE) && (state_r[1] == BUF_FREE)
+      !rst_n_r |=> (state_r[0] == BUF_FREE) && (state_r[1] == BUF_FREE)
       && (state_r[2] == BUF_FREE));
 
   a_start_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_start |-> state_r[i_start_buf] == BUF_FREE);
-  a_start_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> desc_rst_n_r);
-  a_desc_reset_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !desc_rst_n_r |-> (state_r[0] == BUF_FREE) && (state_r[1] == BUF_FREE)
-      && (state_r[2] == BUF_FREE));
   a_close_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_close |-> (state_r[i_close_buf] == BUF_FILL) || (i_start && (i_start_buf == i_close_buf)));
   a_leave_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_leave |-> state_r[fill_ptr_r] == BUF_FILL);
   a_start_not_leaving :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       (i_start && i_leave) |-> (i_start_buf != fill_ptr_r));
   a_tr_take_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_tr_take |-> (state_r[reduce_ptr_r] == BUF_WAIT_TR) && tr_wanted);
   a_tr_done_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_tr_done |-> state_r[reduce_ptr_r] == BUF_TR);
   a_drain_start_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_drain_start |-> state_r[drain_ptr_r] == BUF_WAIT_OUT);
   a_drain_done_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       i_drain_done |-> state_r[drain_ptr_r] == BUF_DRAIN);
+
+  // Registered store roles against the decode of the present state
+  logic [NUM_BUFFERS-1:0] fill_role_r;
+  logic [NUM_BUFFERS-1:0] tr_role_r;
+  logic [NUM_BUFFERS-1:0] drain_role_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      fill_role_r  <= '0;
+      tr_role_r    <= '0;
+      drain_role_r <= '0;
+    end else begin
+      fill_role_r  <= o_fill_role_nxt;
+      tr_role_r    <= o_tr_role_nxt;
+      drain_role_r <= o_drain_role_nxt;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role_check
+    localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
+
+    a_fill_role_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
+        fill_role_r[b] == (state_r[b] == BUF_FILL));
+    a_tr_role_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
+        tr_role_r[b] == ((state_r[b] == BUF_TR) && (reduce_ptr_r == BUF_ID)));
+    a_drain_role_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
+        drain_role_r[b] == ((drain_ptr_r == BUF_ID)
+        && ((state_r[b] == BUF_WAIT_OUT) || (state_r[b] == BUF_DRAIN))));
+  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_check
     localparam logic [SLOT_IDX_W-1:0] SLOT_ID = SLOT_IDX_W'(s);
@@ -375,9 +420,9 @@ module tdv_intake_buffers
       end
     end
     a_busy_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(busy_cnt_r[s]) <= NUM_BUFFERS);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) int'(busy_cnt_r[s]) <= NUM_BUFFERS);
     a_busy_exact :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
         (BUF_IDX_W + 1)'(busy_cnt_r[s]) == users);
   end
 `endif

@@ -18,6 +18,17 @@ module tdv_intake_peak
     output logic [SAMPLE_IDX_W-1:0] o_index
 );
 
+  // ---------------------------------------------------------------------------
+  // Reset register
+  // ---------------------------------------------------------------------------
+  // Every part of the intake takes the port reset through one register of its
+  // own, so all parts enter and leave reset on the same edges.
+  (* keep *) logic rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
+
   localparam int PRODUCT_W = 2 * SAMPLE_W;
 
   // ---------------------------------------------------------------------------
@@ -30,7 +41,7 @@ module tdv_intake_peak
   logic     [SAMPLE_IDX_W-1:0] index_s0_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       valid_s0_r <= 1'b0;
       first_s0_r <= 1'b0;
       close_s0_r <= 1'b0;
@@ -59,7 +70,7 @@ module tdv_intake_peak
   logic        [SAMPLE_IDX_W-1:0] index_s1_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       valid_s1_r <= 1'b0;
       first_s1_r <= 1'b0;
       close_s1_r <= 1'b0;
@@ -88,7 +99,7 @@ module tdv_intake_peak
   logic [SAMPLE_IDX_W-1:0] index_s2_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       valid_s2_r <= 1'b0;
       first_s2_r <= 1'b0;
       close_s2_r <= 1'b0;
@@ -129,7 +140,7 @@ module tdv_intake_peak
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       max_r       <= '0;
       max_index_r <= '0;
       done_r      <= 1'b0;
@@ -155,13 +166,13 @@ module tdv_intake_peak
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_first_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) i_first |-> i_valid);
   a_square_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
       valid_s1_r |-> (square_i_s1_r >= 0) && (square_i_s1_r <= (1 <<< 30))
       && (square_q_s1_r >= 0) && (square_q_s1_r <= (1 <<< 30)));
   a_no_x_ctrl :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) !$isunknown(
       {i_valid, i_first, i_close}
   ));
 `endif

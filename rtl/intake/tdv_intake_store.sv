@@ -9,10 +9,10 @@ module tdv_intake_store
     input logic i_clk,
     input logic i_rst_n,
 
-    // Roles
-    input buf_state_e [NUM_BUFFERS-1:0] i_buf_state,
-    input logic       [  BUF_IDX_W-1:0] i_reduce_ptr,
-    input logic       [  BUF_IDX_W-1:0] i_drain_ptr,
+    // Roles of the next cycle
+    input logic [NUM_BUFFERS-1:0] i_fill_role_nxt,
+    input logic [NUM_BUFFERS-1:0] i_tr_role_nxt,
+    input logic [NUM_BUFFERS-1:0] i_drain_role_nxt,
 
     // Fill write port
     input logic                  i_wr_en,
@@ -39,8 +39,9 @@ module tdv_intake_store
   // Slices
   // ---------------------------------------------------------------------------
   // Slice c holds bits 64c to 64c + 63 of every word in every buffer, and of
-  // both halves of a TR pair. Each slice decodes the roles and requests for
-  // itself, so the store is wiring only and the slices are identical.
+  // both halves of a TR pair. Each slice registers the roles, its reset and
+  // the requests for itself, so the store is wiring only and the slices are
+  // identical.
   for (genvar c = 0; c < MACROS_PER_ROW; c++) begin : g_slice
     logic [2*SLICE_W-1:0] tr_rd_data;
     logic [2*SLICE_W-1:0] tr_wr_data;
@@ -50,25 +51,25 @@ module tdv_intake_store
     assign o_tr_rd_data[WORD_W+c*SLICE_W+:SLICE_W] = tr_rd_data[SLICE_W+:SLICE_W];
 
     tdv_intake_store_slice u_slice (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_buf_state    (i_buf_state),
-        .i_reduce_ptr   (i_reduce_ptr),
-        .i_drain_ptr    (i_drain_ptr),
-        .i_wr_en        (i_wr_en),
-        .i_wr_buf       (i_wr_buf),
-        .i_wr_row       (i_wr_row),
-        .i_wr_banks     (i_wr_banks),
-        .i_wr_data      (i_wr_data[c*SLICE_W+:SLICE_W]),
-        .i_drain_rd_en  (i_drain_rd_en),
-        .i_drain_rd_addr(i_drain_rd_addr),
-        .o_drain_rd_data(o_drain_rd_data[c*SLICE_W+:SLICE_W]),
-        .i_tr_rd_en     (i_tr_rd_en),
-        .i_tr_rd_pair   (i_tr_rd_pair),
-        .o_tr_rd_data   (tr_rd_data),
-        .i_tr_wr_en     (i_tr_wr_en),
-        .i_tr_wr_pair   (i_tr_wr_pair),
-        .i_tr_wr_data   (tr_wr_data)
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_fill_role_nxt (i_fill_role_nxt),
+        .i_tr_role_nxt   (i_tr_role_nxt),
+        .i_drain_role_nxt(i_drain_role_nxt),
+        .i_wr_en         (i_wr_en),
+        .i_wr_buf        (i_wr_buf),
+        .i_wr_row        (i_wr_row),
+        .i_wr_banks      (i_wr_banks),
+        .i_wr_data       (i_wr_data[c*SLICE_W+:SLICE_W]),
+        .i_drain_rd_en   (i_drain_rd_en),
+        .i_drain_rd_addr (i_drain_rd_addr),
+        .o_drain_rd_data (o_drain_rd_data[c*SLICE_W+:SLICE_W]),
+        .i_tr_rd_en      (i_tr_rd_en),
+        .i_tr_rd_pair    (i_tr_rd_pair),
+        .o_tr_rd_data    (tr_rd_data),
+        .i_tr_wr_en      (i_tr_wr_en),
+        .i_tr_wr_pair    (i_tr_wr_pair),
+        .i_tr_wr_data    (tr_wr_data)
     );
   end
 
@@ -76,9 +77,6 @@ module tdv_intake_store
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_fill_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en |-> i_buf_state[i_wr_buf] == BUF_FILL);
   a_fill_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_banks != '0);
   a_tr_rd_wr_apart :

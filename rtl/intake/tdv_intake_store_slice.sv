@@ -9,10 +9,10 @@ module tdv_intake_store_slice
     input logic i_clk,
     input logic i_rst_n,
 
-    // Roles
-    input buf_state_e [NUM_BUFFERS-1:0] i_buf_state,
-    input logic       [  BUF_IDX_W-1:0] i_reduce_ptr,
-    input logic       [  BUF_IDX_W-1:0] i_drain_ptr,
+    // Roles of the next cycle
+    input logic [NUM_BUFFERS-1:0] i_fill_role_nxt,
+    input logic [NUM_BUFFERS-1:0] i_tr_role_nxt,
+    input logic [NUM_BUFFERS-1:0] i_drain_role_nxt,
 
     // Fill write port
     input logic                  i_wr_en,
@@ -41,35 +41,15 @@ module tdv_intake_store_slice
   localparam int RETURN_STAGE = STORE_RD_LATENCY - 1;  // request to return registers
 
   // ---------------------------------------------------------------------------
-  // Role decode
+  // Reset register
   // ---------------------------------------------------------------------------
-  // Every request is checked against the roles of the cycle in which it is
-  // issued, so a client can release its buffer on the edge of its last request.
-  logic [NUM_BUFFERS-1:0] fill_role;
-  logic [NUM_BUFFERS-1:0] tr_role;
-  logic [NUM_BUFFERS-1:0] drain_role;
+  // The slice takes its reset from a register of its own, as the intake
+  // control does, so both leave reset on the same edge and the port reset
+  // only has to reach one flip-flop in each block.
+  (* keep *) logic rst_n_r;
 
-  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role
-    localparam logic [BUF_IDX_W-1:0] BUF_ID = BUF_IDX_W'(b);
-
-    assign fill_role[b] = i_buf_state[b] == BUF_FILL;
-    assign tr_role[b] = (i_buf_state[b] == BUF_TR) && (i_reduce_ptr == BUF_ID);
-    // The drain side may prefetch from a buffer waiting at the drain pointer,
-    // before it takes the buffer with drain_start.
-    assign drain_role[b] = (i_drain_ptr == BUF_ID) &&
-        ((i_buf_state[b] == BUF_WAIT_OUT) || (i_buf_state[b] == BUF_DRAIN));
-  end
-
-  // ---------------------------------------------------------------------------
-  // TR read select
-  // ---------------------------------------------------------------------------
-  // One decode per buffer and pair parity serves both the bank enables and the
-  // read return.
-  logic [NUM_PAIR_SELS-1:0] tr_sel;
-
-  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_tr_sel
-    assign tr_sel[2*b]   = i_tr_rd_en && tr_role[b] && !i_tr_rd_pair[0];
-    assign tr_sel[2*b+1] = i_tr_rd_en && tr_role[b] && i_tr_rd_pair[0];
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
   end
 
   // ---------------------------------------------------------------------------
@@ -92,9 +72,13 @@ module tdv_intake_store_slice
   logic [NUM_ROW_BANKS-1:0] tr_wr_hit;
   logic [NUM_ROW_BANKS-1:0] tr_rd_hit;
   logic [NUM_ROW_BANKS-1:0] drain_hit;
+  logic [NUM_ROW_BANKS-1:0] bank_fill_role;
+  logic [NUM_ROW_BANKS-1:0] bank_tr_role;
+  logic [NUM_ROW_BANKS-1:0] bank_drain_role;
   logic [NUM_ROW_BANKS-1:0] bank_en;
   logic [NUM_ROW_BANKS-1:0] bank_wr;
-  logic [      SLICE_W-1:0] bank_rdata[NUM_ROW_BANKS];
+  logic [      SLICE_W-1:0] bank_rdata      [NUM_ROW_BANKS];
+  logic [NUM_PAIR_SELS-1:0] tr_sel;
 
   // Row banks 0 and 1 hold even pairs and banks 2 and 3 odd pairs, and the
   // even bank of each pair carries the low half of the pair.
@@ -111,20 +95,48 @@ module tdv_intake_store_slice
       logic [ROW_ADDR_W-1:0] addr_nxt;
       logic [   SLICE_W-1:0] wdata_nxt;
 
-      assign fill_hit[K]  = i_wr_en && fill_role[b] && (i_wr_buf == BUF_ID) && i_wr_banks[r];
-      assign tr_wr_hit[K] = tr_wr_parity[PAIR_ODD] && tr_role[b];
-      assign tr_rd_hit[K] = tr_sel[2*b+PAIR_ODD];
-      assign drain_hit[K] = i_drain_rd_en && drain_role[b] && (drain_bank == BANK_ID);
-      assign en_nxt       = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
-      assign wr_nxt       = fill_hit[K] || tr_wr_hit[K];
+      // Role registers
+      // Each bank keeps its own copy of its buffer's role, loaded from the
+      // next-state decode of the buffer manager. The copy therefore holds the
+      // role of the cycle in which a request is issued, and a client can
+      // release its buffer on the edge of its last request.
+      (* keep *)logic                  fill_role_r;
+      (* keep *)logic                  tr_role_r;
+      (* keep *)logic                  drain_role_r;
 
-      // Row and data follow the buffer role, which comes from registers, and
-      // only the TR write or read choice waits for the port. A bank that is
-      // not enabled ignores them.
+      always_ff @(posedge i_clk) begin
+        if (!rst_n_r) begin
+          fill_role_r  <= 1'b0;
+          tr_role_r    <= 1'b0;
+          drain_role_r <= 1'b0;
+        end else begin
+          fill_role_r  <= i_fill_role_nxt[b];
+          tr_role_r    <= i_tr_role_nxt[b];
+          drain_role_r <= i_drain_role_nxt[b];
+        end
+      end
+
+      assign bank_fill_role[K]  = fill_role_r;
+      assign bank_tr_role[K]    = tr_role_r;
+      assign bank_drain_role[K] = drain_role_r;
+
+      // Requests
+      // The drain side may prefetch from a buffer waiting at the drain
+      // pointer, before it takes the buffer with drain_start.
+      assign fill_hit[K]        = i_wr_en && fill_role_r && (i_wr_buf == BUF_ID) && i_wr_banks[r];
+      assign tr_wr_hit[K]       = tr_wr_parity[PAIR_ODD] && tr_role_r;
+      assign tr_rd_hit[K]       = i_tr_rd_en && tr_role_r && (i_tr_rd_pair[0] == 1'(PAIR_ODD));
+      assign drain_hit[K]       = i_drain_rd_en && drain_role_r && (drain_bank == BANK_ID);
+      assign en_nxt             = fill_hit[K] || tr_wr_hit[K] || tr_rd_hit[K] || drain_hit[K];
+      assign wr_nxt             = fill_hit[K] || tr_wr_hit[K];
+
+      // Row and data follow the role register of the bank, and only the TR
+      // write or read choice waits for the port. A bank that is not enabled
+      // ignores them.
       always_comb begin
-        if (fill_role[b]) begin
+        if (fill_role_r) begin
           addr_nxt = i_wr_row;
-        end else if (drain_role[b]) begin
+        end else if (drain_role_r) begin
           addr_nxt = drain_row;
         end else if (tr_wr_parity[PAIR_ODD]) begin
           addr_nxt = tr_wr_row;
@@ -134,9 +146,9 @@ module tdv_intake_store_slice
       end
 
       if (UPPER_HALF) begin : g_upper
-        assign wdata_nxt = fill_role[b] ? i_wr_data : i_tr_wr_data[SLICE_W+:SLICE_W];
+        assign wdata_nxt = fill_role_r ? i_wr_data : i_tr_wr_data[SLICE_W+:SLICE_W];
       end else begin : g_lower
-        assign wdata_nxt = fill_role[b] ? i_wr_data : i_tr_wr_data[0+:SLICE_W];
+        assign wdata_nxt = fill_role_r ? i_wr_data : i_tr_wr_data[0+:SLICE_W];
       end
 
       // Request registers
@@ -151,7 +163,7 @@ module tdv_intake_store_slice
       (* keep *)logic [   SLICE_W-1:0] wdata_r;
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        if (!rst_n_r) begin
           en_r <= 1'b0;
           wr_r <= 1'b0;
         end else begin
@@ -174,7 +186,7 @@ module tdv_intake_store_slice
           .WIDTH(MACRO_W)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
+          .i_rst_n(rst_n_r),
           .i_en   (en_r),
           .i_wr   (wr_r),
           .i_addr (addr_r),
@@ -183,6 +195,13 @@ module tdv_intake_store_slice
           .o_rdata(bank_rdata[K])
       );
     end
+  end
+
+  // The even bank of each buffer and pair parity stands for its pair in the
+  // read return.
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_tr_sel
+    assign tr_sel[2*b]   = tr_rd_hit[b*ROW_BANKS];
+    assign tr_sel[2*b+1] = tr_rd_hit[b*ROW_BANKS+2];
   end
 
   // ---------------------------------------------------------------------------
@@ -208,7 +227,7 @@ module tdv_intake_store_slice
   logic [      SLICE_W-1:0] drain_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int s = 1; s <= RETURN_STAGE; s++) begin
         drain_valid_r[s] <= 1'b0;
         drain_sel_r[s]   <= '0;
@@ -251,7 +270,7 @@ module tdv_intake_store_slice
   logic [2*SLICE_W-1:0] tr_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int s = 1; s <= RETURN_STAGE; s++) begin
         tr_sel_r[s] <= '0;
       end
@@ -281,35 +300,58 @@ module tdv_intake_store_slice
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [NUM_BUFFERS-1:0] fill_role;
+  logic [NUM_BUFFERS-1:0] tr_role;
+  logic [NUM_BUFFERS-1:0] drain_role;
+
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_role_check
+    localparam int FIRST = b * ROW_BANKS;
+
+    assign fill_role[b]  = bank_fill_role[FIRST];
+    assign tr_role[b]    = bank_tr_role[FIRST];
+    assign drain_role[b] = bank_drain_role[FIRST];
+
     a_one_role :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) $onehot0(
         {fill_role[b], tr_role[b], drain_role[b]}
     ));
+    a_role_copies_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
+        (bank_fill_role[FIRST+:ROW_BANKS] == {ROW_BANKS{fill_role[b]}})
+        && (bank_tr_role[FIRST+:ROW_BANKS] == {ROW_BANKS{tr_role[b]}})
+        && (bank_drain_role[FIRST+:ROW_BANKS] == {ROW_BANKS{drain_role[b]}}));
   end
 
   for (genvar k = 0; k < NUM_ROW_BANKS; k++) begin : g_bank_check
     a_one_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) $onehot0(
         {fill_hit[k], tr_wr_hit[k], tr_rd_hit[k], drain_hit[k]}
     ));
     a_fill_lands_in_fill :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fill_hit[k] |=> bank_en[k] && bank_wr[k] && (i_buf_state[k/ROW_BANKS] == BUF_FILL));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r)
+        fill_hit[k] |=> bank_en[k] && bank_wr[k] && bank_fill_role[k]);
   end
 
   a_tr_rd_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_rd_en |-> $onehot(tr_role));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) i_tr_rd_en |-> $onehot(
+      tr_role
+  ));
   a_tr_wr_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_wr_en |-> $onehot(tr_role));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) i_tr_wr_en |-> $onehot(
+      tr_role
+  ));
   a_drain_in_role :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_rd_en |-> $onehot(drain_role));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) i_drain_rd_en |-> $onehot(
+      drain_role
+  ));
   a_drain_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_valid_r[RETURN_STAGE] |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) drain_valid_r[RETURN_STAGE] |-> $onehot(
       drain_sel_r[RETURN_STAGE]
   ));
   a_tr_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tr_sel_r[RETURN_STAGE]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_r) $onehot0(
+      tr_sel_r[RETURN_STAGE]
+  ));
 `endif
 
 endmodule

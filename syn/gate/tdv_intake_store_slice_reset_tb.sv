@@ -13,50 +13,50 @@ module tdv_intake_store_slice_reset_tb;
   localparam logic [ROW_ADDR_W-1:0] FIRST_ROW = ROW_ADDR_W'(11);
   localparam logic [ROW_ADDR_W-1:0] ROW_STRIDE = ROW_ADDR_W'(331);
 
-  logic                         clk;
-  logic                         rst_n;
-  buf_state_e [NUM_BUFFERS-1:0] buf_state;
-  logic       [  BUF_IDX_W-1:0] reduce_ptr;
-  logic       [  BUF_IDX_W-1:0] drain_ptr;
-  logic                         wr_en;
-  logic       [  BUF_IDX_W-1:0] wr_buf;
-  logic       [ ROW_ADDR_W-1:0] wr_row;
-  logic       [  ROW_BANKS-1:0] wr_banks;
-  logic       [    SLICE_W-1:0] wr_data;
-  logic                         drain_rd_en;
-  logic       [WORD_ADDR_W-1:0] drain_rd_addr;
-  logic       [    SLICE_W-1:0] drain_rd_data;
-  logic                         tr_rd_en;
-  logic       [PAIR_ADDR_W-1:0] tr_rd_pair;
-  logic       [  2*SLICE_W-1:0] tr_rd_data;
-  logic                         tr_wr_en;
-  logic       [PAIR_ADDR_W-1:0] tr_wr_pair;
-  logic       [  2*SLICE_W-1:0] tr_wr_data;
-  int                           errors;
+  logic                   clk;
+  logic                   rst_n;
+  logic [NUM_BUFFERS-1:0] fill_role;
+  logic [NUM_BUFFERS-1:0] tr_role;
+  logic [NUM_BUFFERS-1:0] drain_role;
+  logic                   wr_en;
+  logic [  BUF_IDX_W-1:0] wr_buf;
+  logic [ ROW_ADDR_W-1:0] wr_row;
+  logic [  ROW_BANKS-1:0] wr_banks;
+  logic [    SLICE_W-1:0] wr_data;
+  logic                   drain_rd_en;
+  logic [WORD_ADDR_W-1:0] drain_rd_addr;
+  logic [    SLICE_W-1:0] drain_rd_data;
+  logic                   tr_rd_en;
+  logic [PAIR_ADDR_W-1:0] tr_rd_pair;
+  logic [  2*SLICE_W-1:0] tr_rd_data;
+  logic                   tr_wr_en;
+  logic [PAIR_ADDR_W-1:0] tr_wr_pair;
+  logic [  2*SLICE_W-1:0] tr_wr_data;
+  int                     errors;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   tdv_intake_store_slice u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_buf_state    (buf_state),
-      .i_reduce_ptr   (reduce_ptr),
-      .i_drain_ptr    (drain_ptr),
-      .i_wr_en        (wr_en),
-      .i_wr_buf       (wr_buf),
-      .i_wr_row       (wr_row),
-      .i_wr_banks     (wr_banks),
-      .i_wr_data      (wr_data),
-      .i_drain_rd_en  (drain_rd_en),
-      .i_drain_rd_addr(drain_rd_addr),
-      .o_drain_rd_data(drain_rd_data),
-      .i_tr_rd_en     (tr_rd_en),
-      .i_tr_rd_pair   (tr_rd_pair),
-      .o_tr_rd_data   (tr_rd_data),
-      .i_tr_wr_en     (tr_wr_en),
-      .i_tr_wr_pair   (tr_wr_pair),
-      .i_tr_wr_data   (tr_wr_data)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_fill_role_nxt (fill_role),
+      .i_tr_role_nxt   (tr_role),
+      .i_drain_role_nxt(drain_role),
+      .i_wr_en         (wr_en),
+      .i_wr_buf        (wr_buf),
+      .i_wr_row        (wr_row),
+      .i_wr_banks      (wr_banks),
+      .i_wr_data       (wr_data),
+      .i_drain_rd_en   (drain_rd_en),
+      .i_drain_rd_addr (drain_rd_addr),
+      .o_drain_rd_data (drain_rd_data),
+      .i_tr_rd_en      (tr_rd_en),
+      .i_tr_rd_pair    (tr_rd_pair),
+      .o_tr_rd_data    (tr_rd_data),
+      .i_tr_wr_en      (tr_wr_en),
+      .i_tr_wr_pair    (tr_wr_pair),
+      .i_tr_wr_data    (tr_wr_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -100,8 +100,9 @@ module tdv_intake_store_slice_reset_tb;
   initial begin
     errors        = 0;
     rst_n         = 1'b0;
-    reduce_ptr    = '0;
-    drain_ptr     = '0;
+    fill_role     = '0;
+    tr_role       = '0;
+    drain_role    = '0;
     wr_buf        = '0;
     wr_row        = '0;
     wr_banks      = '0;
@@ -111,9 +112,6 @@ module tdv_intake_store_slice_reset_tb;
     tr_wr_pair    = '0;
     tr_wr_data    = '0;
     idle_inputs();
-    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      buf_state[buffer] = BUF_FREE;
-    end
     repeat (RESET_CYCLES) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (IDLE_CYCLES) @(posedge clk);
@@ -121,10 +119,10 @@ module tdv_intake_store_slice_reset_tb;
     // -------------------------------------------------------------------------
     // Fill writes to every bank of every buffer
     // -------------------------------------------------------------------------
+    // The slice registers the roles, so they are given one cycle ahead
+    #1 fill_role = '1;
+    @(posedge clk);
     #1;
-    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      buf_state[buffer] = BUF_FILL;
-    end
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
       for (int row = 0; row < ROWS; row++) begin
         for (int bank = 0; bank < ROW_BANKS; bank++) begin
@@ -145,12 +143,12 @@ module tdv_intake_store_slice_reset_tb;
     // Drain reads of buffers 0 and 2, TR reads and writes of buffer 1
     // -------------------------------------------------------------------------
     #1;
-    buf_state[0] = BUF_WAIT_OUT;
-    buf_state[1] = BUF_TR;
-    buf_state[2] = BUF_DRAIN;
-    reduce_ptr   = BUF_IDX_W'(1);
+    fill_role = '0;
+    tr_role   = NUM_BUFFERS'(1) << 1;
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer += 2) begin
-      drain_ptr = BUF_IDX_W'(buffer);
+      drain_role = NUM_BUFFERS'(1) << buffer;
+      @(posedge clk);
+      #1;
       for (int row = 0; row < ROWS; row++) begin
         for (int bank = 0; bank < ROW_BANKS; bank++) begin
           drain_rd_en   = 1'b1;

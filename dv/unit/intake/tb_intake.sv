@@ -604,7 +604,9 @@ module tb_intake;
     wait_cycles(4);
     rst_n = 1'b1;
     @(negedge clk);
-    if (!in_tready) fail("o_in_tready low in the first cycle after reset");
+    if (in_tready) fail("o_in_tready high in the first cycle after reset");
+    @(negedge clk);
+    if (!in_tready) fail("o_in_tready low in the second cycle after reset");
 
     // Sizes, guards and input errors
     send_symbol(0, 6, 0, 1'b1, 1024, 1'b1, 50, DATA_RANDOM);
@@ -683,7 +685,9 @@ module tb_intake;
         @(negedge clk);
         rst_n = 1'b1;
         @(negedge clk);
-        if (!in_tready) fail("o_in_tready low in the first cycle after reset");
+        if (in_tready) fail("o_in_tready high in the first cycle after reset");
+        @(negedge clk);
+        if (!in_tready) fail("o_in_tready low in the second cycle after reset");
       end
     join
     send_symbol(1, 6, 0, 1'b1, 2048, 1'b1, 30, DATA_RANDOM);
