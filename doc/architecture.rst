@@ -1679,7 +1679,8 @@ misses, or had not finished when the build was recorded.
        whose hold time is 1.01 ns at the slow corner; hold repair after
        global route with the 0.2 ns margin added 19 buffers, and detailed
        route moved these paths by about 0.6 ns
-   * - ``tdv_intake_store_slice`` (one of 4, 12 macros, TopMetal1 as a signal layer)
+   * - ``tdv_intake_store_slice`` (one of 4, 12 macros, TopMetal1 as a signal
+       layer), from the RTL before its role registers
      - final stage with every net routed and no DRC violation, but setup
        -1.019 ns slow and 5.296 ns fast from ``i_buf_state`` through the
        role decode and write multiplexers into the write-data registers, and
@@ -1754,9 +1755,10 @@ The interpolator and the solver are laid out over their routed parts
 (section 11.2), so every wire between their parts is routed and timed. The
 other units are not, so the wires between their parts (the kernel store's
 lanes to the TR slots, say) have no placed figure. The intake's assembly over
-the present slices is placed at -1.662 ns, on the reset input of the slices,
-whose model asks 6.91 ns of setup there since the slice grew, and has no
-layout.
+the slices was placed at -1.662 ns, on the reset input of the slices, whose
+model asked 6.91 ns of setup there, before every part of the intake took the
+reset through a register of its own (section 3.3). It has not been placed
+since and has no layout.
 
 The post-inverse registers the pass clear into eight copies for each filter
 history, one cycle after the pass start and at least one cycle ahead of the

@@ -38,8 +38,8 @@ Guard insertion, TR step control, the interpolator, the solver, the registers
 (from slightly older RTL) and the top's own logic are covered by routed parts,
 and the interpolator and the solver are also laid out whole over their routed
 parts. Every part of the TR pass engine reached the final stage, but its
-kernel store misses hold by 0.401 ns, and the intake store slice misses setup
-and hold. The other units have some of their parts
+kernel store misses hold by 0.401 ns, and the routed intake store slice,
+from the RTL before its role registers, misses setup and hold. The other units have some of their parts
 routed and the rest placed, waiting for a layout (see Layout). The whole-block
 netlist leaves reset cleanly but has not finished a top-level case, and the
 regression misses its area target. These, the other missed targets and the
@@ -407,8 +407,9 @@ below for every module whose report holds them. The layouts of `tdv_guard`,
 | `tdv_dpd_bank` | +6.894 ns | +0.470 ns |
 
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
-changed to 0xA000, and `tdv_guard` and `tdv_tr_step` from RTL that this build
-keeps unchanged; every other row is from this build's RTL, or from RTL that
+changed to 0xA000, `tdv_intake_buffers` and `tdv_intake_peak` from the RTL
+before their reset registers and the buffer manager's role outputs, and
+`tdv_guard` and `tdv_tr_step` from RTL that this build keeps unchanged; every other row is from this build's RTL, or from RTL that
 differs from it only in assertions and comments. `tdv_dpd_fir_sum` has no
 clock, so its setup figure is the path from input to output within the port
 budget and its vectorless power is zero. The two assembled units list their
@@ -424,7 +425,7 @@ misses, or were started and had not finished when this build was recorded.
 | Module | Furthest stage and figure |
 | --- | --- |
 | `tdv_tr_kernel_store` (16 macros, TopMetal1 as a signal layer) | final stage with every net routed and no DRC violation, setup +1.428 ns slow and +6.210 ns fast, but hold -0.401 ns slow and -0.184 ns fast (total -29.709 and -3.339 ns) on the macros' data and address pins, whose hold time is 1.01 ns at the slow corner; 20,604 cells, 10.471 mm2 |
-| `tdv_intake_store_slice` (one of 4, 12 macros, TopMetal1 as a signal layer) | final stage with every net routed and no DRC violation (global route cleared its overflow after twelve extra iterations), but setup -1.019 ns slow (+5.296 ns fast, total -16.770 ns) from `i_buf_state` through the role decode and write multiplexers into the bank write-data registers, and hold -0.402 ns slow and -0.135 ns fast from those registers into the macros' data pins; 21,556 cells, 5.680 mm2 |
+| `tdv_intake_store_slice` (one of 4, 12 macros, TopMetal1 as a signal layer), from the RTL before its role registers | final stage with every net routed and no DRC violation (global route cleared its overflow after twelve extra iterations), but setup -1.019 ns slow (+5.296 ns fast, total -16.770 ns) from `i_buf_state` through the role decode and write multiplexers into the bank write-data registers, and hold -0.402 ns slow and -0.135 ns fast from those registers into the macros' data pins; 21,556 cells, 5.680 mm2 |
 
 The parts below are placed (`make place DESIGN=<part>`), all with setup met
 but the intake assembly, and have no finished layout. Every unit top but the intake is wiring between its
@@ -433,7 +434,7 @@ slices. The table leaves out the parts routed above.
 
 | Unit | Parts not routed, placed cells and setup slack after placement |
 | --- | --- |
-| Symbol intake | the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, whose timing model asks 6.91 ns of setup at their reset pin since the slice grew; the slice itself (17,346 cells, +0.474 ns after placement) is in the table above |
+| Symbol intake | `tdv_intake_store_slice` with its per-bank role registers and its own reset register 17,658, +2.825 ns (worst path from the `i_tr_wr_data` input into a bank write-data register, on commit 7e621da), and on the same placement, with the 4.102 ns input delay of the constraints, `i_rst_n` reaches the slice's reset register with +9.000 ns and the role inputs reach their registers with +6.301 ns or more; the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, on the RTL before the slices and the control took the reset through a register of their own, and not placed since |
 | TR pass engine | none; `tdv_tr_kernel_store` reached its final stage with hold missed (above) |
 | Predistorter datapath | `tdv_dpd_gain` 39,539, +2.093 ns; `tdv_dpd_bank` 29,841, +1.780 ns (both on earlier RTL) |
 | Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_solve` 26,979, +2.704 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
@@ -464,8 +465,10 @@ from X in Icarus with every control output known. The routed netlist of
 `tdv_tr_kernel_store` (16 macros) passes the TR unit test (1,935 checks) and
 the reset check from X in the same way; the run is zero-delay, so it says
 nothing of the hold figure above. The synthesized netlist of
-`tdv_intake_store_slice` passes the unit test with its macros
-(`GATE_STAGE=synth`).
+`tdv_intake_store_slice` with its role registers passes the intake unit test
+with its macros and the reset check from X (`make gate
+DESIGN=tdv_intake_store_slice GATE_STAGE=synth`, on the slice RTL of commit
+7e621da).
 
 ## Known issues
 
@@ -480,14 +483,14 @@ and feature not yet built, with its reason.
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0094 samples from the delay of least error (+0.29726 against +0.30662), and on `loop_knot_gap`'s tone captures 0.004 and 0.016, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.97 dB is kept and +26.41 dB is rolled back |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
-| Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. A larger hold margin for the macro inputs, and a register on the buffer state inside the slice, have not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
+| Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. A larger hold margin for the macro inputs has not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. The whole-block synthesis and its reset check are from commit 61393a3, before this build's part cuts |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
-| Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. Of the 208 ties a macro, 138 sit on the test data, mask and address inputs (`A_BIST_DIN`, `A_BIST_BM`, `A_BIST_ADDR`), which the macro ignores while `A_BIST_EN` is low; wiring them to the functional nets beside them in the RAM wrapper would remove 6,624 ties from the store without a change of behaviour, and is not done |
+| Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
-| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
-| CI run of this build | `.ci/run` on a fresh clone of commit ee42a56 with an empty home folder on an idle 8-core machine gave 233 passed, 0 failed in 18 min 35 s. Later commits change only layout settings and this README |
+| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one, and this path has not been timed across units. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
+| CI run of this build | `.ci/run` on a fresh clone of commit ee42a56 with an empty home folder on an idle 8-core machine gave 233 passed, 0 failed in 18 min 35 s. Later commits change layout settings, this README, and the RTL of the intake and the RAM wrappers (commits 5823d9b and 7e621da). The intake change ran `make lint`, `make elab`, the intake unit test, the buffer rotation proof and cover task and their SVA run, the eight intake and RAM wrapper mutant rows (all killed) and 19 top-level cases (every TR case, `basic_1k_sideband`, `reset_mid_traffic`, `reset_backpressure`, `input_errors` and `size_change_busy`, all passing), but not a whole CI run |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
