@@ -309,7 +309,7 @@ Reset reaches every part of the intake through one register inside that
 part: the control logic of ``tdv_intake``, the buffer manager, the peak
 tracker and each store slice. Every part therefore enters and leaves reset
 one cycle after the port, on the same edges as the others, and the port reset
-drives only these six flip-flops. The state outputs (``o_buf_state``, the
+drives only these seven flip-flops. The state outputs (``o_buf_state``, the
 three pointers, ``o_slot_busy`` and the events) are forced to their reset
 values while the control register is low, so the other units see the intake
 in reset from the edge that samples ``i_rst_n`` low, as before, even after a

@@ -434,7 +434,7 @@ slices. The table leaves out the parts routed above.
 
 | Unit | Parts not routed, placed cells and setup slack after placement |
 | --- | --- |
-| Symbol intake | `tdv_intake_store_slice` with its per-bank role registers and its own reset register 17,658, +2.825 ns (worst path from the `i_tr_wr_data` input into a bank write-data register, on commit 7e621da), and on the same placement, with the 4.102 ns input delay of the constraints, `i_rst_n` reaches the slice's reset register with +9.000 ns and the role inputs reach their registers with +6.301 ns or more; the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, on the RTL before the slices and the control took the reset through a register of their own, and not placed since |
+| Symbol intake | `tdv_intake_store_slice` with its per-bank role registers and its own reset register 17,658, +2.825 ns (worst path from the `i_tr_wr_data` input into a bank write-data register, on commit 7e621da), and on the same placement, with the 4.102 ns input delay of the constraints, `i_rst_n` reaches the slice's reset register with +9.000 ns and the role inputs reach their registers with +6.301 ns or more; the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, on the RTL before the slices and the control took the reset through a register of their own, and not placed over the slice blocks since. The flat `make place DESIGN=tdv_intake` on commit 7e621da synthesized to 48,500 cells with its seven reset registers and every per-bank register copy kept, but was stopped in its timing-driven global placement after 76 minutes on a loaded machine, so it gives no reset path figure |
 | TR pass engine | none; `tdv_tr_kernel_store` reached its final stage with hold missed (above) |
 | Predistorter datapath | `tdv_dpd_gain` 39,539, +2.093 ns; `tdv_dpd_bank` 29,841, +1.780 ns (both on earlier RTL) |
 | Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_solve` 26,979, +2.704 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
