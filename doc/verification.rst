@@ -482,7 +482,18 @@ to last 10% past the closing operations of its case when every bank switch
 and every wait for a symbol boundary takes its longest time and three banks
 are rolled back, or one bank per check where the case has fewer than three
 checks. The stream ends with the last sample of its last symbol at the DAC,
-because the zero slots that follow it hold nothing to capture. A case that
+because the zero slots that follow it hold nothing to capture.
+``check_adapt.py`` holds every run to this rule through
+``check_closing.py``. Every status and register wait, write, amplifier
+change, recorded window, scheduled gap and stall must end inside the stream,
+a sequence that was started must be seen to end by ``ADAPT_DONE`` or a
+``STOP`` write, and the lines of a sequencer log must fall inside it. Dumps
+and reads of held state may follow the stream. The part of the stream left
+after the last of these operations, as a share of the span from the first
+status wait, must be 10% or more, because the longest waits and the extra
+rollbacks of the rule can only shorten it. Where the simulation stops inside
+the last symbol, that symbol's end is placed one cycle a sample after its
+last logged transfer, which holds while the DAC ready is high. A case that
 reads
 a capture back while the sequencer runs sets ``SETTLE`` to 393,216 cycles,
 because the readback takes about 246,000 cycles and the next capture would

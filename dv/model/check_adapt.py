@@ -55,6 +55,8 @@ name in dv/tests/cases/loop. Its ``loop_checks`` object selects the checks:
     have logged.
 ``nmse_max_db``
     Limit on the E/P of the ``final`` capture, aligned here.
+
+Every run is also held to the closing-operation rules of check_closing.py.
 """
 
 import json
@@ -67,6 +69,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import check_closing  # noqa: E402
 import tdv_als_model as als  # noqa: E402
 import tdv_model as tm  # noqa: E402
 
@@ -1158,8 +1161,21 @@ class Checker:
                 seen |= int(fields[3], 16)
         return seen
 
+    def closing(self):
+        """Closing operations inside the stream, by check_closing.py."""
+        try:
+            notes, errors = check_closing.check(self.run_dir)
+        except (OSError, ValueError, KeyError, IndexError) as problem:
+            self.error(f"cannot check closing operations ({type(problem).__name__}: {problem})")
+            return
+        for line in notes:
+            self.note(line)
+        for text in errors:
+            self.error(f"closing: {text}")
+
     def run(self):
         checks = self.checks
+        self.closing()
         try:
             for tag in checks.get("alignment", []):
                 self.check_alignment(tag)

@@ -170,7 +170,7 @@ xfailed=0
 for case_file in "${cases[@]}"; do
   name=$(basename "$case_file" .json)
   if [ $loop_checker = 1 ]; then
-    grep -hE '^(FIGURE|ALIGN|NMSE|KNOTS|FLOAT|ROUND|AMPCOPY|SCATTER|MARGIN)' "$runs/$name/adapt.log" 2>/dev/null | sed "s/^/  $name /"
+    grep -hE '^(FIGURE|ALIGN|NMSE|KNOTS|FLOAT|ROUND|AMPCOPY|SCATTER|MARGIN|CLOSING)' "$runs/$name/adapt.log" 2>/dev/null | sed "s/^/  $name /"
     echo "  $name simulation wall time $(cat "$runs/$name/wall" 2>/dev/null || echo -) s"
   fi
   result=$(cat "$runs/$name/result" 2>/dev/null || echo "FAIL no result")
