@@ -140,8 +140,11 @@ The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
 `loop_scatter` and `loop_margin`) are left out of `make test` to keep CI
 inside its time budget. They run with `LOOP_LONG=1 dv/tests/run_loop.sh
 <case>` and, for the requirement's case, with `make adapt-figures`; their last
-results are in the tables below. Layout (`make pnr`), placement, the
-gate-level run and synthesis are not part of CI either.
+results are in the tables below. Every closed-loop run, short or long, also
+fails when an operation that waits on the stream or acts on it ends after the
+last sample of the last symbol at the DAC, or leaves less than 10% of the
+stream after it (verification plan, section 2.2). Layout (`make pnr`),
+placement, the gate-level run and synthesis are not part of CI either.
 
 ## Measured results
 
