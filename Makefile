@@ -12,7 +12,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth place pnr pnr-report gate area mapping dpd-figures adapt-figures solver-figures mutants clean
+.PHONY: all ci lint elab test coverage formal synth place pnr pnr-report gate gate-top area mapping dpd-figures adapt-figures solver-figures mutants clean
 
 all: ci
 
@@ -72,6 +72,10 @@ pnr-report:
 # Unit test and reset check on the routed or synthesized netlist
 gate:
 	@syn/run_gate.sh
+
+# Top-level cases with one unit as its netlist, GATE_UNITS to pick units
+gate-top:
+	@syn/run_gate_top.sh
 
 # Cells and area of every unit and the whole block from their synthesis
 area:

@@ -18,16 +18,7 @@ case ${GATE_STAGE:-route} in
 esac
 netlist=${GATE_NETLIST:-${BUILD:-build}/$stage_netlist}
 work=${BUILD:-build}/gate/$design
-cells_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-cells=("$cells_dir/sg13g2_udp.v" "$cells_dir/sg13g2_stdcell.v")
-liberty=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-
-sram_models=(syn/gate/tdv_gate_sram_1p.sv
-  syn/gate/tdv_gate_sram_2p.sv
-  syn/gate/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
-  syn/gate/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
-  syn/gate/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv
-  syn/gate/RM_IHPSG13_2P_256x32_c2_bm_bist.sv)
+source syn/gate_common.sh
 
 # -----------------------------------------------------------------------------
 # Whole block
@@ -248,11 +239,7 @@ mkdir -p "$work"
 # -----------------------------------------------------------------------------
 # Netlist under its own name, behind the shell with the RTL ports
 # -----------------------------------------------------------------------------
-sed -E "s/^module $design *\(/module ${design}_netlist(/" "$netlist" >"$work/netlist.v"
-grep -q "^module ${design}_netlist(" "$work/netlist.v" || {
-  echo "FAIL: module $design not found in $netlist"
-  exit 1
-}
+gate_rename "$design" "$netlist" "$work" || exit 1
 
 check() {
   local name=$1 log=$2
@@ -267,17 +254,9 @@ check() {
 # -----------------------------------------------------------------------------
 # Unit test in Verilator from random register values
 # -----------------------------------------------------------------------------
-# Verilator runs the cells as their Liberty functions, because the flops of
-# the Verilog cell models do not count under it. The bench leaves out what it
-# cannot do on a netlist when TDV_GATE_LEVEL is defined.
-yosys -q -p "read_liberty -ignore_miss_func $liberty; read_verilog -sv -lib ${sram_models[*]};
-  read_verilog $work/netlist.v;
-  hierarchy -top ${design}_netlist; flatten; hierarchy -top ${design}_netlist; opt_clean -purge;
-  write_verilog -noattr $work/netlist_function.v" >"$work/function.log" 2>&1 || {
-  tail -n 20 "$work/function.log"
-  echo "FAIL: $design netlist to cell functions, see $work/function.log"
-  exit 1
-}
+# The bench leaves out what it cannot do on a netlist when TDV_GATE_LEVEL is
+# defined.
+gate_function "$design" "$work" || exit 1
 if [ ${#unit_vectors[@]} -gt 0 ] && ! python3 "${unit_vectors[@]}" >"$work/vectors.log" 2>&1; then
   tail -n 20 "$work/vectors.log"
   echo "FAIL: $design unit test vectors, see $work/vectors.log"

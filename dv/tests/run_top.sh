@@ -10,6 +10,11 @@ build=${TOP_BUILD:-build/tb_top}
 known_list=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 
+# A gate-level run gives its own file list, with one unit's netlist in place
+# of its RTL, and its own compiler flags.
+filelist=${TOP_FILELIST:-rtl/tdv_top.f}
+read -r -a extra_flags <<<"${TOP_VFLAGS:-}"
+
 # The closed-loop suite has its own cases, run folder and time limit, and
 # each case also goes through the loop checker
 suite=${SUITE:-top}
@@ -33,7 +38,7 @@ fi
 mkdir -p "$runs"
 if ! verilator --binary --timing --assert \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal \
-  -f rtl/tdv_top.f -f dv/tb/tb.f --top-module tdv_tb_top \
+  "${extra_flags[@]}" -f "$filelist" -f dv/tb/tb.f --top-module tdv_tb_top \
   -Mdir "$build/obj" -o tb_top -j "$jobs" >"$build/build.log" 2>&1; then
   echo "FAIL build: verilator failed (log $build/build.log)"
   echo "0 passed, 1 failed"
