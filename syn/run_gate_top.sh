@@ -35,16 +35,15 @@ unit_case() {
 run_unit() {
   local unit=$1 work=$build/gate_top/$1
   local suite name netlist source commit shell rtl_file start
-  # The compiled model is kept, so that a rerun compiles only what changed
+  rm -rf "$work"
   mkdir -p "$work"
-  find "$work" -mindepth 1 -maxdepth 1 ! -name obj -exec rm -rf {} +
   start=$SECONDS
   read -r suite name < <(unit_case "$unit") || {
     echo "FAIL $unit: no top-level case for this unit" >"$work/result"
     return
   }
 
-  # GATE_CASE runs another case on the same build
+  # GATE_CASE runs another case in place of the unit's own
   if [ -n "${GATE_CASE:-}" ]; then
     name=$GATE_CASE
     suite=top

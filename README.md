@@ -134,6 +134,7 @@ Verible and the IHP SG13G2 kit under `PDK_ROOT`, and the OpenROAD flow under
 | `make pnr DESIGN=tdv_guard` | OpenROAD flow from synthesis to the routed, extracted layout of one module at the slow and fast corners |
 | `make pnr-report` | stage, setup and hold slack, DRC count, area, cells and power of every layout in the build folder |
 | `make gate DESIGN=tdv_guard` | the unit test on the routed netlist and a reset check from X in Icarus; `GATE_STAGE=synth` takes the synthesized netlist, and units with SRAM macros run on the project's own macro models; `DESIGN=tdv_top` runs the whole-block netlist of `make synth DESIGN=tdv_top` (`GATE_BLOCK=reset` or `case` selects one check, and `rtl` runs the case bench on the RTL) |
+| `make gate-top` | one top-level case for each unit with that unit's netlist in place of its RTL and the rest of the block in RTL, in Verilator; `GATE_UNITS=tdv_dpd` picks units and `GATE_CASE=<case>` runs another case |
 
 The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
 `loop_a3_backoff`, `loop_aclr_periodic`, `loop_limiter_r2`, `loop_rollback_32k`, `loop_knot_gap`,
