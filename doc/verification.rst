@@ -513,7 +513,10 @@ test`` passed on 6433f92 in the clean-clone CI run of section 5. Commit
 3fc5857 holds the later part cuts but the alignment stream's, and the five
 long cases run on it gave the same figures and cycle counts as on 62a8e68.
 ``loop_a3_backoff`` gave the same figures and round ends as on 48dcebb, over
-its present 647 symbols.
+its present 647 symbols. Commit cb4b06c holds the intake's registered role
+bits and reset staging, and ``loop_knot_gap`` and ``loop_margin`` gave the
+same figures and cycle counts on it, with stream margins of 16.5% and 60.9%
+after their closing operations.
 
 .. list-table:: Closed-loop runs
    :header-rows: 1
@@ -545,7 +548,7 @@ its present 647 symbols.
      - pass
    * - ``loop_knot_gap``
      - ``LOOP_LONG=1``
-     - 3fc5857
+     - cb4b06c
      - known failing, fractional delay of two captures off the delay of
        least error, sparse knots held
    * - ``loop_limiter_r2``
@@ -579,7 +582,7 @@ its present 647 symbols.
      - pass, figures below
    * - ``loop_margin``
      - ``LOOP_LONG=1``
-     - 62a8e68
+     - cb4b06c
      - known failing, figures below
 
 The runs on commit 62a8e68 are listed below, with the cycles to the last DAC
