@@ -142,7 +142,8 @@ The closed-loop cases marked long (`loop_8rounds`, `loop_a3_cubic`,
 inside its time budget. They run with `LOOP_LONG=1 dv/tests/run_loop.sh
 <case>` and, for the requirement's case, with `make adapt-figures`; their last
 results are in the tables below. Layout (`make pnr`), placement, the
-gate-level run and synthesis are not part of CI either.
+gate-level runs (`make gate` and `make gate-top`) and synthesis are not part
+of CI either.
 
 ## Measured results
 
@@ -310,6 +311,55 @@ with logs identical to the RTL testbench's. On the netlist Icarus runs at 0.5
 to 5 cycles a second, slowest while TR passes run, so the one-symbol case
 `gate_tr_frozen_one` (16,414 cycles) did not finish in its time limit (see the
 known issues).
+
+`make gate-top` runs one top-level case for each unit with that unit's
+netlist in place of its RTL and the rest of the block in RTL, in the
+Verilator testbench of `make test`. It takes the routed netlist where the
+build folder holds one, and otherwise the netlist of `make synth
+DESIGN=<unit>`, which must carry the stamp of the present sources. Yosys
+flattens the netlist onto the cells' Liberty functions as `make gate` does,
+and the SRAM macros run on the project's own models. The netlist's ports are
+compared by name, direction and width with the unit's RTL as the synthesis
+front end elaborates it, and a port or width warning at the unit's instance
+fails the run, because the top-level runner builds with `-Wno-fatal`. The
+units with unpacked array ports (intake, TR step control, guard, regression,
+sequencer and registers), the solver and the DAC output buffer sit behind a
+shell in `syn/gate/` that has the RTL ports. The case is judged as in `make
+test`, with every DAC sample and every register read compared with the model,
+and the closed-loop case also by the loop checker.
+
+The table below gives the runs of this build. The build folder held no routed
+unit netlist, so every run took the synthesized one. The large units kept
+their modules (`SYNTH_HIERARCHICAL=1` for the TR pass engine, interpolator,
+DPD, alignment, regression, solver and sequencer) as in `make synth
+DESIGN=tdv_top`, and the DAC output buffer was built with `WIDTH` 66 and
+`DEPTH` 2. Wall time covers the Verilator build and the case on a machine
+shared with three layouts, and the simulation alone is given in parentheses.
+The whole set takes about three hours with two units at a time, so it is not
+part of CI.
+
+| Unit | Netlist cells | RTL of the netlist | Case | Result | Wall time |
+| --- | --- | --- | --- | --- | --- |
+| Symbol intake (`tdv_intake`) | 48,500 flat, 48 macros | cb4b06c | `tr_wrap_peak` | pass | 1,038 s (26 s) |
+| TR pass engine (`tdv_tr_engine`) | 228,672, 16 macros | cb4b06c | `tr_wrap_peak` | not finished, counted as failing | Verilator build stopped unfinished after 40 min |
+| TR step control (`tdv_tr_step`) | 13,861 flat | 5e7f930 | `tr_wrap_peak` | pass | 102 s (2 s) |
+| Guard insertion (`tdv_guard`) | 8,539 flat | 5e7f930 | `mode_bypass_frozen` | pass | 314 s (10 s) |
+| Interpolator and limiter (`tdv_interp`) | 52,313 | 5e7f930 | `mode_bypass_frozen` | pass | 1,021 s (28 s) |
+| Predistorter (`tdv_dpd`) | 234,497 | 5e7f930 | `mode_bypass_frozen` | pass | 1,999 s (102 s) |
+| DAC output buffer (`tdv_skid_fifo`) | 963 flat | 5e7f930 | `dac_ready_drops` | pass | 69 s (4 s) |
+| Registers (`tdv_regs`) | 7,964 flat | 5e7f930 | `reg_kernel_readback` | pass | 345 s (35 s) |
+| Observation alignment (`tdv_obs_align`) | 166,964, 13 macros | 5e7f930 | `loop_rollback_1k` | pass | 4,436 s (2,772 s) |
+| Regression accumulator (`tdv_regress`) | 140,438, 9 macros | 5e7f930 | `loop_rollback_1k` | pass | 3,968 s (2,414 s) |
+| Solver (`tdv_solver`) | 109,397, 4 macros | 5e7f930 | `loop_rollback_1k` | pass | 3,795 s (2,058 s) |
+| Adaptation sequencer (`tdv_adapt`) | 54,359 | 5e7f930 | `loop_rollback_1k` | pass | 2,719 s (2,144 s) |
+
+Between commits 5e7f930 and cb4b06c the RTL changed only in the intake and the
+RAM wrappers. The netlists of the units without macros are identical at both
+commits, so their runs stand for either. The netlists of the units with
+macros differ only in the macro test inputs, which the RAM wrappers now tie
+to the functional nets beside them and which the macros ignore while their
+test enable is low. The alignment, regression and solver were not run on
+their netlists of commit cb4b06c.
 
 ## Layout
 
@@ -496,8 +546,9 @@ and feature not yet built, with its reason.
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. A larger hold margin for the macro inputs, and a register on the buffer state inside the slice, have not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
-| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. The whole-block synthesis and its reset check are from commit 61393a3, before this build's part cuts |
+| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. The whole-block synthesis and its reset check are from commit 61393a3, before this build's part cuts. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
+| TR pass engine netlist has no top-level run (`make gate-top`) | the Verilator build of its synthesized netlist (228,672 cells) inside the top-level testbench had compiled 3 of its 106 C++ files after 40 minutes on a machine loaded far past its eight cores, and was not finished when this build was recorded. Its netlist differs from the one of commit 5e7f930 only in the macro test inputs. Every other unit's netlist passes its top-level case |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. Of the 208 ties a macro, 138 sit on the test data, mask and address inputs (`A_BIST_DIN`, `A_BIST_BM`, `A_BIST_ADDR`), which the macro ignores while `A_BIST_EN` is low; wiring them to the functional nets beside them in the RAM wrapper would remove 6,624 ties from the store without a change of behaviour, and is not done |
