@@ -1257,7 +1257,7 @@ run over it and land on them. Each part is therefore placed at a multiple of
 the 75.6 um stripe pitch in y and mirrored only about the vertical axis, so
 that the unit's stripes lie on the part's own, and ``syn/part_power.tcl``
 checks this after the power grid. The solver repairs hold after its clock
-tree with a larger buffer cap (``syn/solver_cts.tcl``), because its load port
+tree with a larger buffer cap (``syn/part_cts.tcl``), because its load port
 needs 442 delay cells, and its global placement is not routability driven.
 
 11.3 Results

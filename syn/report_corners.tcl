@@ -25,6 +25,50 @@ foreach {check min_max corner} {
 }
 
 # -----------------------------------------------------------------------------
+# Paths between parts
+# -----------------------------------------------------------------------------
+# A unit laid out over routed parts (PART_CELLS) also gives its worst setup
+# and hold slack from an output pin of one part to an input pin of another,
+# and those two paths in full in 6_parts.rpt.
+if {[info exists ::env(PART_CELLS)]} {
+  set part_outputs {}
+  set part_inputs {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {[[$inst getMaster] getType] ne "BLOCK"} {
+      continue
+    }
+    foreach iterm [$inst getITerms] {
+      set net [$iterm getNet]
+      if {$net eq "NULL" || [$net getSigType] ne "SIGNAL"} {
+        continue
+      }
+      set pin [get_pins [$inst getName]/[[$iterm getMTerm] getName]]
+      if {[$iterm isOutputSignal]} {
+        lappend part_outputs $pin
+      } elseif {[$iterm isInputSignal]} {
+        lappend part_inputs $pin
+      }
+    }
+  }
+
+  set paths $::env(REPORTS_DIR)/6_parts.rpt
+  file delete $paths
+  foreach {check min_max corner} {
+    setup max slow
+    hold  min fast
+  } {
+    set ends [find_timing_paths -path_delay $min_max -corner $corner \
+      -through $part_outputs -through $part_inputs]
+    if {[llength $ends] == 0} {
+      error "report corners: no path between parts"
+    }
+    figure $report "${check}_parts_$corner" [format %.3f [get_property [lindex $ends 0] slack]]
+    report_checks -path_delay $min_max -corner $corner -through $part_outputs \
+      -through $part_inputs -fields {fanout cap slew} -digits 3 >> $paths
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Area
 # -----------------------------------------------------------------------------
 set block [ord::get_db_block]

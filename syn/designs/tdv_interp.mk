@@ -39,7 +39,7 @@ export POST_PDN_TCL = $(PROJECT_ROOT)/syn/part_power.tcl
 export DIE_AREA  = 0 0 2814 1233.12
 export CORE_AREA = 20 20 2794 1213.12
 export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/interp_floorplan.tcl
-export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/interp_blockages.tcl
+export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/part_blockages.tcl
 export PRE_IO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/interp_pins.tcl
 export IO_PLACER_V = Metal2 Metal4
 

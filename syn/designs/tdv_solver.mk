@@ -46,7 +46,7 @@ export POST_PDN_TCL = $(PROJECT_ROOT)/syn/part_power.tcl
 export DIE_AREA  = 0 0 3215.52 2604
 export CORE_AREA = 20 20 3195.52 2584
 export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/solver_floorplan.tcl
-export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/solver_blockages.tcl
+export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/part_blockages.tcl
 export PRE_IO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/solver_pins.tcl
 export IO_PLACER_V = Metal2 Metal4
 
@@ -61,8 +61,8 @@ export CORE_UTILIZATION =
 export GPL_ROUTABILITY_DRIVEN = 0
 
 # Hold repair at the ports needs more buffers than the flow allows a netlist
-# this small (syn/solver_cts.tcl)
+# this small (syn/part_cts.tcl)
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL           = $(PROJECT_ROOT)/syn/solver_cts.tcl
+export POST_CTS_TCL           = $(PROJECT_ROOT)/syn/part_cts.tcl
 
 endif

@@ -1,5 +1,5 @@
 # =============================================================================
-# interp_blockages.tcl : placement blockages over the interpolator parts
+# part_blockages.tcl : placement blockages over the part blocks of a unit
 # =============================================================================
 source [file join [file dirname [info script]] macro_blockages.tcl]
 
