@@ -1235,6 +1235,13 @@ The floorplans are listed in the table below.
      - control, multiply-accumulate and reciprocal at y = 151.2, store and
        the prep (MY) at y = 1,512; load port at the left, regularization
        settings and solution at the top
+   * - ``tdv_adapt`` (over two part blocks)
+     - 1,902.6 x 2,810.4
+     - control at (151.2, 151.2) below the left end of the coefficient part
+       at (151.2, 1,058.4), across a 250 um channel, with 151 um channels on
+       the other sides; each port on the die edge facing the part pin that
+       it reaches, clock, reset and active bank on the left edge beside the
+       channel
 
 The intake is laid out over its four store slices as blocks. ``make pnr
 DESIGN=tdv_intake`` first lays out ``syn/tdv_intake_store_slice/config.mk``
@@ -1250,15 +1257,29 @@ blocks, without laying the parts out again. ``syn/part_abstract.sh`` makes a
 LEF abstract, Liberty timing models at the slow, fast and typical corners and
 the layout of each part from its final database, under the cell name
 ``<module>_block``, and ``make pnr DESIGN=tdv_interp INTERP_PARTS=<folder>``
-(or ``DESIGN=tdv_solver SOLVER_PARTS=<folder>``) places, routes and times the
-unit with those blocks. A part keeps its own ring and stripes. Its TopMetal1
+(or ``DESIGN=tdv_solver SOLVER_PARTS=<folder>``, ``DESIGN=tdv_adapt
+ADAPT_PARTS=<folder>``) places, routes and times the unit with those blocks. A part keeps its own ring and stripes. Its TopMetal1
 ring sides and stripes are its power pins, and the unit's TopMetal2 stripes
 run over it and land on them. Each part is therefore placed at a multiple of
 the 75.6 um stripe pitch in y and mirrored only about the vertical axis, so
 that the unit's stripes lie on the part's own, and ``syn/part_power.tcl``
-checks this after the power grid. The solver repairs hold after its clock
-tree with a larger buffer cap (``syn/part_cts.tcl``), because its load port
-needs 442 delay cells, and its global placement is not routability driven.
+checks this after the power grid. A part origin must therefore lie on a
+multiple of 151.2 um in y, where the Metal3 pitch and the stripe pitch meet,
+because the placer moves it onto the Metal3 pitch. The solver and the
+sequencer repair hold after their clock tree with a larger buffer cap
+(``syn/part_cts.tcl``), because the solver's load port needs 442 delay cells,
+and their global placement is not routability driven.
+
+The sequencer's coefficient part has 5,644 pins on all four sides, so its
+ports are not placed by hand. Each port bit is placed on the die edge facing
+the part pin that drives it or, for an input, the part pin with the least
+setup slack in the part models, over the span of that part side. A span
+hidden by the other part is cut out, and bits left with no span go to the
+lower edge below the control. The final report of a unit over parts gives
+its worst setup slack at the slow corner and hold slack at the fast corner
+on paths from one part's output to another part's input
+(``setup_parts_slow``, ``hold_parts_fast``), and both paths in full in
+``6_parts.rpt``.
 
 11.3 Results
 ------------
