@@ -523,8 +523,10 @@ blocks, so every wire between their parts is placed, routed and timed. Each
 part's final database gives a LEF abstract, Liberty models at the slow, fast
 and typical corners and its layout (`syn/part_abstract.sh`), and `make pnr
 DESIGN=tdv_interp INTERP_PARTS=<folder>` (or `DESIGN=tdv_solver
-SOLVER_PARTS=<folder>`) lays out the unit with them, without laying out the
-parts again. The worst path between parts has +6.652 ns of setup in the
+SOLVER_PARTS=<folder>`, `DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) lays out the
+unit with them, without laying out the parts again. The final report of such
+a unit gives the worst setup and hold slack on paths between its parts
+(`setup_parts_slow`, `hold_parts_fast` and `6_parts.rpt`). The worst path between parts has +6.652 ns of setup in the
 interpolator (stage 3 to the limiter) and runs from `i_load_col` through the
 store's unregistered `o_diag_wr` into the prep in the solver. A part keeps its
 own ring and stripes, and the unit's TopMetal2 stripes land on its TopMetal1
@@ -564,7 +566,7 @@ and feature not yet built, with its reason.
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. The whole-block synthesis and its reset check are from commit 61393a3, before this build's part cuts. Each unit's netlist but the TR engine's passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
 | TR pass engine netlist has no top-level run (`make gate-top`) | the Verilator build of its synthesized netlist (228,672 cells) inside the top-level testbench had compiled 3 of its 106 C++ files after 40 minutes on a machine loaded far past its eight cores, and was not finished when this build was recorded. Its netlist differs from the one of commit 5e7f930 only in the macro test inputs. Every other unit's netlist passes its top-level case |
-| Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
+| Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer's assembly (`make pnr DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) has been run through pin placement and global placement only, over views of unrouted parts, and waits for the routed views of both parts. Its floorplan moved the solver's and the interpolator's placement loop, blockages and clock-tree script into shared scripts (`syn/part_floorplan.tcl`, `syn/part_blockages.tcl`, `syn/part_cts.tcl`) with the same part coordinates, and those two assemblies have not been laid out again since. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
