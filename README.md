@@ -443,6 +443,8 @@ is vectorless at the slow corner.
 | `tdv_align_farrow` | final | +3.226 ns | +0.195 ns | 0 | 0 | 0.749 mm2 | 29.8% | 18,969 | 33.57 mW |
 | `tdv_dpd_gain` | final | +2.666 ns | +0.184 ns | 0 | 0 | 1.688 mm2 | 29.6% | 40,500 | 22.73 mW |
 | `tdv_dpd_bank` | final | +3.130 ns | +0.195 ns | 0 | 0 | 1.241 mm2 | 34.8% | 30,382 | 17.59 mW |
+| `tdv_align_solve` | final | +2.909 ns | +0.182 ns | 0 | 0 | 0.926 mm2 | 36.7% | 27,326 | 78.56 mW |
+| `tdv_regress_post` | final | +0.732 ns | +0.190 ns | 0 | 0 | 1.873 mm2 | 29.8% | 42,894 | 57.72 mW |
 
 Setup at the fast corner and hold at the slow corner are given in the table
 below for every module whose report holds them. The layouts of `tdv_guard`,
@@ -482,6 +484,8 @@ below for every module whose report holds them. The layouts of `tdv_guard`,
 | `tdv_align_farrow` | +6.952 ns | +0.334 ns |
 | `tdv_dpd_gain` | +6.719 ns | +0.445 ns |
 | `tdv_dpd_bank` | +6.894 ns | +0.470 ns |
+| `tdv_align_solve` | +6.789 ns | +0.434 ns |
+| `tdv_regress_post` | +5.826 ns | +0.461 ns |
 
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
 changed to 0xA000, `tdv_intake_buffers` and `tdv_intake_peak` from the RTL
@@ -514,8 +518,8 @@ slices. The table leaves out the parts routed above.
 | Symbol intake | `tdv_intake_store_slice` with its per-bank role registers and its own reset register 17,658, +2.825 ns (worst path from the `i_tr_wr_data` input into a bank write-data register, on commit 7e621da), and on the same placement, with the 4.102 ns input delay of the constraints, `i_rst_n` reaches the slice's reset register with +9.000 ns and the role inputs reach their registers with +6.301 ns or more; the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, on the RTL before the slices and the control took the reset through a register of their own, and not placed over the slice blocks since. The flat `make place DESIGN=tdv_intake` on commit 7e621da synthesized to 48,500 cells with its seven reset registers and every per-bank register copy kept, but was stopped in its timing-driven global placement after 76 minutes on a loaded machine, so it gives no reset path figure |
 | TR pass engine | none; `tdv_tr_kernel_store` reached its final stage with hold missed (above) |
 | Predistorter datapath | `tdv_dpd_gain` 39,539, +2.093 ns; `tdv_dpd_bank` 29,841, +1.780 ns (both on earlier RTL) |
-| Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_solve` 26,979, +2.704 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
-| Regression accumulator | `tdv_regress_lane` (two instances, three macros each) 16,594, +4.385 ns; `tdv_regress_filter` (three macros) 34,306, +2.779 ns; `tdv_regress_bounds` 20,526, +1.945 ns; `tdv_regress_post` 41,427, +3.309 ns; `tdv_regress_control` (pass control, replay intake, records, target queue and load) 11,907, +3.293 ns |
+| Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
+| Regression accumulator | `tdv_regress_lane` (two instances, three macros each) 16,594, +4.385 ns; `tdv_regress_filter` (three macros) 34,306, +2.779 ns; `tdv_regress_bounds` 20,526, +1.945 ns; `tdv_regress_control` (pass control, replay intake, records, target queue and load) 11,907, +3.293 ns |
 | Adaptation sequencer | `tdv_adapt_coef` (coefficient store and update engine) 44,114, +2.024 ns on a die of 1.6 mm set by its 5,644 pins |
 
 The interpolator and the solver are laid out over their routed parts as
