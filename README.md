@@ -41,7 +41,8 @@ parts. Every part of the TR pass engine reached the final stage, but its
 kernel store misses hold by 0.401 ns, and the intake store slice misses setup
 and hold. The other units have some of their parts
 routed and the rest placed, waiting for a layout (see Layout). The whole-block
-netlist leaves reset cleanly but has not finished a top-level case, and the
+netlist of the final RTL is mapped but has not been timed or checked from
+reset, no whole-block netlist has finished a top-level case, and the
 regression misses its area target. These, the other missed targets and the
 skipped checks are listed under known issues with their reasons.
 
@@ -247,26 +248,29 @@ from the synthesis and placement reports in one build folder.
 
 | Unit | Synthesized cells | Placed cells | Setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| `tdv_intake` | 40,568 (48 macros) | not placed on this RTL; 83,041 before its read-data registers | -1.983 ns at its ports before its read-data registers | `make place DESIGN=tdv_intake` |
-| `tdv_tr_engine` | 225,962 with modules kept (16 macros) | 209,157, placed whole from commit 06e1d79 | -3.108 ns, from kernel bank 8's macro to its read register across 5.4 ns of repeated wire; every path between the parts meets the clock | `make place DESIGN=tdv_tr_engine` with `SYNTH_HIERARCHICAL=1` |
+| `tdv_intake` | 48,452 (48 macros) | not placed on this RTL; 83,041 before its read-data registers | -1.983 ns at its ports before its read-data registers | `make place DESIGN=tdv_intake` |
+| `tdv_tr_engine` | 228,656 with modules kept (16 macros) | 209,157, placed whole from commit 06e1d79 | -3.108 ns, from kernel bank 8's macro to its read register across 5.4 ns of repeated wire; every path between the parts meets the clock | `make place DESIGN=tdv_tr_engine` with `SYNTH_HIERARCHICAL=1` |
 | parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 10,297 (request registers kept per bank) | 8,337, 43,248, 18,465 (kernel store placed before the kept registers) | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
-| `tdv_tr_step` | 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
-| `tdv_guard` | 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
-| `tdv_interp` | 87,751 | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
-| `tdv_dpd` | 333,408 flat, 358,101 with modules kept | not placed whole | | `make synth DESIGN=tdv_dpd` |
+| `tdv_tr_step` | 13,861; 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
+| `tdv_guard` | 8,539; 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
+| `tdv_interp` | 52,313 with modules kept | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
+| `tdv_dpd` | 234,497 with modules kept; 333,408 flat on earlier RTL | not placed whole | | `make synth DESIGN=tdv_dpd` |
 | parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
-| `tdv_obs_align` | 233,441 with modules kept (13 macros) | not placed | +4.040 ns before placement with modules kept, on macro read paths | `make synth DESIGN=tdv_obs_align` with `SYNTH_HIERARCHICAL=1` |
-| `tdv_regress` (6 two-port macros of 1024x32, 3 of 256x32) | 229,590 flat (121,212 of them buffers), 138,804 with `SYNTH_HIERARCHICAL=1` | not placed on this RTL | -6.956 ns flat before placement on an unbuffered register of 596 loads, +4.751 ns with modules kept | `make synth DESIGN=tdv_regress` |
-| `tdv_solver` | 201,856 flat, 109,372 with modules kept (4 macros) | 114,883 on earlier RTL | +1.745 ns on earlier RTL; -2.306 ns flat before placement on this RTL | `make place DESIGN=tdv_solver` |
+| `tdv_obs_align` | 166,951 with modules kept (13 macros) | not placed | +4.040 ns before placement with modules kept, on macro read paths, on earlier RTL | `make synth DESIGN=tdv_obs_align` with `SYNTH_HIERARCHICAL=1` |
+| `tdv_regress` (6 two-port macros of 1024x32, 3 of 256x32) | 140,429 with modules kept; 229,590 flat on earlier RTL (121,212 of them buffers) | not placed on this RTL | -6.956 ns flat before placement on an unbuffered register of 596 loads, +4.751 ns with modules kept, both on earlier RTL | `make synth DESIGN=tdv_regress` |
+| `tdv_solver` | 109,393 with modules kept (4 macros); 201,856 flat on earlier RTL | 114,883 on earlier RTL | +1.745 ns on earlier RTL; -2.306 ns flat before placement on this RTL | `make place DESIGN=tdv_solver` |
 | `tdv_solver_ctrl`, with its gather, pivot check and commit | 37,939 | not placed | +3.777 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
 | parts: `tdv_solver_gather`, `tdv_solver_pivot`, `tdv_solver_commit` | 5,788, 4,256, 2,037 | not placed | +4.891, +5.850, +6.390 ns before placement | `make synth DESIGN=<part>` |
-| `tdv_adapt` | 115,726 | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
-| `tdv_regs` | 8,056 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
+| `tdv_adapt` | 54,359 with modules kept | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
+| `tdv_regs` | 7,964 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
 
 The parts that cover each unit for layout, with their placed and routed
-figures on this build's RTL, are given under Layout. The regression, intake
-and alignment synthesis figures and the flat solver figure are from the RTL
-before the latest part cuts. The TR pass engine was placed whole from
+figures on this build's RTL, are given under Layout. The first figure of
+each unit's synthesized cells is from `make synth DESIGN=tdv_top` on the final
+RTL of this build (commit cb4b06c), which keeps the modules of the large
+units and maps the intake, TR step control, guard insertion and registers
+flat. The flat DPD, regression and solver figures and the slack of the
+synthesis-only rows are from earlier RTL. The TR pass engine was placed whole from
 commit 06e1d79, before this build's longer store read, which adds a cycle in
 the engine's sweep and leaves its kernel store unchanged. The TR parts, the
 DPD parts, the interpolator, the solver's placement and `tdv_adapt` were
@@ -274,17 +278,23 @@ measured on earlier RTL, and `tdv_adapt` has since gained the phase register.
 
 `make synth DESIGN=tdv_top` maps every unit in a run of its own, two at a
 time, with the large units' modules kept, and times the units' netlists
-together. On the RTL of commit 61393a3 it gives 1,276,212 cells and 90
-macros, 16.110 mm2 of logic and 29.673 mm2 of macros, and a worst setup slack
-of +2.867 ns at the slow corner before placement, after `repair_design` on the
-unplaced netlists. The worst path between registers of two units has
-+5.814 ns (intake to alignment). Every unit boundary that passes logic
-without a register meets the clock there, the worst being the sequencer's
-path from `i_cmd_stop` to `o_coef_wr_en` at +3.204 ns (architecture
-specification, section 10.2). The synthesis took about 52 minutes. This
-build's later RTL changes for layout (the parts of the solver, sequencer,
-alignment and DPD filter, the regression's register copies and the kernel
-store's bank registers) were not synthesized as a whole block.
+together. On the final RTL of this build (commit cb4b06c) every unit and the
+top-level glue were mapped afresh, with no netlist reused, and give 1,066,345
+cells and 90 macros, 13.535 mm2 of logic and 29.673 mm2 of macros. The
+mapping took 43 minutes beside three layouts and other jobs (load average 17
+to 30). The timing step had not finished when this build was recorded.
+`repair_design` had buffered nine of the eleven unit netlists, and the
+alignment and regression were still being repaired with a small share of the
+processors, so this RTL has no whole-block slack figures.
+
+The last whole-block timing is from the RTL of commit 61393a3, with the same
+target. It gave a worst setup slack of +2.867 ns at the slow corner before
+placement, after `repair_design` on the unplaced netlists, and +5.814 ns on
+the worst path between registers of two units (intake to alignment). Every
+unit boundary that passes logic without a register met the clock there, the
+worst being the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` at
++3.204 ns (architecture specification, section 10.2). That run took about
+52 minutes on an idle machine.
 
 The synthesized netlists of `tdv_dpd_gain`, `tdv_solver` (with its four
 macros) and `tdv_regress` (with its modules kept and its six two-port macros,
@@ -297,7 +307,11 @@ RTL, and every store read back after reset, commit 51b888d). The whole-block
 netlist of commit 61393a3, read in Icarus from X by `make gate DESIGN=tdv_top
 GATE_BLOCK=reset` (build 2.7 minutes and 11.2 GB, run 3.1 minutes and
 3.9 GB), leaves reset with every control output known, `o_dac_tuser`
-included.
+included. The same check was not run on the netlists of commit cb4b06c. Its
+build needs about 11 GB, and free memory on the machine, shared with three
+layouts, stayed at 15 GB or less for the whole build, which left no safe
+margin. It also reads the netlist list that the synthesis writes only after
+the timing step's repairs.
 
 `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain testbench that Icarus
 compiles (`dv/tb/tdv_tb_gate_top.sv`) on the whole-block netlist. It plays a
@@ -495,13 +509,13 @@ and feature not yet built, with its reason.
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. A larger hold margin for the macro inputs, and a register on the buffer state inside the slice, have not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
-| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. The whole-block synthesis and its reset check are from commit 61393a3, before this build's part cuts |
+| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped the whole block (1,066,345 cells), but its timing step had not finished when this build was recorded, and `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build. The last whole-block timing and reset check are from commit 61393a3, before this build's part cuts |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. Of the 208 ties a macro, 138 sit on the test data, mask and address inputs (`A_BIST_DIN`, `A_BIST_BM`, `A_BIST_ADDR`), which the macro ignores while `A_BIST_EN` is low; wiring them to the functional nets beside them in the RAM wrapper would remove 6,624 ties from the store without a change of behaviour, and is not done |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
-| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each meets the clock in the whole-block timing before placement (+3.385 ns worst), which has no wires |
+| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. Each met the clock in the whole-block timing before placement on commit 61393a3 (+3.204 ns worst), which has no wires. The final RTL has no whole-block timing yet |
 | CI run of this build | `.ci/run` on a fresh clone of commit ee42a56 with an empty home folder on an idle 8-core machine gave 233 passed, 0 failed in 18 min 35 s. Later commits change only layout settings and this README |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
