@@ -282,10 +282,10 @@ together. On the final RTL of this build (commit cb4b06c) every unit and the
 top-level glue were mapped afresh, with no netlist reused, and give 1,066,345
 cells and 90 macros, 13.535 mm2 of logic and 29.673 mm2 of macros. The
 mapping took 43 minutes beside three layouts and other jobs (load average 17
-to 30). The timing step had not finished when this build was recorded.
-`repair_design` had buffered nine of the eleven unit netlists, and the
-alignment and regression were still being repaired with a small share of the
-processors, so this RTL has no whole-block slack figures.
+to 30). `repair_design` then buffered the eleven unit netlists in another
+43 minutes, but the slow-corner timing of the netlists together had not
+finished when this build was recorded, so this RTL has no whole-block slack
+figures.
 
 The last whole-block timing is from the RTL of commit 61393a3, with the same
 target. It gave a worst setup slack of +2.867 ns at the slow corner before
@@ -310,8 +310,7 @@ GATE_BLOCK=reset` (build 2.7 minutes and 11.2 GB, run 3.1 minutes and
 included. The same check was not run on the netlists of commit cb4b06c. Its
 build needs about 11 GB, and free memory on the machine, shared with three
 layouts, stayed at 15 GB or less for the whole build, which left no safe
-margin. It also reads the netlist list that the synthesis writes only after
-the timing step's repairs.
+margin.
 
 `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain testbench that Icarus
 compiles (`dv/tb/tdv_tb_gate_top.sv`) on the whole-block netlist. It plays a
