@@ -283,9 +283,11 @@ top-level glue were mapped afresh, with no netlist reused, and give 1,066,345
 cells and 90 macros, 13.535 mm2 of logic and 29.673 mm2 of macros. The
 mapping took 43 minutes beside three layouts and other jobs (load average 17
 to 30). `repair_design` then buffered the eleven unit netlists in another
-43 minutes, but the slow-corner timing of the netlists together had not
-finished when this build was recorded, so this RTL has no whole-block slack
-figures.
+43 minutes. The slow-corner timing of the netlists together gives a worst
+setup slack of +1.693 ns before placement, with zero TNS, into the capture
+window register of the alignment store. Its reports of the paths between units
+and of the unit boundaries without a register had not finished when this
+build was recorded.
 
 The last whole-block timing is from the RTL of commit 61393a3, with the same
 target. It gave a worst setup slack of +2.867 ns at the slow corner before
