@@ -41,8 +41,8 @@ parts. Every part of the TR pass engine reached the final stage, but its
 kernel store misses hold by 0.401 ns, and the intake store slice misses setup
 and hold. The other units have some of their parts
 routed and the rest placed, waiting for a layout (see Layout). The whole-block
-netlist of the final RTL is mapped but has not been timed or checked from
-reset, no whole-block netlist has finished a top-level case, and the
+netlist of the final RTL is mapped and meets setup before placement but has
+not been checked from reset, no whole-block netlist has finished a top-level case, and the
 regression misses its area target. These, the other missed targets and the
 skipped checks are listed under known issues with their reasons.
 
