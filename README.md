@@ -298,13 +298,17 @@ cells and 90 macros, 13.535 mm2 of logic and 29.673 mm2 of macros. The
 mapping took 43 minutes beside three layouts and other jobs (load average 17
 to 30). `repair_design` then buffered the eleven unit netlists in another
 43 minutes. The slow-corner timing of the netlists together gives a worst
-setup slack of +1.693 ns before placement, with zero TNS, into the capture
-window register of the alignment store. Its reports of the paths between units
-and of the unit boundaries without a register had not finished when this
-build was recorded.
+setup slack of +1.693 ns before placement, with zero TNS, from
+`i_apb_paddr` through the register decode into the capture window register of
+the alignment store. The worst path between registers of two units has
++4.479 ns (the intake's configuration register through `o_slot_busy` into the
+same alignment register). Every unit boundary that passes logic without a
+register meets the clock, the worst being the sequencer's path from
+`i_cmd_stop` to `o_coef_wr_en` at +3.227 ns and the guard's `o_drain_start`
+at +7.648 ns. The timing step took 12 minutes in a second run of the target,
+which kept every unit netlist by its stamp.
 
-The last whole-block timing is from the RTL of commit 61393a3, with the same
-target. It gave a worst setup slack of +2.867 ns at the slow corner before
+The previous whole-block timing, on the RTL of commit 61393a3, gave a worst setup slack of +2.867 ns at the slow corner before
 placement, after `repair_design` on the unplaced netlists, and +5.814 ns on
 the worst path between registers of two units (intake to alignment). Every
 unit boundary that passes logic without a register met the clock there, the
@@ -582,7 +586,7 @@ and feature not yet built, with its reason.
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. A larger hold margin for the macro inputs has not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
-| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped the whole block (1,066,345 cells), but its timing step had not finished when this build was recorded, and `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build. The last whole-block timing and reset check are from commit 61393a3, before this build's part cuts. Each unit's netlist but the TR engine's passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
+| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), but `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build beside the layouts. The last reset check of a whole-block netlist is from commit 61393a3, before this build's part cuts. Each unit's netlist but the TR engine's passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
 | TR pass engine netlist has no top-level run (`make gate-top`) | the Verilator build of its synthesized netlist (228,672 cells) inside the top-level testbench had compiled 3 of its 106 C++ files after 40 minutes on a machine loaded far past its eight cores, and was not finished when this build was recorded. Its netlist differs from the one of commit 5e7f930 only in the macro test inputs. Every other unit's netlist passes its top-level case |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer's assembly (`make pnr DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) has been run through pin placement and global placement only, over views of unrouted parts, and waits for the routed views of both parts. Its floorplan moved the solver's and the interpolator's placement loop, blockages and clock-tree script into shared scripts (`syn/part_floorplan.tcl`, `syn/part_blockages.tcl`, `syn/part_cts.tcl`) with the same part coordinates, and those two assemblies have not been laid out again since. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
@@ -590,6 +594,6 @@ and feature not yet built, with its reason.
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
-| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one, and this path has not been timed across units. Each met the clock in the whole-block timing before placement on commit 61393a3 (+3.204 ns worst), which has no wires. The final RTL has no whole-block timing yet |
+| Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
 | CI run of this build | `.ci/run` on a fresh clone of commit ee42a56 with an empty home folder on an idle 8-core machine gave 233 passed, 0 failed in 18 min 35 s. Later commits change layout settings, this README, and the RTL of the intake and the RAM wrappers (commits 5823d9b and 7e621da). The intake change ran `make lint`, `make elab`, the intake unit test, the buffer rotation proof and cover task and their SVA run, the eight intake and RAM wrapper mutant rows (all killed) and 19 top-level cases (every TR case, `basic_1k_sideband`, `reset_mid_traffic`, `reset_backpressure`, `input_errors` and `size_change_busy`, all passing), but not a whole CI run |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
