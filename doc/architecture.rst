@@ -769,13 +769,8 @@ which is a path between units or to a block port. Reset paths are left out,
 because the reset net is buffered only at placement.
 
 The table below gives the cells and area of every unit after synthesis, as
-printed by ``make area``. The area of the SRAM macros is given apart from the
-logic. The run was made on the RTL of commit 0163f2d, which precedes this
-build's changes to the intake, TR pass engine, guard, alignment, regression,
-sequencer, registers and DAC buffer, so those rows are not this build's. The
-regression of this build synthesizes to 138,804 cells with its modules kept
-and 229,590 flat, with three 256x32 macros of 0.289 mm2 in all beside six
-1024x32 ones (``make synth DESIGN=tdv_regress``).
+printed by ``make area`` after ``make synth DESIGN=tdv_top`` on the RTL of
+commit cb4b06c. The area of the SRAM macros is given apart from the logic.
 
 .. list-table:: Cells and area after synthesis (``make area``)
    :header-rows: 1
@@ -788,25 +783,25 @@ and 229,590 flat, with three 256x32 macros of 0.289 mm2 in all beside six
      - Macros (mm2)
      - Mapping
    * - ``tdv_intake``
-     - 39,940
+     - 48,452
      - 48
-     - 0.789
+     - 0.915
      - 12.700
      - flat
    * - ``tdv_tr_engine``
-     - 225,962
+     - 228,656
      - 16
-     - 2.799
+     - 2.883
      - 7.870
      - modules kept
    * - ``tdv_tr_step``
-     - 13,997
+     - 13,861
      - 0
      - 0.187
      - 0
      - flat
    * - ``tdv_guard``
-     - 8,525
+     - 8,539
      - 0
      - 0.112
      - 0
@@ -818,64 +813,61 @@ and 229,590 flat, with three 256x32 macros of 0.289 mm2 in all beside six
      - 0
      - modules kept
    * - ``tdv_dpd``
-     - 358,101
+     - 234,497
      - 0
-     - 4.196
+     - 2.659
      - 0
      - modules kept
    * - ``tdv_obs_align``
-     - 233,428
+     - 166,951
      - 13
-     - 3.041
+     - 2.024
      - 6.164
      - modules kept
    * - ``tdv_regress``
-     - 219,547
-     - 6
-     - 2.801
-     - 1.590
+     - 140,429
+     - 9
+     - 1.778
+     - 1.879
      - modules kept
    * - ``tdv_solver``
-     - 109,372
+     - 109,393
      - 4
-     - 1.524
+     - 1.518
      - 1.060
      - modules kept
    * - ``tdv_adapt``
-     - 109,684
+     - 54,359
      - 0
-     - 1.132
+     - 0.654
      - 0
      - modules kept
    * - ``tdv_regs``
-     - 7,930
+     - 7,964
      - 0
-     - 0.112
+     - 0.113
      - 0
      - flat
    * - top-level glue
-     - 929
+     - 931
      - 0
      - 0.013
      - 0
      - flat
    * - whole block
-     - 1,379,728
-     - 87
-     - 17.388
-     - 29.384
+     - 1,066,345
+     - 90
+     - 13.535
+     - 29.673
      -
 
-About 403,000 of the synthesis cells are ABC buffers. After their removal and
-``repair_design`` the block holds 1,078,771 cells. Its worst slack at the slow
-corner is +2.774 ns before placement, with zero TNS. The worst path enters at
-``i_apb_paddr`` with the 4.102 ns input delay and crosses the register decode
-and the sequencer into a read register of the alignment. The worst path from
-a register of one unit to a register of another has +5.638 ns, from the
-intake's configuration register through ``o_slot_busy`` and the register file
-into the alignment. The outputs that reach no register (the busy outputs of
-the pass engine, regression and solver, three of the DPD taps) and
-``i_apb_pprot`` have no timed path.
+Its worst slack at the slow corner is +1.693 ns before placement, with zero
+TNS. The worst path enters at ``i_apb_paddr`` with the 4.102 ns input delay
+and crosses the register decode into the capture window register of the
+alignment store. The worst path from a register of one unit to a register of
+another has +4.479 ns, from the intake's configuration register through
+``o_slot_busy`` into the same alignment register. The outputs that reach no
+register and ``i_apb_pprot`` have no timed path.
 
 The unit boundaries that pass logic without a register on either side are
 timed by name. The table below gives the worst path through each of them, as
@@ -890,40 +882,38 @@ of ``repair_design`` but no wires, so placement will lower them.
      - Slack (ns)
      - Worst path
    * - ``tdv_tr_step`` ``o_tr_take``
-     - +9.820
-     - intake reduce pointer, through the take, to ``o_in_tready`` of intake
+     - +9.464
+     - intake reset register, through the take, to ``o_in_tready`` of intake
    * - ``tdv_guard`` ``o_drain_start``
-     - +7.837
+     - +7.648
      - guard time base to ``o_in_tready`` of intake
    * - ``tdv_intake`` ``o_drain_rd_data``
-     - +11.060
-     - drain select register to the guard's fetch queue
+     - +12.539
+     - drain data register to the guard's fetch queue
    * - ``tdv_intake`` ``o_tr_rd_data``
-     - +10.838
-     - TR select register to a lane input register
+     - +11.944
+     - TR data register to a lane input register
    * - ``tdv_intake`` ``o_slot_busy``
-     - +5.638
-     - intake configuration register, through the register file, to an
-       alignment read register
+     - +4.479
+     - intake configuration register to an alignment capture window register
    * - ``tdv_guard`` ``o_valid``
-     - +10.940
+     - +11.099
      - guard time base to the first half-band history
    * - ``tdv_guard`` ``o_marker``
-     - +11.679
+     - +11.678
      - guard time base to the first half-band marker history
    * - ``tdv_adapt`` ``i_cmd_stop`` to ``o_coef_wr_en``
-     - +3.385
-     - ``i_apb_paddr``, through the register decode and the sequencer, to a
-       DPD bank register
+     - +3.227
+     - ``i_apb_paddr``, through the register decode and the sequencer, to a DPD bank register
    * - ``tdv_intake`` TR read request (``i_tr_rd_en``, ``i_tr_rd_pair``)
-     - +11.608
+     - +11.461
      - pass engine sweep register to a row-bank request register
    * - ``tdv_intake`` TR write request (``i_tr_wr_en``, ``i_tr_wr_pair``)
-     - +11.794
+     - +11.659
      - pass engine stage register to a row-bank request register
    * - ``tdv_intake`` drain request (``i_drain_rd_en``, ``i_drain_rd_addr``)
-     - +11.066
-     - guard fetch counter to a row-bank request register
+     - +10.299
+     - guard fetch register to a row-bank request register
 
 10.3 Register Copies
 --------------------
