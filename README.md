@@ -372,7 +372,7 @@ part of CI.
 | Unit | Netlist cells | RTL of the netlist | Case | Result | Wall time |
 | --- | --- | --- | --- | --- | --- |
 | Symbol intake (`tdv_intake`) | 48,500 flat, 48 macros | cb4b06c | `tr_wrap_peak` | pass | 1,038 s (26 s) |
-| TR pass engine (`tdv_tr_engine`) | 228,672, 16 macros | cb4b06c | `tr_wrap_peak` | not finished, counted as failing | Verilator build stopped unfinished after 40 min |
+| TR pass engine (`tdv_tr_engine`) | 228,672, 16 macros | cb4b06c | `tr_wrap_peak` | pass | 2,106 s (68 s) |
 | TR step control (`tdv_tr_step`) | 13,861 flat | 5e7f930 | `tr_wrap_peak` | pass | 102 s (2 s) |
 | Guard insertion (`tdv_guard`) | 8,539 flat | 5e7f930 | `mode_bypass_frozen` | pass | 314 s (10 s) |
 | Interpolator and limiter (`tdv_interp`) | 52,313 | 5e7f930 | `mode_bypass_frozen` | pass | 1,021 s (28 s) |
@@ -586,9 +586,8 @@ and feature not yet built, with its reason.
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. A larger hold margin for the macro inputs has not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
-| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), but `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build beside the layouts. The last reset check of a whole-block netlist is from commit 61393a3, before this build's part cuts. Each unit's netlist but the TR engine's passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
+| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), but `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build beside the layouts. The last reset check of a whole-block netlist is from commit 61393a3, before this build's part cuts. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
-| TR pass engine netlist has no top-level run (`make gate-top`) | the Verilator build of its synthesized netlist (228,672 cells) inside the top-level testbench had compiled 3 of its 106 C++ files after 40 minutes on a machine loaded far past its eight cores, and was not finished when this build was recorded. Its netlist differs from the one of commit 5e7f930 only in the macro test inputs. Every other unit's netlist passes its top-level case |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer's assembly (`make pnr DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) has been run through pin placement and global placement only, over views of unrouted parts, and waits for the routed views of both parts. Its floorplan moved the solver's and the interpolator's placement loop, blockages and clock-tree script into shared scripts (`syn/part_floorplan.tcl`, `syn/part_blockages.tcl`, `syn/part_cts.tcl`) with the same part coordinates, and those two assemblies have not been laid out again since. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
