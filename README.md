@@ -168,8 +168,8 @@ RTL of this build unless the row says otherwise.
 | Adjacent-channel power against bypass, same windows | `make adapt-figures` | 8.02 dB lower, bound 8.02 dB, on commit 0b811b2 | at least 20 dB lower |
 | The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.32 dB, +0.05 dB, 25.14 dB lower (bound 45.14 dB) on commit 3fc5857 | as above |
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
-| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit d905a10 | 0.003 samples |
-| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit d905a10, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
+| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit cb4b06c | 0.003 samples |
+| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit cb4b06c, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | STOP at the top level found by `ADAPT_STATUS` in mid-regression of each problem and in mid-solve, six stops (`adapt_stop_phases`) | `make test` | `BUSY` zero 2 cycles after each STOP, both banks unchanged, next round clean and DAC stream bit-exact | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
@@ -218,8 +218,9 @@ it. Beside the layouts and other simulations the testbench ran at 2,000 to
 7,000 cycles a second, so each of them needed well over an hour.
 `loop_8rounds` was stopped at about 5 million of its 47.8 million cycles,
 `loop_limiter_r2` at 2.9 of 18.1 million, `loop_rollback_32k` at 6.5 of
-16.1 million and `loop_scatter` at 6.7 of 11.9 million, none of them with a
-failure logged by then. `loop_a3_cubic`, `loop_a3_backoff` and
+16.1 million and a first run of `loop_scatter` at 6.7 of 11.9 million, none
+of them with a failure logged by then. A second run of `loop_scatter` on the
+same commit finished and passed with the figures of the table. `loop_a3_cubic`, `loop_a3_backoff` and
 `loop_aclr_periodic` were not started. The last results of these cases are
 from the commits given in the table below. The wall times include the
 Verilator build of about 530 s in the case's own build folder. The stream
@@ -233,7 +234,7 @@ the longest case (47.8 million DAC samples).
 | `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 3fc5857 | pass, with all three figures and the DAC stream compared to the end | not measured | not run on cb4b06c |
 | `loop_limiter_r2` | same runner | 3fc5857 | pass, final E/P -52.50 dB, 21 knots trained | not measured | stopped on cb4b06c |
 | `loop_rollback_32k` | same runner | d905a10 | pass, final E/P -45.03 dB | not measured | stopped on cb4b06c |
-| `loop_scatter` | same runner | d905a10 | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | not measured | stopped on cb4b06c |
+| `loop_scatter` | same runner | cb4b06c | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | 76.9% | 3,151 s (2,234 s simulation) |
 | `loop_margin` | same runner | cb4b06c | known failing on the alignment bound of one noisy capture (+0.29726 against +0.30662); the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) | 60.9% | 1,445 s (832 s simulation) |
 | `loop_knot_gap` | same runner | cb4b06c | known failing on the fractional delay of the round and check captures (0.004 and 0.016 samples); the knot checks pass (9 knots trained, highest 18) | 16.5% | 1,582 s (939 s simulation) |
 | `loop_a3_cubic` | same runner | 3fc5857 | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | not measured | not run on cb4b06c |
