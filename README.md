@@ -217,10 +217,11 @@ and the same figures as before. The other seven long cases did not finish on
 it. Beside the layouts and other simulations the testbench ran at 2,000 to
 7,000 cycles a second, so each of them needed well over an hour.
 `loop_8rounds` was stopped at about 5 million of its 47.8 million cycles,
-`loop_limiter_r2` at 2.9 of 18.1 million, `loop_rollback_32k` at 6.5 of
-16.1 million and a first run of `loop_scatter` at 6.7 of 11.9 million, none
-of them with a failure logged by then. A second run of `loop_scatter` on the
-same commit finished and passed with the figures of the table. `loop_a3_cubic`, `loop_a3_backoff` and
+`loop_limiter_r2` at 2.9 of 18.1 million, and first runs of
+`loop_rollback_32k` at 6.5 of 16.1 million and `loop_scatter` at 6.7 of
+11.9 million, none of them with a failure logged by then. Second runs of
+`loop_rollback_32k` and `loop_scatter` on the same commit finished and passed
+with the figures of the table. `loop_a3_cubic`, `loop_a3_backoff` and
 `loop_aclr_periodic` were not started. The last results of these cases are
 from the commits given in the table below. The wall times include the
 Verilator build of about 530 s in the case's own build folder. The stream
@@ -233,7 +234,7 @@ the longest case (47.8 million DAC samples).
 | `loop_8rounds` | `make adapt-figures` | 0b811b2 | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | not measured | stopped on cb4b06c |
 | `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 3fc5857 | pass, with all three figures and the DAC stream compared to the end | not measured | not run on cb4b06c |
 | `loop_limiter_r2` | same runner | 3fc5857 | pass, final E/P -52.50 dB, 21 knots trained | not measured | stopped on cb4b06c |
-| `loop_rollback_32k` | same runner | d905a10 | pass, final E/P -45.03 dB | not measured | stopped on cb4b06c |
+| `loop_rollback_32k` | same runner | cb4b06c | pass, final E/P -45.03 dB | 75.8% | 3,554 s (2,676 s simulation) |
 | `loop_scatter` | same runner | cb4b06c | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | 76.9% | 3,151 s (2,234 s simulation) |
 | `loop_margin` | same runner | cb4b06c | known failing on the alignment bound of one noisy capture (+0.29726 against +0.30662); the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) | 60.9% | 1,445 s (832 s simulation) |
 | `loop_knot_gap` | same runner | cb4b06c | known failing on the fractional delay of the round and check captures (0.004 and 0.016 samples); the knot checks pass (9 knots trained, highest 18) | 16.5% | 1,582 s (939 s simulation) |
