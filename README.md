@@ -538,10 +538,10 @@ slices. The table leaves out the parts routed above.
 | --- | --- |
 | Symbol intake | `tdv_intake_store_slice` with its per-bank role registers and its own reset register 17,658, +2.825 ns (worst path from the `i_tr_wr_data` input into a bank write-data register, on commit 7e621da), and on the same placement, with the 4.102 ns input delay of the constraints, `i_rst_n` reaches the slice's reset register with +9.000 ns and the role inputs reach their registers with +6.301 ns or more; the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, on the RTL before the slices and the control took the reset through a register of their own, and not placed over the slice blocks since. The flat `make place DESIGN=tdv_intake` on commit 7e621da synthesized to 48,500 cells with its seven reset registers and every per-bank register copy kept, but was stopped in its timing-driven global placement after 76 minutes on a loaded machine, so it gives no reset path figure |
 | TR pass engine | none; `tdv_tr_kernel_store` reached its final stage with hold missed (above) |
-| Predistorter datapath | `tdv_dpd_gain` 39,539, +2.093 ns; `tdv_dpd_bank` 29,841, +1.780 ns (both on earlier RTL) |
+| Predistorter datapath | none |
 | Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
 | Regression accumulator | `tdv_regress_lane` (two instances, three macros each) 16,594, +4.385 ns; `tdv_regress_filter` (three macros) 34,306, +2.779 ns; `tdv_regress_bounds` 20,526, +1.945 ns; `tdv_regress_control` (pass control, replay intake, records, target queue and load) 11,907, +3.293 ns |
-| Adaptation sequencer | `tdv_adapt_coef` (coefficient store and update engine) 44,114, +2.024 ns on a die of 1.6 mm set by its 5,644 pins |
+| Adaptation sequencer | `tdv_adapt_coef` (coefficient store and update engine) 44,114, +2.024 ns on a die of 1.6 mm set by its 5,644 pins. Its layout on this RTL (`make pnr`) placed the logic at 19% of the die and began detailed route with 36,199 violations after the first iteration; after about 2 h 40 min of detailed route the second iteration stood at 21,122 violations, and the run had not finished when this build was recorded |
 
 The interpolator and the solver are laid out over their routed parts as
 blocks, so every wire between their parts is placed, routed and timed. Each
@@ -587,9 +587,9 @@ and feature not yet built, with its reason.
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0094 samples from the delay of least error (+0.29726 against +0.30662), and on `loop_knot_gap`'s tone captures 0.004 and 0.016, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.97 dB is kept and +26.41 dB is rolled back. Both cases gave these figures again on commit cb4b06c |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
-| Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. A larger hold margin for the macro inputs has not been tried. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
+| Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. The hold repair aimed at the macro inputs (`MACRO_HOLD_MARGIN`, above) is set for both parts; the kernel store has not been laid out with it, and the slice's layout with it had not finished when this build was recorded. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), but `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build beside the layouts. The last reset check of a whole-block netlist is from commit 61393a3, before this build's part cuts. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
-| Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, solve, peak and stream read control and the regression's lane, filter, bounds, post and control parts have no finished layout, because the layouts ran three at a time, from 15 minutes to two hours each, and the queue did not reach them. This was the third build of layouts under the parts approach |
+| Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_align_solve`, `tdv_regress_post`, `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, peak and stream read control and the regression's lane, filter, bounds and control parts have no finished layout. The layouts ran three at a time beside synthesis and simulation, and took 2 h 06 min (`tdv_align_solve`) to 2 h 39 min (`tdv_regress_post`) each; `tdv_adapt_coef` was still in detailed route after more than four hours (see Layout), and the queue did not reach the others. This was the fourth build of layouts under the parts approach |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer's assembly (`make pnr DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) has been run through pin placement and global placement only, over views of unrouted parts, and waits for the routed views of both parts. Its floorplan moved the solver's and the interpolator's placement loop, blockages and clock-tree script into shared scripts (`syn/part_floorplan.tcl`, `syn/part_blockages.tcl`, `syn/part_cts.tcl`) with the same part coordinates, and those two assemblies have not been laid out again since. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
