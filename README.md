@@ -38,11 +38,13 @@ Guard insertion, TR step control, the interpolator, the solver, the registers
 (from slightly older RTL) and the top's own logic are covered by routed parts,
 and the interpolator and the solver are also laid out whole over their routed
 parts. Every part of the TR pass engine reached the final stage, but its
-kernel store misses hold by 0.401 ns, and the routed intake store slice,
-from the RTL before its role registers, misses setup and hold. The other units have some of their parts
-routed and the rest placed, waiting for a layout (see Layout). The whole-block
-netlist of the final RTL is mapped and meets setup before placement but has
-not been checked from reset, no whole-block netlist has finished a top-level case, and the
+kernel store misses hold by 0.401 ns. The intake store slice was routed only
+from the RTL before its role registers, where it missed setup and hold. The
+other units have some of their parts routed and the rest placed, waiting for
+a layout (see Layout). The whole-block netlist of the final RTL is mapped and
+meets setup before placement but has not been checked from reset, and no
+whole-block netlist has finished a top-level case, though every unit's netlist
+passes one with the rest of the block in RTL (`make gate-top`). The
 regression misses its area target. These, the other missed targets and the
 skipped checks are listed under known issues with their reasons.
 
