@@ -215,8 +215,8 @@ The final RTL of this build is commit cb4b06c, which adds the intake's
 registered role bits and reset staging. On it `loop_margin` and
 `loop_knot_gap` ran with the closing-operation check, each in a build folder
 of its own, with every DAC sample equal to the model, the same cycle counts
-and the same figures as before. The other seven long cases did not finish on
-it. Beside the layouts and other simulations the testbench ran at 2,000 to
+and the same figures as before. The first runs of the other seven long cases
+did not finish on it. Beside the layouts and other simulations the testbench ran at 2,000 to
 7,000 cycles a second, so each of them needed well over an hour.
 `loop_8rounds` was stopped at about 5 million of its 47.8 million cycles,
 `loop_limiter_r2` at 2.9 of 18.1 million, and first runs of
@@ -585,7 +585,7 @@ and feature not yet built, with its reason.
 | --- | --- |
 | Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 8.02 dB against 20 dB by the windowed procedure. The DPD input itself holds -47.85 dB of adjacent power over the windows after the last round, from symbol boundaries and limiter events, so no bank can lower the output by more than 8.02 dB on these windows; inside the symbols the gain is 40.73 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.14 dB |
 | Adjacent-channel figure on the cubic amplifier at full scale (`loop_a3_cubic`, known failing) | 1.72 dB against 20 dB, with a bound of 1.87 dB set by the DPD input's own adjacent power. The DPD output saturates at the DAC full scale, because inverting the amplifier needs an output above full scale wherever the input exceeds 0.85 of it. On the same captures the floating-point ALS bank follows the RTL bank to 0.01 dB with the saturation, and gives -55.0 to -56.3 dB from round 6 on without it. The case's `NMSE_MARGIN` of 0x80 rolls back rounds 3 and 6 and the final check rolls back round 8. The windowed NMSE (-44.57 dB), the floating-point figure and the final capture (-46.45 dB) pass. At 0.75 of the drive (`loop_a3_backoff`) the loop reaches -68.06 dB |
-| Long closed-loop cases not all run on the final RTL | On commit cb4b06c only `loop_margin` and `loop_knot_gap` finished, with unchanged figures and cycle counts. `loop_8rounds` (`make adapt-figures`), `loop_limiter_r2`, `loop_rollback_32k` and `loop_scatter` were stopped part way, and `loop_a3_cubic`, `loop_a3_backoff` and `loop_aclr_periodic` were not started, because the testbench ran at 2,000 to 7,000 cycles a second on the shared machine and the runs could start only late in the build. Their last results are from commits 0b811b2, 3fc5857 and d905a10, so the requirement's closed-loop figures, the scatter figures and the closing-operation check have not run on this RTL for them |
+| Long closed-loop cases not all run on the final RTL | On commit cb4b06c `loop_scatter` and `loop_rollback_32k` passed and `loop_margin` and `loop_knot_gap` gave their known failures, with unchanged figures. `loop_8rounds` (`make adapt-figures`) and `loop_limiter_r2` were stopped part way, `loop_a3_backoff` had not finished, and `loop_a3_cubic` and `loop_aclr_periodic` were not started, because the testbench ran at 2,000 to 7,000 cycles a second on the shared machine and the runs could start only late in the build. Their last results are from commits 0b811b2 and 3fc5857, so the requirement's closed-loop figures and the closing-operation check have not run on this RTL for them |
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0094 samples from the delay of least error (+0.29726 against +0.30662), and on `loop_knot_gap`'s tone captures 0.004 and 0.016, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.97 dB is kept and +26.41 dB is rolled back. Both cases gave these figures again on commit cb4b06c |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
