@@ -598,5 +598,5 @@ and feature not yet built, with its reason.
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
-| CI run of this build | `.ci/run` on a fresh clone of commit ee42a56 with an empty home folder on an idle 8-core machine gave 233 passed, 0 failed in 18 min 35 s. Later commits change layout settings, this README, and the RTL of the intake and the RAM wrappers (commits 5823d9b and 7e621da). The intake change ran `make lint`, `make elab`, the intake unit test, the buffer rotation proof and cover task and their SVA run, the eight intake and RAM wrapper mutant rows (all killed) and 19 top-level cases (every TR case, `basic_1k_sideband`, `reset_mid_traffic`, `reset_backpressure`, `input_errors` and `size_change_busy`, all passing), but not a whole CI run |
+| CI run of this build | `.ci/run` on a fresh clone of commit 74336c4 with an empty home folder, on a machine shared with three layouts and long simulations, closed with 230 passed, 4 failed in 1 h 54 min. Every lint, elaboration, formal, model, unit and top-level step passed. The mutant table's baseline run of the sequencer unit test wrote an empty log, so the three sequencer mutant rows were not run; the same unit test passed in the test step of that run and, rerun by hand in the baseline's copy afterwards, in 2 min 29 s, so the baseline most likely hit the runner's 1,800 s wall-clock limit. No CI run on an idle machine has been made of this build; the last one, of commit ee42a56, gave 233 passed, 0 failed in 18 min 35 s |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
