@@ -1802,9 +1802,9 @@ test with its macros (``make gate DESIGN=<module> GATE_STAGE=synth``).
 The whole block is checked by ``make gate DESIGN=tdv_top`` on the netlists of
 ``make synth DESIGN=tdv_top``, the glue and every unit under its own module
 prefix, with the project's own models of the SRAM macros. The reset check on
-the netlists of commit 61393a3 builds in 2.7 minutes and 11.2 GB, runs in 3.1
-minutes and 3.9 GB, and passes with every control output known in every cycle
-after reset. The top-level case runs in Icarus on the same netlists, driven by
+the netlists of the final RTL (commit cb4b06c) builds in 2.1 minutes and
+10.0 GB, runs in 2.7 minutes and 3.5 GB, and passes with every control output
+known in every cycle after reset. The top-level case runs in Icarus on the same netlists, driven by
 a plain testbench (``tdv_tb_gate_top``). The testbench plays the case's beats
 and APB transfers and compares every DAC sample with the model's stream
 (``gen_vectors.py --gate``). It places the first marker from the first closing

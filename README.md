@@ -41,9 +41,9 @@ parts. Every part of the TR pass engine reached the final stage, but its
 kernel store misses hold by 0.401 ns. The intake store slice was routed only
 from the RTL before its role registers, where it missed setup and hold. The
 other units have some of their parts routed and the rest placed, waiting for
-a layout (see Layout). The whole-block netlist of the final RTL is mapped and
-meets setup before placement but has not been checked from reset, and no
-whole-block netlist has finished a top-level case, though every unit's netlist
+a layout (see Layout). The whole-block netlist of the final RTL is mapped,
+meets setup before placement and leaves reset from X with every control
+output known, but no whole-block netlist has finished a top-level case, though every unit's netlist
 passes one with the rest of the block in RTL (`make gate-top`). The
 regression misses its area target. These, the other missed targets and the
 skipped checks are listed under known issues with their reasons.
@@ -328,13 +328,10 @@ test is, and leave reset from X in Icarus with every control output known.
 So does the synthesized netlist of the solver's new store part
 `tdv_solver_store` with its four macros (2^-26.9 and 30,553 cycles, as on the
 RTL, and every store read back after reset, commit 51b888d). The whole-block
-netlist of commit 61393a3, read in Icarus from X by `make gate DESIGN=tdv_top
-GATE_BLOCK=reset` (build 2.7 minutes and 11.2 GB, run 3.1 minutes and
-3.9 GB), leaves reset with every control output known, `o_dac_tuser`
-included. The same check was not run on the netlists of commit cb4b06c. Its
-build needs about 11 GB, and free memory on the machine, shared with three
-layouts, stayed at 15 GB or less for the whole build, which left no safe
-margin.
+netlist of the final RTL (`make synth DESIGN=tdv_top` on commit cb4b06c),
+read in Icarus from X by `make gate DESIGN=tdv_top GATE_BLOCK=reset` (build
+2.1 minutes and 10.0 GB, run 2.7 minutes and 3.5 GB), leaves reset with every
+control output known, `o_dac_tuser` included.
 
 `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain testbench that Icarus
 compiles (`dv/tb/tdv_tb_gate_top.sv`) on the whole-block netlist. It plays a
@@ -590,7 +587,7 @@ and feature not yet built, with its reason.
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. The hold repair aimed at the macro inputs (`MACRO_HOLD_MARGIN`, above) is set for both parts; the kernel store has not been laid out with it, and the slice's layout with it had not finished when this build was recorded. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
-| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), but `make gate DESIGN=tdv_top GATE_BLOCK=reset` was not run on it because free memory never left room for its 11 GB build beside the layouts. The last reset check of a whole-block netlist is from commit 61393a3, before this build's part cuts. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
+| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), and `make gate DESIGN=tdv_top GATE_BLOCK=reset` on that netlist leaves reset with every control output known. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
 | Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_align_solve`, `tdv_regress_post`, `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, peak and stream read control and the regression's lane, filter, bounds and control parts have no finished layout. The layouts ran three at a time beside synthesis and simulation, and took 2 h 06 min (`tdv_align_solve`) to 2 h 39 min (`tdv_regress_post`) each; `tdv_adapt_coef` was still in detailed route after more than four hours (see Layout), and the queue did not reach the others. This was the fourth build of layouts under the parts approach |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer's assembly (`make pnr DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) has been run through pin placement and global placement only, over views of unrouted parts, and waits for the routed views of both parts. Its floorplan moved the solver's and the interpolator's placement loop, blockages and clock-tree script into shared scripts (`syn/part_floorplan.tcl`, `syn/part_blockages.tcl`, `syn/part_cts.tcl`) with the same part coordinates, and those two assemblies have not been laid out again since. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
