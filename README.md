@@ -165,10 +165,10 @@ RTL of this build unless the row says otherwise.
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
-| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -68.59 dB (window spread 1.71 dB) on commit 0b811b2 | -40 dB or lower |
-| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.21 dB apart on commit 0b811b2 | within 1.5 dB |
-| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 8.02 dB lower, bound 8.02 dB, on commit 0b811b2 | at least 20 dB lower |
-| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.32 dB, +0.05 dB, 25.14 dB lower (bound 45.14 dB) on commit 3fc5857 | as above |
+| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -68.59 dB (window spread 1.71 dB) on the final RTL (commit ecd9d28) | -40 dB or lower |
+| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.21 dB apart on the final RTL | within 1.5 dB |
+| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 8.02 dB lower, bound 8.02 dB, on the final RTL | at least 20 dB lower |
+| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.32 dB, +0.05 dB, 25.14 dB lower (bound 45.14 dB) on the final RTL | as above |
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
 | Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit cb4b06c | 0.003 samples |
 | E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit cb4b06c, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
@@ -211,37 +211,32 @@ measured on the same windows through the fixed-point DPD model and the
 amplifier copy. The adjacent-channel bound is the bypass output's adjacent
 power over the DPD input's own, which no bank can exceed.
 
-The final RTL of this build is commit cb4b06c, which adds the intake's
-registered role bits and reset staging. On it `loop_margin` and
-`loop_knot_gap` ran with the closing-operation check, each in a build folder
-of its own, with every DAC sample equal to the model, the same cycle counts
-and the same figures as before. The first runs of the other seven long cases
-did not finish on it. Beside the layouts and other simulations the testbench ran at 2,000 to
-7,000 cycles a second, so each of them needed well over an hour.
-`loop_8rounds` was stopped at about 5 million of its 47.8 million cycles,
-`loop_limiter_r2` at 2.9 of 18.1 million, and first runs of
-`loop_rollback_32k` at 6.5 of 16.1 million and `loop_scatter` at 6.7 of
-11.9 million, none of them with a failure logged by then. Second runs of
-`loop_rollback_32k` and `loop_scatter` on the same commit finished and passed
-with the figures of the table. `loop_a3_cubic`, `loop_a3_backoff` and
-`loop_aclr_periodic` were not started. The last results of these cases are
-from the commits given in the table below. The wall times include the
-Verilator build of about 530 s in the case's own build folder. The stream
-margin is the part of the stream left after the closing operations, as the
-loop checker prints it. On earlier runs `check_top.py` peaked at 2.34 GB on
-the longest case (47.8 million DAC samples).
+The final RTL of this build is that of commit cb4b06c, which adds the
+intake's registered role bits and reset staging. Every long case has run on
+it with the closing-operation check, with every DAC sample equal to the
+model. `loop_margin` and `loop_knot_gap` ran on cb4b06c, each in a build
+folder of its own. `loop_rollback_32k` and `loop_scatter` ran on the same
+commit after first runs that were stopped part way. The other five ran
+together from one build on commit ecd9d28, which changes the loop checker
+and the README but no RTL, at nice 5 beside three layouts, and finished in
+66 minutes. The wall times of the first four include the Verilator build of
+about 530 s in the case's own build folder, and those of the last five are
+the simulation alone. The stream margin is the part of the stream left after
+the closing operations, as the loop checker prints it. On earlier runs
+`check_top.py` peaked at 2.34 GB on the longest case (47.8 million DAC
+samples).
 
 | Case | Command | Commit | Result | Stream margin | Wall time |
 | --- | --- | --- | --- | --- | --- |
-| `loop_8rounds` | `make adapt-figures` | 0b811b2 | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | not measured | stopped on cb4b06c |
-| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 3fc5857 | pass, with all three figures and the DAC stream compared to the end | not measured | not run on cb4b06c |
-| `loop_limiter_r2` | same runner | 3fc5857 | pass, final E/P -52.50 dB, 21 knots trained | not measured | stopped on cb4b06c |
+| `loop_8rounds` | `make adapt-figures` | ecd9d28 | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | 13.5% | 3,532 s |
+| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | ecd9d28 | pass, with all three figures and the DAC stream compared to the end | 20.2% | 3,566 s |
+| `loop_limiter_r2` | same runner | ecd9d28 | pass, final E/P -52.50 dB, 21 knots trained | 30.1% | 1,440 s |
 | `loop_rollback_32k` | same runner | cb4b06c | pass, final E/P -45.03 dB | 75.8% | 3,554 s (2,676 s simulation) |
 | `loop_scatter` | same runner | cb4b06c | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | 76.9% | 3,151 s (2,234 s simulation) |
 | `loop_margin` | same runner | cb4b06c | known failing on the alignment bound of one noisy capture (+0.29726 against +0.30662); the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) | 60.9% | 1,445 s (832 s simulation) |
 | `loop_knot_gap` | same runner | cb4b06c | known failing on the fractional delay of the round and check captures (0.004 and 0.016 samples); the knot checks pass (9 knots trained, highest 18) | 16.5% | 1,582 s (939 s simulation) |
-| `loop_a3_cubic` | same runner | 3fc5857 | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | not measured | not run on cb4b06c |
-| `loop_a3_backoff` | same runner | 3fc5857 | pass at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) | not measured | not run on cb4b06c |
+| `loop_a3_cubic` | same runner | ecd9d28 | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | 15.2% | 3,567 s |
+| `loop_a3_backoff` | same runner | ecd9d28 | pass at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) | 18.5% | 3,559 s |
 
 The short closed-loop cases of `make test` passed with the check on commit
 5e7f930, the RTL before the intake change, with stream margins of 46.7%
@@ -582,7 +577,6 @@ and feature not yet built, with its reason.
 | --- | --- |
 | Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 8.02 dB against 20 dB by the windowed procedure. The DPD input itself holds -47.85 dB of adjacent power over the windows after the last round, from symbol boundaries and limiter events, so no bank can lower the output by more than 8.02 dB on these windows; inside the symbols the gain is 40.73 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.14 dB |
 | Adjacent-channel figure on the cubic amplifier at full scale (`loop_a3_cubic`, known failing) | 1.72 dB against 20 dB, with a bound of 1.87 dB set by the DPD input's own adjacent power. The DPD output saturates at the DAC full scale, because inverting the amplifier needs an output above full scale wherever the input exceeds 0.85 of it. On the same captures the floating-point ALS bank follows the RTL bank to 0.01 dB with the saturation, and gives -55.0 to -56.3 dB from round 6 on without it. The case's `NMSE_MARGIN` of 0x80 rolls back rounds 3 and 6 and the final check rolls back round 8. The windowed NMSE (-44.57 dB), the floating-point figure and the final capture (-46.45 dB) pass. At 0.75 of the drive (`loop_a3_backoff`) the loop reaches -68.06 dB |
-| Long closed-loop cases not all run on the final RTL | On commit cb4b06c `loop_scatter` and `loop_rollback_32k` passed and `loop_margin` and `loop_knot_gap` gave their known failures, with unchanged figures. `loop_8rounds` (`make adapt-figures`) and `loop_limiter_r2` were stopped part way, `loop_a3_backoff` had not finished, and `loop_a3_cubic` and `loop_aclr_periodic` were not started, because the testbench ran at 2,000 to 7,000 cycles a second on the shared machine and the runs could start only late in the build. Their last results are from commits 0b811b2 and 3fc5857, so the requirement's closed-loop figures and the closing-operation check have not run on this RTL for them |
 | Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0094 samples from the delay of least error (+0.29726 against +0.30662), and on `loop_knot_gap`'s tone captures 0.004 and 0.016, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.97 dB is kept and +26.41 dB is rolled back. Both cases gave these figures again on commit cb4b06c |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
