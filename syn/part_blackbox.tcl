@@ -17,9 +17,10 @@ foreach pair $::env(PART_CELLS) {
 # -----------------------------------------------------------------------------
 # The front end gives a black box the parameters and local parameters of its
 # module body. The cell of a routed part has none, so all are removed as the
-# instance takes its cell.
+# instance takes its cell. Parts may sit below wiring-only modules of the
+# unit (the alignment's correlator and stream), so every module is searched.
 foreach module $::env(SYNTH_BLACKBOXES) {
-  foreach path [tee -q -s result.string select -list $top/t:$module] {
+  foreach path [tee -q -s result.string select -list t:$module] {
     set instance [lindex [split $path /] end]
     if {![dict exists $cells $instance]} {
       error "part blackbox: no cell for $module instance $instance"
