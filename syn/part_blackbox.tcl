@@ -3,7 +3,6 @@
 # =============================================================================
 source [file join [file dirname [info script]] synth_keep.tcl]
 
-
 # Cell of every part instance (PART_CELLS, instance=cell)
 set cells [dict create]
 foreach pair $::env(PART_CELLS) {
