@@ -18,3 +18,10 @@ set_input_delay  -max $io_max -clock core_clock $inputs
 set_input_delay  -min $io_min -clock core_clock $inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# The timing models of routed parts carry no transition limit on their pins,
+# so in a unit over parts a long wire into a part would be left unbuffered.
+# Such units take the library's default limit on every net.
+if {[info exists ::env(PART_MAX_TRANSITION)]} {
+  set_max_transition $::env(PART_MAX_TRANSITION) [current_design]
+}

@@ -21,6 +21,10 @@ export ADDITIONAL_TYP_LIBS  += $(foreach c,$(PART_VIEW_CELLS),$(PARTS_DIR)/$(c)_
 # Each part instance is given the cell of its own layout after elaboration
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/part_blackbox.tcl
 
+# The part views have no transition limit on their pins, so the constraints
+# set one on every net (syn/constraint.sdc)
+export PART_MAX_TRANSITION = 2.5
+
 # -----------------------------------------------------------------------------
 # Power and floorplan
 # -----------------------------------------------------------------------------
