@@ -40,7 +40,8 @@ export PART_CELLS       = $(foreach g,$(DPD_GROUPS),u_fir_in.g_group[$(g)].u_gro
                           u_switch=tdv_dpd_switch_block
 include $(PROJECT_ROOT)/syn/designs/part_assembly.mk
 
-# Parts in data-flow order around the bank
+# The two filters on either side of the gain and the bank, the sideband part
+# and the switch above the filters
 export DIE_AREA  = 0 0 6258.6 2964
 export CORE_AREA = 20 20 6238.6 2944
 export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/dpd_floorplan.tcl
