@@ -550,7 +550,8 @@ blocks, so every wire between their parts is placed, routed and timed. Each
 part's final database gives a LEF abstract, Liberty models at the slow, fast
 and typical corners and its layout (`syn/part_abstract.sh`), and `make pnr
 DESIGN=tdv_interp INTERP_PARTS=<folder>` (or `DESIGN=tdv_solver
-SOLVER_PARTS=<folder>`, `DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) lays out the
+SOLVER_PARTS=<folder>`, `DESIGN=tdv_adapt ADAPT_PARTS=<folder>`, `DESIGN=tdv_regress
+REGRESS_PARTS=<folder>`) lays out the
 unit with them, without laying out the parts again. The final report of such
 a unit gives the worst setup and hold slack on paths between its parts
 (`setup_parts_slow`, `hold_parts_fast` and `6_parts.rpt`). The worst path between parts has +6.652 ns of setup in the
