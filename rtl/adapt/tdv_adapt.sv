@@ -91,16 +91,58 @@ module tdv_adapt
 );
 
   // ---------------------------------------------------------------------------
-  // Rounds, bank checks and writer
+  // Bank and working set views
   // ---------------------------------------------------------------------------
-  logic                        coef_load;
-  logic                        update_start;
-  logic        [NUM_KNOTS-1:0] trained;
-  logic signed [BFP_EXP_W-1:0] col_exp      [MAX_UNKNOWNS];
-  logic signed [BFP_EXP_W-1:0] rhs_exp;
-  logic                        damp_start;
-  logic                        live_bank;
-  logic                        coef_done;
+  coef_plane_t [DPD_NUM_BANKS-1:0]                   bank_plane [NUM_PLANES];
+  logic        [DPD_NUM_BANKS-1:0][KNOT_SCALE_W-1:0] bank_scale;
+  coef_plane_t                                       work_plane [NUM_PLANES];
+  logic        [ KNOT_SCALE_W-1:0]                   work_scale;
+
+  for (genvar b = 0; b < DPD_NUM_BANKS; b++) begin : g_bank
+    for (genvar t = 0; t < FIR_TAPS; t++) begin : g_tap
+      assign bank_plane[PLANE_I][b][HIN_PAIR_BASE+t]  = i_banks[b].h_in[t].i;
+      assign bank_plane[PLANE_Q][b][HIN_PAIR_BASE+t]  = i_banks[b].h_in[t].q;
+      assign bank_plane[PLANE_I][b][HOUT_PAIR_BASE+t] = i_banks[b].h_out[t].i;
+      assign bank_plane[PLANE_Q][b][HOUT_PAIR_BASE+t] = i_banks[b].h_out[t].q;
+    end
+    for (genvar k = 0; k < NUM_KNOTS; k++) begin : g_knot
+      assign bank_plane[PLANE_I][b][KNOT_PAIR_BASE+k] = i_banks[b].knot[k].i;
+      assign bank_plane[PLANE_Q][b][KNOT_PAIR_BASE+k] = i_banks[b].knot[k].q;
+    end
+    assign bank_scale[b] = i_banks[b].knot_scale;
+  end
+
+  for (genvar t = 0; t < FIR_TAPS; t++) begin : g_work_tap
+    assign o_work.h_in[t].i  = work_plane[PLANE_I][HIN_PAIR_BASE+t];
+    assign o_work.h_in[t].q  = work_plane[PLANE_Q][HIN_PAIR_BASE+t];
+    assign o_work.h_out[t].i = work_plane[PLANE_I][HOUT_PAIR_BASE+t];
+    assign o_work.h_out[t].q = work_plane[PLANE_Q][HOUT_PAIR_BASE+t];
+  end
+
+  for (genvar k = 0; k < NUM_KNOTS; k++) begin : g_work_knot
+    assign o_work.knot[k].i = work_plane[PLANE_I][KNOT_PAIR_BASE+k];
+    assign o_work.knot[k].q = work_plane[PLANE_Q][KNOT_PAIR_BASE+k];
+  end
+
+  assign o_work.knot_scale = work_scale;
+
+  // ---------------------------------------------------------------------------
+  // Rounds, bank checks, update and writer
+  // ---------------------------------------------------------------------------
+  logic                       coef_load;
+  logic                       live_bank;
+  pair_idx_t                  read_pair;
+  coef_t                      read_work   [NUM_PLANES];
+  coef_t                      read_live   [NUM_PLANES];
+  logic                       write_en    [NUM_PLANES];
+  pair_idx_t                  write_pair;
+  coef_t                      write_data  [NUM_PLANES];
+  logic                       extend;
+  logic      [KNOT_IDX_W-1:0] extend_knot;
+  logic      [ NUM_KNOTS-1:0] extend_mask;
+  pair_idx_t                  word_pair;
+  logic                       word_hold;
+  coef_t                      word        [NUM_PLANES];
 
   tdv_adapt_control #(
       .WATCHDOG_BITS(WATCHDOG_BITS)
@@ -141,17 +183,26 @@ module tdv_adapt
       .i_rhs_exp           (i_rhs_exp),
       .o_solver_start      (o_solver_start),
       .o_solver_size       (o_solver_size),
+      .o_sol_idx           (o_sol_idx),
       .i_solver_done       (i_solver_done),
       .i_solver_reject     (i_solver_reject),
+      .i_sol               (i_sol),
+      .i_bank_scale        (bank_scale),
+      .o_work_scale        (work_scale),
       .o_coef_load         (coef_load),
-      .o_update_start      (update_start),
-      .o_trained           (trained),
-      .o_col_exp           (col_exp),
-      .o_rhs_exp           (rhs_exp),
-      .o_damp_start        (damp_start),
       .o_live_bank         (live_bank),
-      .i_coef_done         (coef_done),
-      .i_work              (o_work),
+      .o_read_pair         (read_pair),
+      .i_read_work         (read_work),
+      .i_read_live         (read_live),
+      .o_write_en          (write_en),
+      .o_write_pair        (write_pair),
+      .o_write_data        (write_data),
+      .o_extend            (extend),
+      .o_extend_knot       (extend_knot),
+      .o_extend_mask       (extend_mask),
+      .o_word_pair         (word_pair),
+      .o_word_hold         (word_hold),
+      .i_word              (word),
       .o_step              (o_step),
       .o_round_count       (o_round_count),
       .o_busy              (o_busy),
@@ -170,40 +221,59 @@ module tdv_adapt
   );
 
   // ---------------------------------------------------------------------------
-  // Working coefficients
+  // Working set, I and Q planes
   // ---------------------------------------------------------------------------
-  tdv_adapt_coef u_coef (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_abort       (o_abort),
-      .i_load        (coef_load),
-      .i_active_bank (i_active_bank),
-      .i_update_start(update_start),
-      .i_problem     (o_problem),
-      .i_trained     (trained),
-      .i_col_exp     (col_exp),
-      .i_rhs_exp     (rhs_exp),
-      .o_sol_idx     (o_sol_idx),
-      .i_sol         (i_sol),
-      .i_damp_start  (damp_start),
-      .i_banks       (i_banks),
-      .i_live_bank   (live_bank),
-      .i_damping     (i_cfg.damping),
-      .o_done        (coef_done),
-      .o_work        (o_work)
+  tdv_adapt_coef u_coef_i (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_banks      (bank_plane[PLANE_I]),
+      .i_active_bank(i_active_bank),
+      .i_live_bank  (live_bank),
+      .i_load       (coef_load),
+      .i_write_en   (write_en[PLANE_I]),
+      .i_write_pair (write_pair),
+      .i_write_data (write_data[PLANE_I]),
+      .i_extend     (extend),
+      .i_extend_knot(extend_knot),
+      .i_extend_mask(extend_mask),
+      .i_read_pair  (read_pair),
+      .o_read_work  (read_work[PLANE_I]),
+      .o_read_live  (read_live[PLANE_I]),
+      .i_word_pair  (word_pair),
+      .i_word_hold  (word_hold),
+      .o_word       (word[PLANE_I]),
+      .o_work       (work_plane[PLANE_I])
+  );
+
+  tdv_adapt_coef u_coef_q (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_banks      (bank_plane[PLANE_Q]),
+      .i_active_bank(i_active_bank),
+      .i_live_bank  (live_bank),
+      .i_load       (coef_load),
+      .i_write_en   (write_en[PLANE_Q]),
+      .i_write_pair (write_pair),
+      .i_write_data (write_data[PLANE_Q]),
+      .i_extend     (extend),
+      .i_extend_knot(extend_knot),
+      .i_extend_mask(extend_mask),
+      .i_read_pair  (read_pair),
+      .o_read_work  (read_work[PLANE_Q]),
+      .o_read_live  (read_live[PLANE_Q]),
+      .i_word_pair  (word_pair),
+      .i_word_hold  (word_hold),
+      .o_word       (word[PLANE_Q]),
+      .o_work       (work_plane[PLANE_Q])
   );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_one_coef_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {coef_load, update_start, damp_start}
-  ));
-  a_no_x_coef :
+  a_no_x_planes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {coef_load, update_start, damp_start, coef_done}
+      {coef_load, write_en[PLANE_I], write_en[PLANE_Q], extend, word_hold}
   ));
 `endif
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// tdv_adapt_control.sv : sequencer rounds, bank checks and writer
+// tdv_adapt_control.sv : sequencer rounds, bank checks, update and writer
 // =============================================================================
 module tdv_adapt_control
   import tdv_pkg::*;
@@ -61,21 +61,32 @@ module tdv_adapt_control
     input  logic signed [    BFP_EXP_W-1:0] i_rhs_exp,
 
     // Solver
-    output logic                     o_solver_start,
-    output logic [UNKNOWN_CNT_W-1:0] o_solver_size,
-    input  logic                     i_solver_done,
-    input  logic                     i_solver_reject,
+    output logic                           o_solver_start,
+    output logic       [UNKNOWN_CNT_W-1:0] o_solver_size,
+    output logic       [UNKNOWN_IDX_W-1:0] o_sol_idx,
+    input  logic                           i_solver_done,
+    input  logic                           i_solver_reject,
+    input  csolution_t                     i_sol,
 
-    // Working coefficients
-    output logic                        o_coef_load,
-    output logic                        o_update_start,
-    output logic        [NUM_KNOTS-1:0] o_trained,
-    output logic signed [BFP_EXP_W-1:0] o_col_exp     [MAX_UNKNOWNS],
-    output logic signed [BFP_EXP_W-1:0] o_rhs_exp,
-    output logic                        o_damp_start,
-    output logic                        o_live_bank,
-    input  logic                        i_coef_done,
-    input  dpd_bank_t                   i_work,
+    // Knot scale of both banks and of the working set
+    input  logic [DPD_NUM_BANKS-1:0][KNOT_SCALE_W-1:0] i_bank_scale,
+    output logic [ KNOT_SCALE_W-1:0]                   o_work_scale,
+
+    // Working set planes
+    output logic                       o_coef_load,
+    output logic                       o_live_bank,
+    output pair_idx_t                  o_read_pair,
+    input  coef_t                      i_read_work  [NUM_PLANES],
+    input  coef_t                      i_read_live  [NUM_PLANES],
+    output logic                       o_write_en   [NUM_PLANES],
+    output pair_idx_t                  o_write_pair,
+    output coef_t                      o_write_data [NUM_PLANES],
+    output logic                       o_extend,
+    output logic      [KNOT_IDX_W-1:0] o_extend_knot,
+    output logic      [ NUM_KNOTS-1:0] o_extend_mask,
+    output pair_idx_t                  o_word_pair,
+    output logic                       o_word_hold,
+    input  coef_t                      i_word       [NUM_PLANES],
 
     // Status
     output adapt_step_e                 o_step,
@@ -145,6 +156,15 @@ module tdv_adapt_control
   logic                            writer_done;
   logic                            writer_abandoned;
 
+  logic                            coef_done;
+  ccoef_t                          read_work;
+  ccoef_t                          read_live;
+  logic                            write_en;
+  pair_mask_t                      write_mask;
+  ccoef_t                          write_data;
+  logic                            scale_copy;
+  logic        [ KNOT_SCALE_W-1:0] scale_r;
+
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
@@ -205,7 +225,7 @@ module tdv_adapt_control
       .i_solver_reject     (i_solver_reject),
       .i_compare_done      (compare_done),
       .i_compare_worse     (compare_worse),
-      .i_coef_done         (i_coef_done),
+      .i_coef_done         (coef_done),
       .i_writer_done       (writer_done),
       .i_writer_abandoned  (writer_abandoned),
       .o_state             (state),
@@ -301,7 +321,10 @@ module tdv_adapt_control
       .i_start    (write_start),
       .i_bank     (write_target),
       .i_allow    (write_allow),
-      .i_work     (i_work),
+      .o_word_pair(o_word_pair),
+      .o_word_hold(o_word_hold),
+      .i_word     (i_word),
+      .i_scale    (scale_r),
       .o_wr_en    (o_coef_wr_en),
       .o_wr_bank  (o_coef_wr_bank),
       .o_wr_index (o_coef_wr_index),
@@ -309,6 +332,59 @@ module tdv_adapt_control
       .o_done     (writer_done),
       .o_abandoned(writer_abandoned)
   );
+
+  // ---------------------------------------------------------------------------
+  // Solution update and damping
+  // ---------------------------------------------------------------------------
+  assign read_work.i = i_read_work[PLANE_I];
+  assign read_work.q = i_read_work[PLANE_Q];
+  assign read_live.i = i_read_live[PLANE_I];
+  assign read_live.q = i_read_live[PLANE_Q];
+
+  tdv_adapt_coef_engine u_engine (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (abort),
+      .i_update_start(update_start),
+      .i_problem     (problem),
+      .i_trained     (trained_r),
+      .i_col_exp     (col_exp_r),
+      .i_rhs_exp     (rhs_exp_r),
+      .o_sol_idx     (o_sol_idx),
+      .i_sol         (i_sol),
+      .i_damp_start  (damp_start),
+      .i_damping     (i_cfg.damping),
+      .o_read_pair   (o_read_pair),
+      .i_read_work   (read_work),
+      .i_read_live   (read_live),
+      .o_write_en    (write_en),
+      .o_write_pair  (o_write_pair),
+      .o_write_mask  (write_mask),
+      .o_write_data  (write_data),
+      .o_extend      (o_extend),
+      .o_extend_knot (o_extend_knot),
+      .o_extend_mask (o_extend_mask),
+      .o_scale_copy  (scale_copy),
+      .o_done        (coef_done)
+  );
+
+  assign o_write_en[PLANE_I]   = write_en && write_mask.i;
+  assign o_write_en[PLANE_Q]   = write_en && write_mask.q;
+  assign o_write_data[PLANE_I] = write_data.i;
+  assign o_write_data[PLANE_Q] = write_data.q;
+
+  // Knot scale of the working set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_r <= '0;
+    end else if (load) begin
+      scale_r <= i_bank_scale[i_active_bank];
+    end else if (scale_copy) begin
+      scale_r <= i_bank_scale[live_bank];
+    end
+  end
+
+  assign o_work_scale = scale_r;
 
   // ---------------------------------------------------------------------------
   // Capture events
@@ -360,11 +436,6 @@ module tdv_adapt_control
   assign o_evt_capture_reject = evt_capture_reject_r;
   assign o_abort = abort;
   assign o_coef_load = load;
-  assign o_update_start = update_start;
-  assign o_trained = trained_r;
-  assign o_col_exp = col_exp_r;
-  assign o_rhs_exp = rhs_exp_r;
-  assign o_damp_start = damp_start;
   assign o_live_bank = live_bank;
 
   // ---------------------------------------------------------------------------
@@ -399,6 +470,20 @@ module tdv_adapt_control
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_coef_wr_en && !o_switch_req && !o_regress_start && !o_solver_start);
+
+  // Working set requests
+  a_one_coef_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {load, update_start, damp_start}
+  ));
+  a_no_x_coef :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {load, update_start, damp_start, coef_done}
+  ));
+  a_scale_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load && scale_copy));
+  a_write_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |-> write_mask != '0);
 
   // Phase idle exactly when the sequencer is, and only in the steps that allow it
   a_phase_idle :

@@ -74,4 +74,13 @@ package tdv_adapt_seq_pkg;
     logic i;
   } pair_mask_t;
 
+  // The I and Q planes of the working set are laid out as separate parts.
+  // Plane entry p is the I or Q part of pair p.
+  localparam int NUM_PLANES = 2;
+  localparam int PLANE_I = 0;
+  localparam int PLANE_Q = 1;
+
+  typedef logic signed [tdv_pkg::COEF_W-1:0] coef_t;
+  typedef coef_t [COEF_PAIRS-1:0] coef_plane_t;
+
 endpackage

@@ -3,14 +3,20 @@
 // =============================================================================
 module tdv_adapt_writer
   import tdv_pkg::*;
+  import tdv_adapt_seq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic      i_start,
-    input logic      i_bank,
-    input logic      i_allow,
-    input dpd_bank_t i_work,
+    input logic i_start,
+    input logic i_bank,
+    input logic i_allow,
+
+    // Word fetch from the two planes and the knot scale
+    output pair_idx_t                    o_word_pair,
+    output logic                         o_word_hold,
+    input  coef_t                        i_word     [NUM_PLANES],
+    input  logic      [KNOT_SCALE_W-1:0] i_scale,
 
     output logic                    o_wr_en,
     output logic                    o_wr_bank,
@@ -21,43 +27,29 @@ module tdv_adapt_writer
     output logic o_abandoned
 );
 
-  localparam int COEF_WORDS = BANK_SCALE_IDX;
   localparam logic [BANK_INDEX_W-1:0] LAST_INDEX = BANK_INDEX_W'(BANK_SCALE_IDX);
 
   typedef logic [BANK_INDEX_W-1:0] word_idx_t;
-
-  // ---------------------------------------------------------------------------
-  // Word view of the working set
-  // ---------------------------------------------------------------------------
-  logic signed [COEF_W-1:0] work_word[COEF_WORDS];
-
-  for (genvar t = 0; t < FIR_TAPS; t++) begin : g_tap
-    assign work_word[BANK_HIN_BASE+2*t]    = i_work.h_in[t].i;
-    assign work_word[BANK_HIN_BASE+2*t+1]  = i_work.h_in[t].q;
-    assign work_word[BANK_HOUT_BASE+2*t]   = i_work.h_out[t].i;
-    assign work_word[BANK_HOUT_BASE+2*t+1] = i_work.h_out[t].q;
-  end
-
-  for (genvar k = 0; k < NUM_KNOTS; k++) begin : g_knot
-    assign work_word[BANK_KNOT_BASE+2*k]   = i_work.knot[k].i;
-    assign work_word[BANK_KNOT_BASE+2*k+1] = i_work.knot[k].q;
-  end
 
   // ---------------------------------------------------------------------------
   // Word stream
   // ---------------------------------------------------------------------------
   // The word is selected one cycle ahead of its write, and the write itself is
   // gated by i_allow in its own cycle, so a mode change or a lock stops the
-  // stream before the next word reaches the bank.
-  logic                        fetching_r;
-  word_idx_t                   fetch_idx_r;
-  logic                        bank_r;
-  logic                        word_valid_r;
-  word_idx_t                   word_idx_r;
-  logic      [COEF_DATA_W-1:0] word_data_r;
-  logic                        done_r;
-  logic                        abandoned_r;
-  logic                        stop;
+  // stream before the next word reaches the bank. Word 2p is the I plane
+  // entry of pair p and word 2p + 1 its Q plane entry. Each plane registers
+  // its own entry, and the word register here only notes which one to send.
+  logic                         fetching_r;
+  word_idx_t                    fetch_idx_r;
+  logic                         bank_r;
+  logic                         word_valid_r;
+  word_idx_t                    word_idx_r;
+  logic                         word_scale_r;
+  logic                         word_plane_r;
+  logic      [KNOT_SCALE_W-1:0] scale_r;
+  logic                         done_r;
+  logic                         abandoned_r;
+  logic                         stop;
 
   assign stop = (fetching_r || word_valid_r) && !i_allow;
 
@@ -68,7 +60,9 @@ module tdv_adapt_writer
       bank_r       <= 1'b0;
       word_valid_r <= 1'b0;
       word_idx_r   <= '0;
-      word_data_r  <= '0;
+      word_scale_r <= 1'b0;
+      word_plane_r <= 1'b0;
+      scale_r      <= '0;
       done_r       <= 1'b0;
       abandoned_r  <= 1'b0;
     end else begin
@@ -92,21 +86,33 @@ module tdv_adapt_writer
 
         word_valid_r <= fetching_r;
         word_idx_r   <= fetch_idx_r;
-        if (fetch_idx_r == LAST_INDEX) begin
-          word_data_r <= COEF_DATA_W'(i_work.knot_scale);
-        end else begin
-          word_data_r <= $unsigned(COEF_DATA_W'(work_word[fetch_idx_r]));
-        end
+        word_scale_r <= fetch_idx_r == LAST_INDEX;
+        word_plane_r <= fetch_idx_r[0];
+        scale_r      <= i_scale;
 
-        done_r <= word_valid_r && word_idx_r == LAST_INDEX;
+        done_r       <= word_valid_r && word_idx_r == LAST_INDEX;
       end
+    end
+  end
+
+  assign o_word_pair = fetch_idx_r[BANK_INDEX_W-1:1];
+  assign o_word_hold = stop;
+
+  coef_t word;
+
+  assign word = word_plane_r ? i_word[PLANE_Q] : i_word[PLANE_I];
+
+  always_comb begin
+    if (word_scale_r) begin
+      o_wr_data = COEF_DATA_W'(scale_r);
+    end else begin
+      o_wr_data = $unsigned(COEF_DATA_W'(word));
     end
   end
 
   assign o_wr_en     = word_valid_r && i_allow;
   assign o_wr_bank   = bank_r;
   assign o_wr_index  = word_idx_r;
-  assign o_wr_data   = word_data_r;
   assign o_done      = done_r;
   assign o_abandoned = abandoned_r;
 
