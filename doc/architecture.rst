@@ -102,27 +102,26 @@ given in the table below.
        multiplier
    * - ``tdv_adapt_control``
      - ``tdv_adapt``
-     - Commands, stored E and P, regression results and reported step
+     - Commands, stored E and P, regression results, knot scale of the
+       working set and reported step
    * - ``tdv_adapt_round``
      - ``tdv_adapt_control``
      - Round steps, settling count, outstanding switch, watchdog and events
    * - ``tdv_adapt_compare``
      - ``tdv_adapt_control``
      - E/P comparison against the rollback margin
+   * - ``tdv_adapt_coef_engine``
+     - ``tdv_adapt_control``
+     - Solution update and damping pipelines and their sequencing
    * - ``tdv_adapt_writer``
      - ``tdv_adapt_control``
-     - Shadow bank write
+     - Shadow bank write, word choice between the two planes and the scale
    * - ``tdv_adapt_coef``
      - ``tdv_adapt``
-     - Working coefficients, wiring of the two modules below
-   * - ``tdv_adapt_coef_store``
-     - ``tdv_adapt_coef``
-     - Working set as 48 complex pairs, copy of the bank in use, pair write,
-       knot extension and scale, pair reads of the working and live banks
-       with a copy of the read index for each read multiplexer
-   * - ``tdv_adapt_coef_engine``
-     - ``tdv_adapt_coef``
-     - Solution update and damping pipelines and their sequencing
+     - One plane (I or Q) of the working set as 48 entries, copy of the bank
+       in use, entry write, knot extension, entry reads of the working and
+       live banks with a copy of the read index for each read multiplexer,
+       and the writer's word register, two instances
    * - ``tdv_intake_store_slice``
      - ``tdv_intake_store``
      - Bits 64c to 64c + 63 of every word of the three buffers, twelve
@@ -1058,7 +1057,7 @@ width.
      - 3
      - 4
      - 12
-   * - ``tdv_adapt_coef_store``
+   * - ``tdv_adapt_coef``
      - ``live_index_r``
      - 2
      - 6
@@ -1113,8 +1112,8 @@ The settings are listed in the table below.
      - 40 %, placement density 0.6, unless the module's own settings say
        otherwise (30 % with density 0.5 for ``tdv_dpd_gain``,
        ``tdv_dpd_bank``, ``tdv_dpd_fir_group``, ``tdv_align_error``,
-       ``tdv_align_farrow`` and ``tdv_regress_post``, and a die of 1.6 mm for
-       ``tdv_adapt_coef``, set by its 5,644 pins)
+       ``tdv_align_farrow`` and ``tdv_regress_post``, and a die of 0.9 mm for
+       ``tdv_adapt_coef``, set by its 2,727 pins)
    * - Cell padding
      - one site on each side in detailed placement, two in global placement
        (none in the intake assembly, whose control band is dense)
@@ -1225,13 +1224,13 @@ The floorplans are listed in the table below.
      - control, multiply-accumulate and reciprocal at y = 151.2, store and
        the prep (MY) at y = 1,512; load port at the left, regularization
        settings and solution at the top
-   * - ``tdv_adapt`` (over two part blocks)
-     - 1,902.6 x 2,810.4
-     - control at (151.2, 151.2) below the left end of the coefficient part
-       at (151.2, 1,058.4), across a 250 um channel, with 151 um channels on
-       the other sides; each port on the die edge facing the part pin that
-       it reaches, clock, reset and active bank on the left edge beside the
-       channel
+   * - ``tdv_adapt`` (over three part blocks)
+     - 3,380.16 x 1,202.4
+     - I plane at (151.2, 151.2), control at (1,301.16, 151.2) and Q plane
+       (MY) at (2,328.9, 151.2) in one row, 250 um apart, with 151 um
+       channels to the die edges; each port on the die edge facing the part
+       pin that it reaches, clock, reset and active bank on the lower edge
+       below the control
 
 The intake is laid out over its four store slices as blocks. ``make pnr
 DESIGN=tdv_intake`` first lays out ``syn/tdv_intake_store_slice/config.mk``
@@ -1260,12 +1259,12 @@ sequencer repair hold after their clock tree with a larger buffer cap
 (``syn/part_cts.tcl``), because the solver's load port needs 442 delay cells,
 and their global placement is not routability driven.
 
-The sequencer's coefficient part has 5,644 pins on all four sides, so its
-ports are not placed by hand. Each port bit is placed on the die edge facing
-the part pin that drives it or, for an input, the part pin with the least
-setup slack in the part models, over the span of that part side. A span
-hidden by the other part is cut out, and bits left with no span go to the
-lower edge below the control. The final report of a unit over parts gives
+The sequencer's two planes have 2,727 pins each, on all four sides, so the
+unit's ports are not placed by hand. Each port bit is placed on the die edge
+facing the part pin that drives it or, for an input, the part pin with the
+least setup slack in the part models, over the span of that part side. A
+span hidden by another part is cut out, and bits left with no span go to the
+upper edge above the control. The final report of a unit over parts gives
 its worst setup slack at the slow corner and hold slack at the fast corner
 on paths from one part's output to another part's input
 (``setup_parts_slow``, ``hold_parts_fast``), and both paths in full in
@@ -1753,8 +1752,10 @@ routed. The placed figures of the parts are in the README's Layout section.
        unit over them
      - none
    * - Adaptation sequencer
-     - ``tdv_adapt_control``
-     - ``tdv_adapt_coef``
+     - none on this RTL (the control's layout in section 11.3 is from the
+       RTL before it took the update engine)
+     - ``tdv_adapt_control``, ``tdv_adapt_coef`` (two instances, the I and
+       Q planes), and the unit assembled over them
    * - Registers
      - the whole unit, from the RTL before the last ``NMSE_MARGIN`` change
      - none

@@ -1,14 +1,13 @@
 # =============================================================================
 # adapt_pins.tcl : sequencer pin regions
 # =============================================================================
-# Every port but the clock, the reset and the active bank, which both parts
-# read, faces the part pin that it reaches, so the bank inputs and the
+# Every port but the clock, the reset and the active bank, which all three
+# parts read, faces the part pin that it reaches, so the bank inputs and the
 # working coefficients cross the channels straight to the edge. Bits that
-# reach only a part side facing the other part, and unused settings bits,
-# go to the lower edge below the control. Bounds follow
-# syn/adapt_floorplan.tcl.
+# reach only a plane side facing the control, and unused settings bits, go
+# to the upper edge between the planes. Bounds follow syn/adapt_floorplan.tcl.
 set regions [dict create \
-  left:860-1000 {i_clk i_rst_n i_active_bank}]
+  bottom:1600-1780 {i_clk i_rst_n i_active_bank}]
 
 set facing {
   i_cfg i_coarse_delay i_mode i_cmd_start i_cmd_stop i_cmd_capture
@@ -26,4 +25,4 @@ set facing {
 }
 
 source [file join [file dirname [info script]] part_pins.tcl]
-place_unit_pins adapt $regions $facing bottom:60-900
+place_unit_pins adapt $regions $facing top:1060-2320
