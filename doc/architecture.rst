@@ -1270,6 +1270,21 @@ on paths from one part's output to another part's input
 (``setup_parts_slow``, ``hold_parts_fast``), and both paths in full in
 ``6_parts.rpt``.
 
+The sequencer is cut so that the banks and the working set stay with the
+plane that holds their I or Q half, and about 200 nets join the control and
+the planes. Three paths cross the control without a register. The update's
+new value is formed in the control from the plane's registered read and
+written to the plane's working register in the same cycle, so that path
+leaves a plane, crosses the control and returns. With the 4.102 ns port
+budget at each crossing, the control's share (an add and a saturation) has
++0.582 ns of setup after placement (``make place
+DESIGN=tdv_adapt_control``). The writer's hold reaches the planes' word
+registers from ``i_cmd_stop``, ``i_mode`` and ``i_bank_locked`` in the same
+cycle, and the shadow bank's write data is a select in the control between
+the two planes' word registers and the knot scale. These paths are timed
+whole only in the unit's layout over its routed parts, which has not been
+run on this cut.
+
 11.3 Results
 ------------
 
