@@ -47,6 +47,7 @@ module tdv_adapt_writer
   logic                         word_scale_r;
   logic                         word_plane_r;
   logic      [KNOT_SCALE_W-1:0] scale_r;
+  coef_t                        word;
   logic                         done_r;
   logic                         abandoned_r;
   logic                         stop;
@@ -95,10 +96,9 @@ module tdv_adapt_writer
     end
   end
 
+  // Plane request and word out
   assign o_word_pair = fetch_idx_r[BANK_INDEX_W-1:1];
   assign o_word_hold = stop;
-
-  coef_t word;
 
   assign word = word_plane_r ? i_word[PLANE_Q] : i_word[PLANE_I];
 
