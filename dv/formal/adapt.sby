@@ -15,8 +15,8 @@ live: depth 4
 smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS tdv_pkg.sv tdv_adapt_pkg.sv tdv_adapt_seq_pkg.sv tdv_adapt_compare_stub.sv tdv_adapt_coef_stub.sv tdv_adapt_writer.sv tdv_adapt_round.sv tdv_adapt_control.sv tdv_adapt.sv tdv_adapt_formal.sv --top tdv_adapt_formal
-live: read_slang -D FORMAL -D FORMAL_BOUNDED -D SYNTHESIS tdv_pkg.sv tdv_adapt_pkg.sv tdv_adapt_seq_pkg.sv tdv_adapt_compare_stub.sv tdv_adapt_coef_stub.sv tdv_adapt_writer.sv tdv_adapt_round.sv tdv_adapt_control.sv tdv_adapt.sv tdv_adapt_formal.sv --top tdv_adapt_formal
+prove: read_slang -D FORMAL -D SYNTHESIS tdv_pkg.sv tdv_adapt_pkg.sv tdv_adapt_seq_pkg.sv tdv_adapt_compare_stub.sv tdv_adapt_coef_stub.sv tdv_adapt_coef_engine_stub.sv tdv_adapt_writer.sv tdv_adapt_round.sv tdv_adapt_control.sv tdv_adapt.sv tdv_adapt_formal.sv --top tdv_adapt_formal
+live: read_slang -D FORMAL -D FORMAL_BOUNDED -D SYNTHESIS tdv_pkg.sv tdv_adapt_pkg.sv tdv_adapt_seq_pkg.sv tdv_adapt_compare_stub.sv tdv_adapt_coef_stub.sv tdv_adapt_coef_engine_stub.sv tdv_adapt_writer.sv tdv_adapt_round.sv tdv_adapt_control.sv tdv_adapt.sv tdv_adapt_formal.sv --top tdv_adapt_formal
 hierarchy -top tdv_adapt_formal
 proc
 flatten
@@ -34,4 +34,5 @@ prep -top tdv_adapt_formal
 ../../rtl/adapt/tdv_adapt.sv
 tdv_adapt_compare_stub.sv
 tdv_adapt_coef_stub.sv
+tdv_adapt_coef_engine_stub.sv
 tdv_adapt_formal.sv

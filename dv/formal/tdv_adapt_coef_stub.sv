@@ -1,71 +1,46 @@
 // =============================================================================
-// tdv_adapt_coef_stub.sv : free working set for the sequencer proof
+// tdv_adapt_coef_stub.sv : free working set plane for the sequencer proof
 // =============================================================================
 module tdv_adapt_coef
   import tdv_pkg::*;
-  import tdv_adapt_pkg::*;
+  import tdv_adapt_seq_pkg::*;
 (
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_abort,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic i_load,
-    input logic i_active_bank,
+    input coef_plane_t [DPD_NUM_BANKS-1:0] i_banks,
+    input logic                            i_active_bank,
+    input logic                            i_live_bank,
+    input logic                            i_load,
 
-    input  logic                            i_update_start,
-    input  problem_e                        i_problem,
-    input  logic        [    NUM_KNOTS-1:0] i_trained,
-    input  logic signed [    BFP_EXP_W-1:0] i_col_exp     [MAX_UNKNOWNS],
-    input  logic signed [    BFP_EXP_W-1:0] i_rhs_exp,
-    output logic        [UNKNOWN_IDX_W-1:0] o_sol_idx,
-    input  csolution_t                      i_sol,
+    input logic      i_write_en,
+    input pair_idx_t i_write_pair,
+    input coef_t     i_write_data,
 
-    input logic                          i_damp_start,
-    input dpd_bank_t [DPD_NUM_BANKS-1:0] i_banks,
-    input logic                          i_live_bank,
-    input logic      [    DAMPING_W-1:0] i_damping,
+    input logic                  i_extend,
+    input logic [KNOT_IDX_W-1:0] i_extend_knot,
+    input logic [ NUM_KNOTS-1:0] i_extend_mask,
+
+    input  pair_idx_t i_read_pair,
+    output coef_t     o_read_work,
+    output coef_t     o_read_live,
+
+    input  pair_idx_t i_word_pair,
+    input  logic      i_word_hold,
     /* verilator lint_on UNUSEDSIGNAL */
+    output coef_t     o_word,
 
-    output logic      o_done,
-    output dpd_bank_t o_work
+    output coef_plane_t o_work
 );
 
-  localparam int RESPONSE = 3;
-  localparam int AGE_W = 3;
-
   // Left undriven on purpose: the script turns them into free values
-  logic                          free_done;
-  logic      [UNKNOWN_IDX_W-1:0] free_idx;
-  dpd_bank_t                     free_work;
+  coef_t       free_word;
+  coef_plane_t free_work;
 
-  logic                          busy_r;
-  logic      [        AGE_W-1:0] age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= 1'b0;
-      age_r  <= '0;
-    end else if (i_abort) begin
-      busy_r <= 1'b0;
-    end else if (i_update_start || i_damp_start) begin
-      busy_r <= 1'b1;
-      age_r  <= '0;
-    end else if (o_done) begin
-      busy_r <= 1'b0;
-    end else if (busy_r) begin
-      age_r <= age_r + 1'b1;
-    end
-  end
-
-  assign o_done    = busy_r && free_done && !i_abort;
-  assign o_sol_idx = free_idx;
-  assign o_work    = free_work;
-
-`ifdef FORMAL_BOUNDED
-  always_comb begin
-    if (busy_r && age_r == AGE_W'(RESPONSE)) assume (free_done);
-  end
-`endif
+  assign o_read_work = '0;
+  assign o_read_live = '0;
+  assign o_word      = free_word;
+  assign o_work      = free_work;
 
 endmodule

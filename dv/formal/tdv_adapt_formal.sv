@@ -538,13 +538,13 @@ module tdv_adapt_formal
       assert (state != SEQ_SOLVE || (solver_start && dwell == '0)
           || (solver_busy_r && dwell == solver_age_r + 1'b1));
       l_coef_busy :
-      assert (!u_adapt.u_coef.busy_r || state == SEQ_UPDATE || state == SEQ_DAMP
+      assert (!u_adapt.u_control.u_engine.busy_r || state == SEQ_UPDATE || state == SEQ_DAMP
           || u_adapt.u_control.u_round.abort_r);
-      l_coef_age : assert (!u_adapt.u_coef.busy_r || u_adapt.u_coef.age_r <= 3'(RESPONSE));
+      l_coef_age : assert (!u_adapt.u_control.u_engine.busy_r || u_adapt.u_control.u_engine.age_r <= 3'(RESPONSE));
       l_coef_dwell :
       assert (!(state == SEQ_UPDATE || state == SEQ_DAMP)
           || ((u_adapt.u_control.u_round.update_start_r || u_adapt.u_control.u_round.damp_start_r) && dwell == '0)
-          || (u_adapt.u_coef.busy_r && dwell == AGE_W'(u_adapt.u_coef.age_r) + 1'b1));
+          || (u_adapt.u_control.u_engine.busy_r && dwell == AGE_W'(u_adapt.u_control.u_engine.age_r) + 1'b1));
       l_compare_busy :
       assert (!u_adapt.u_control.u_compare.busy_r || state == SEQ_CHECK_WAIT || u_adapt.u_control.u_round.abort_r);
       l_compare_age : assert (!u_adapt.u_control.u_compare.busy_r || u_adapt.u_control.u_compare.age_r <= 3'(RESPONSE));

@@ -140,7 +140,7 @@ The mutants are listed in the following table.
 | M38 | tr | rtl/tr/tdv_tr_peak.sv:165 | datapath | swap > and >= | `assign upper_beats_peak = level3[1].power > peak_r.power;` | `assign upper_beats_peak = level3[1].power >= peak_r.power;` | dv/unit/tr/run.sh | killed by the bit-exact symbol check |
 | M39 | tr | rtl/tr/tdv_tr_peak.sv:95 | datapath | constant off by one | `pair_r[s] <= pair_r[s-1];` | `pair_r[s] <= pair_r[s-0];` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
 | M40 | tr | rtl/tr/tdv_tr_step.sv:411 | datapath | swap operands | `stat_before_r <= first_r ? root : before_r;` | `stat_before_r <= first_r ? before_r : root;` | dv/unit/tr/run.sh | killed by the peak-before statistic check |
-| M41 | adapt | rtl/adapt/tdv_adapt_round.sv:527 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_start_idle` |
+| M41 | adapt | rtl/adapt/tdv_adapt_round.sv:527 | control | stuck bit | `damp_start_r    <= 1'b0;` | `damp_start_r    <= 1'b1;` | dv/unit/adapt/run.sh | killed by assertion `a_one_writer` |
 | M42 | adapt | rtl/adapt/tdv_adapt_round.sv:343 | datapath | stuck bit | `unchecked_nxt        = 1'b0;` | `unchecked_nxt        = 1'b1;` | dv/unit/adapt/run.sh | killed by the unchecked flag check (flag left set) |
 | M43 | align | rtl/align/tdv_align_stream_ctrl.sv:97 | control | invert condition | `if (issue_last) begin` | `if (!(issue_last)) begin` | dv/unit/align/run.sh | killed by `d0_0_full` (no capture done) |
 | M44 | align | rtl/align/tdv_align_stream_ctrl.sv:215 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
