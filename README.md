@@ -503,7 +503,8 @@ below for every module whose report holds them. The layouts of `tdv_guard`,
 | `tdv_regress_post` | +5.826 ns | +0.461 ns |
 
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
-changed to 0xA000, `tdv_intake_buffers` and `tdv_intake_peak` from the RTL
+changed to 0xA000, `tdv_adapt_control` from the RTL before the update engine
+moved into it, `tdv_intake_buffers` and `tdv_intake_peak` from the RTL
 before their reset registers and the buffer manager's role outputs, and
 `tdv_guard` and `tdv_tr_step` from RTL that this build keeps unchanged; every other row is from this build's RTL, or from RTL that
 differs from it only in assertions and comments. `tdv_dpd_fir_sum` has no
@@ -535,7 +536,7 @@ slices. The table leaves out the parts routed above.
 | Predistorter datapath | none |
 | Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
 | Regression accumulator | `tdv_regress_lane` (two instances, three macros each) 16,594, +4.385 ns; `tdv_regress_filter` (three macros) 34,306, +2.779 ns; `tdv_regress_bounds` 20,526, +1.945 ns; `tdv_regress_control` (pass control, replay intake, records, target queue and load) 11,907, +3.293 ns |
-| Adaptation sequencer | `tdv_adapt_coef` (coefficient store and update engine) 44,114, +2.024 ns on a die of 1.6 mm set by its 5,644 pins. Its layout on this RTL (`make pnr`) placed the logic at 19% of the die and began detailed route with 36,199 violations after the first iteration; after about 2 h 40 min of detailed route the second iteration stood at 21,122 violations, and the run had not finished when this build was recorded |
+| Adaptation sequencer | `tdv_adapt_control` (rounds, bank checks, writer and update engine) 19,901, +0.582 ns, worst path from `i_read_work` through the update's add and saturation to `o_write_data` (`make place DESIGN=tdv_adapt_control`); `tdv_adapt_coef` (one plane of the working set, two instances) 19,890, +3.031 ns on a die of 0.9 mm set by its 2,727 pins, 27% utilization (`make place DESIGN=tdv_adapt_coef`). The cut moved in this build: the former coefficient part held both planes and the update engine, had 5,644 pins on a 1.6 mm die, placed its logic at 19% of the die, and its layout was still in detailed route with 21,122 violations after 2 h 40 min |
 
 The interpolator and the solver are laid out over their routed parts as
 blocks, so every wire between their parts is placed, routed and timed. Each
