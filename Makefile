@@ -12,7 +12,7 @@ SRAM_MODELS = $(SRAM_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
               $(SRAM_DIR)/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage formal synth place pnr pnr-report gate gate-top area mapping dpd-figures adapt-figures solver-figures mutants clean
+.PHONY: all ci lint elab test coverage formal equiv synth place pnr pnr-report gate gate-top area mapping dpd-figures adapt-figures solver-figures mutants clean
 
 all: ci
 
@@ -49,6 +49,11 @@ coverage:
 # SymbiYosys proofs and the same properties as SVA in Verilator
 formal:
 	@dv/formal/run.sh && dv/formal/run_sva.sh
+
+# One unit (DESIGN) against a commit (EQUIV_BASE), the gate a commit
+# (EQUIV_GATE) or else the working tree
+equiv:
+	@dv/formal/equiv.sh
 
 mutants:
 	@dv/mutants/run_mutants.sh $(UNITS)
