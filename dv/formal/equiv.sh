@@ -9,9 +9,9 @@ export TMPDIR=/tmp
 design=${DESIGN:-tdv_adapt}
 base=${EQUIV_BASE:-HEAD}
 gate_rev=${EQUIV_GATE:-}
-seq=${EQUIV_SEQ:-4}
-depth=${EQUIV_DEPTH:-24}
 limit=${EQUIV_TIMEOUT:-3600}
+depth=${EQUIV_DEPTH:-20}
+seq=${EQUIV_SEQ:-6}
 wrappers=${EQUIV_BLACKBOX:-tdv_ram_1p tdv_ram_2p}
 here=$PWD/dv/formal
 work=$PWD/${BUILD:-build}/equiv/$design
@@ -72,6 +72,7 @@ proc
 flatten
 chformal -remove
 opt_clean
+tee -q -o $work/${side}_check.txt check
 write_json $work/${side}_pre.json
 ${blackbox_types:+expose -evert $blackbox_types}
 async2sync
@@ -82,6 +83,13 @@ write_json $work/$side.json
 EOF
   (cd "$work/$side" && nice -n 10 timeout "$limit" yosys -q -l read.log read.ys >/dev/null 2>&1) ||
     finish FAIL "cannot read the $side, see $work/$side/read.log"
+
+  # A net with no driver would be free on one side only, so it is named here
+  undriven=$(grep -o "Wire [^ ]* is used but has no driver" "$work/${side}_check.txt" | awk '{ print $2 }' | sort -u)
+  if [ -n "$undriven" ]; then
+    echo "$undriven" | sed "s/^/undriven in the $side: /"
+    finish FAIL "the $side has nets with no driver"
+  fi
 done
 
 # -----------------------------------------------------------------------------
@@ -97,14 +105,14 @@ cat "$work/match.txt" | grep -v '^  '
 unmatched=$(awk '/^names unmatched/ { sum += $4 } END { print sum + 0 }' "$work/match.txt")
 
 # -----------------------------------------------------------------------------
-# Proof over the matched registers
+# One-step proof over the matched registers
 # -----------------------------------------------------------------------------
 # The gate registers are renamed to the gold names where they moved. Only
 # ports and registers are matched, because a combinational net can keep its
 # name and change its meaning when the cut moves. Logic that is the same on
 # both sides is merged first (opt_merge), which proves most points at once.
 # Registers with no reset are taken to start equal on both sides.
-cat >"$work/induct.ys" <<EOF
+cat >"$work/simple.ys" <<EOF
 read_rtlil $work/gold.il
 read_rtlil $work/gate.il
 script $work/rename.ys
@@ -113,45 +121,37 @@ hierarchy -top equiv
 opt_merge
 opt_clean
 equiv_simple
-tee -o $work/simple.txt equiv_status
 write_rtlil $work/simple.il
-equiv_induct -seq $seq
-tee -o $work/induct.txt equiv_status
-equiv_status -assert
+tee -o $work/simple.txt equiv_status
 EOF
 start=$SECONDS
-(cd "$work" && nice -n 10 timeout "$limit" yosys -q -l induct.log induct.ys >/dev/null 2>&1)
-induct_rc=$?
-induct_time=$((SECONDS - start))
+(cd "$work" && nice -n 10 timeout "$limit" yosys -q -l simple.log simple.ys >/dev/null 2>&1)
+simple_rc=$?
+simple_time=$((SECONDS - start))
 
 counts() {
   grep -a -m1 -o 'Of those cells [0-9]* are proven and [0-9]* are unproven' "$1" 2>/dev/null |
     awk '{ print $4 " proven, " $8 " open" }'
 }
+open_points() {
+  grep -a 'Unproven \$equiv' "$1" 2>/dev/null | sed 's/.*: *\\//; s/_gold .*//; s/ *\[[0-9]*\]$//' | sort | uniq -c |
+    awk '{ print "open " $2 " (" $1 " bits)" }'
+}
+[ $simple_rc -eq 124 ] && finish FAIL "the one-step proof timed out after $limit s"
+[ -s "$work/simple.txt" ] || finish FAIL "the one-step proof did not run, see $work/simple.log"
 simple=$(counts "$work/simple.txt")
-grep -a 'Unproven \$equiv' "$work/induct.txt" 2>/dev/null | sed 's/.*: *//' >"$work/unproven.txt"
-if [ $induct_rc -eq 124 ]; then
-  induct="timed out after $limit s"
-elif [ -s "$work/induct.txt" ]; then
-  [ $induct_rc -eq 0 ] && verdict=proven || verdict="not proven"
-  induct="$verdict in ${induct_time} s, one step $simple, induction of $seq steps $(counts "$work/induct.txt")"
-else
-  induct="did not run, exit $induct_rc, see $work/induct.log"
+echo "one step: $simple, ${simple_time} s"
+if [[ $simple == *" 0 open" ]]; then
+  finish PASS "equivalent to $gold_id, $unmatched unmatched register names, one-step proof in ${simple_time} s"
 fi
-echo "proof: $induct"
-
-# A proof in one step needs no base case beyond equal starting registers
-if [ $induct_rc -eq 0 ] && [[ $simple == *" 0 open" ]]; then
-  finish PASS "equivalent to $gold_id, $unmatched unmatched register names, one-step proof in ${induct_time} s"
-fi
+open_points "$work/simple.txt" | head -n 20
 
 # -----------------------------------------------------------------------------
-# Bounded run from reset
+# Open points from reset
 # -----------------------------------------------------------------------------
-# The points left open by the one-step proof are compared from reset, with
-# the proven points shared by both sides. The first point to differ is a real
-# difference, so a failure here comes with a trace, and a pass is the base
-# case of the induction.
+# The open points are compared from reset, with the proven points shared by
+# both sides. The first point to differ is a real difference, so a failure
+# here comes with a trace.
 cat >"$work/miter.ys" <<EOF
 read_rtlil $work/simple.il
 equiv_miter -trigger -cmp miter equiv
@@ -163,10 +163,13 @@ write_json $work/miter.json
 EOF
 (cd "$work" && nice -n 10 timeout "$limit" yosys -q -l miter.log miter.ys >/dev/null 2>&1) ||
   finish FAIL "cannot build the miter, see $work/miter.log"
-python3 "$here/equiv_match.py" harness "$work/miter.json" "$work/equiv_bmc.sv" ||
+python3 "$here/equiv_match.py" harness "$work/miter.json" "$work/equiv_open.sv" ||
   finish FAIL "cannot write the harness"
 
-cat >"$work/equiv_bmc.sby" <<EOF
+# The bounded run (abc bmc3) looks for a difference and is the base case of
+# the induction that follows.
+run_open() {
+  cat >"$work/equiv_open.sby" <<EOF
 [options]
 mode bmc
 depth $depth
@@ -176,42 +179,55 @@ abc bmc3
 
 [script]
 read_rtlil miter.il
-read_verilog -formal -sv equiv_bmc.sv
-hierarchy -top equiv_bmc
-prep -top equiv_bmc
+read_verilog -formal -sv equiv_open.sv
+hierarchy -top equiv_open
+prep -top equiv_open
 
 [files]
 $work/miter.il
-$work/equiv_bmc.sv
+$work/equiv_open.sv
 EOF
+  (cd "$work" && nice -n 10 timeout "$limit" sby -f equiv_open.sby >open.log 2>&1)
+  run_rc=$?
+  run_status=$(awk '{ print $1 }' "$work/equiv_open/status" 2>/dev/null)
+  [ $run_rc -eq 124 ] && run_status=TIMEOUT
+  trace=$(ls "$work"/equiv_open/engine_0/trace*.vcd 2>/dev/null | head -n 1)
+}
+
+report_trace() {
+  python3 "$here/equiv_match.py" trace "$trace"
+  echo "trace $trace"
+  finish FAIL "the gate differs from $gold_id, found in $((SECONDS - start_all)) s"
+}
+
+start_all=$((SECONDS - simple_time))
 start=$SECONDS
-(cd "$work" && nice -n 10 timeout "$limit" sby -f equiv_bmc.sby >bmc.log 2>&1)
-bmc_rc=$?
-bmc_time=$((SECONDS - start))
-bmc_status=$(awk '{ print $1 }' "$work/equiv_bmc/status" 2>/dev/null)
-trace=$(ls "$work"/equiv_bmc/engine_0/trace*.vcd 2>/dev/null | head -n 1)
-if [ $bmc_rc -eq 124 ]; then
-  bmc="timed out after $limit s"
-elif [ "$bmc_status" = PASS ]; then
-  bmc="no difference in $depth cycles, ${bmc_time} s"
-elif [ "$bmc_status" = FAIL ] && [ -n "$trace" ]; then
-  python3 "$here/equiv_match.py" trace "$trace" >"$work/differ.txt"
-  bmc="difference found in ${bmc_time} s, trace $trace"
-else
-  bmc="did not finish (${bmc_status:-no status}), see $work/bmc.log"
-fi
-echo "bounded: $bmc"
+run_open
+[ "$run_status" = FAIL ] && [ -n "$trace" ] && report_trace
+[ "$run_status" = PASS ] || finish FAIL "undecided, the bounded run ended ${run_status:-with no status}, see $work/open.log"
+echo "bounded: no difference in $depth cycles from reset, $((SECONDS - start)) s"
 
 # -----------------------------------------------------------------------------
-# Verdict
+# Induction over the open points
 # -----------------------------------------------------------------------------
-if [ "$bmc_status" = FAIL ]; then
-  cat "$work/differ.txt"
-  finish FAIL "the gate differs from $gold_id"
-elif [ $induct_rc -ne 0 ] || [ "$bmc_status" != PASS ]; then
-  sed 's/^/open /' "$work/unproven.txt" | head -n 20
-  finish FAIL "undecided, no difference found and no proof"
-elif [ "$depth" -lt "$seq" ]; then
-  finish FAIL "the bounded run of $depth cycles is shorter than the induction of $seq"
+# Each open point is proven to hold once every point has held for $seq
+# cycles, which the bounded run shows from reset.
+[ "$depth" -ge "$seq" ] || finish FAIL "the bounded run of $depth cycles is shorter than the induction of $seq"
+cat >"$work/induct.ys" <<EOF
+read_rtlil $work/simple.il
+equiv_induct -seq $seq
+tee -o $work/induct.txt equiv_status
+equiv_status -assert
+EOF
+start=$SECONDS
+(cd "$work" && nice -n 10 timeout "$limit" yosys -q -l induct.log induct.ys >/dev/null 2>&1)
+induct_rc=$?
+if [ $induct_rc -eq 124 ]; then
+  finish FAIL "undecided, the induction timed out after $limit s"
+elif [ ! -s "$work/induct.txt" ]; then
+  finish FAIL "undecided, the induction did not run, see $work/induct.log"
+elif [ $induct_rc -ne 0 ]; then
+  open_points "$work/induct.txt" | head -n 20
+  finish FAIL "undecided, induction of $seq cycles left $(counts "$work/induct.txt" | sed 's/.*, //') points, no difference in $depth cycles"
 fi
-finish PASS "equivalent to $gold_id, $unmatched unmatched register names, proof by induction in ${induct_time} s, base case in ${bmc_time} s"
+finish PASS "equivalent to $gold_id, $unmatched unmatched register names, proof in $((SECONDS - start_all)) s"

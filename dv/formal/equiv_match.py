@@ -191,7 +191,7 @@ def harness(miter_path, out):
     if "i_clk" not in dict(inputs) or "i_rst_n" not in dict(inputs) or "trigger" not in ports:
         print("the miter has no i_clk, i_rst_n or trigger")
         sys.exit(2)
-    lines = ["module equiv_bmc ("]
+    lines = ["module equiv_open ("]
     lines.append(",\n".join(f"    input logic [{width - 1}:0] {identifier(name)}" for name, width in inputs))
     lines += [");", "", "  logic trigger;", "", "  miter u_miter ("]
     connections = [f"      .{identifier(name)}({identifier(name)})" for name, _ in inputs]
@@ -228,10 +228,13 @@ def trace(path):
             scope.append(words[2])
         elif words[0] == "$upscope":
             scope.pop()
-        elif words[0] == "$var" and scope[-1:] == ["u_miter"]:
-            if words[4].startswith("cmp_"):
-                names[words[3]] = words[4][4:]
-            elif words[4] == "trigger":
+        elif words[0] == "$var" and "u_miter" in scope:
+            # A dot in a name opens a scope in the trace
+            name = ".".join(scope[scope.index("u_miter") + 1 :] + ["".join(words[4:-1])])
+            name = name.replace("<", "[").replace(">", "]")
+            if name.startswith("cmp_"):
+                names[words[3]] = name[4:]
+            elif name == "trigger":
                 trigger = words[3]
         elif words[0].startswith("#"):
             steps.append((int(words[0][1:]), dict(current)))
