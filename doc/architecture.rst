@@ -383,12 +383,19 @@ The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
 it writes the pair nine behind (L_RMW = 9, odd), so a read and a write never
 meet in one row bank. The store delays reads and writes alike, so this holds at
-the macros. The five-cycle store read, two cycles of the lane and two write
-data registers make up L_RMW. The second write data register only makes the
-distance odd, so the peak search takes the samples from the first. Samples are rotated onto the kernel banks
-before the multipliers and rotated back before the write, so the multipliers
+the macros. L_RMW is made up of the five-cycle store read, the gather
+register of the sweep, one cycle of the lane and two write data registers.
+The second write data register only makes the distance odd, so the peak
+search takes the samples from the first. Samples are rotated onto the kernel
+banks before the lanes and rotated back before the write, so the multipliers
 see no rotation mux. The peak of the written samples, with its index and
 value, is found in the same sweep by a pipelined sixteen-lane reduction.
+
+The gather register holds the rotated samples at the sweep, before the wires
+to the lanes. In the engine's floorplan those wires run up to about 7 mm, and
+the store's read data arrives 4.1 ns into the cycle, so the rotation and the
+wires cannot share one cycle. The lane registers the sample once, beside its
+correction, and has no other sample stage.
 
 Each of the sixteen lanes (``tdv_tr_slot``) forms the complex product of the
 step c = a + jb and the kernel sample p = c' + jd' with three multipliers, as
@@ -397,8 +404,9 @@ the imaginary part. The result is exactly that of the four-multiplier product.
 The step sums are formed once for all lanes, and the kernel sum in each lane.
 The kernel read of a pair is issued with its buffer read, and the store
 returns it four cycles later from a lane register beside its macro. The
-kernel arrives one cycle before the samples and spends that cycle in the
-kernel sum.
+kernel reaches the lane two cycles before the samples and spends them in the
+kernel sum and the multipliers, whose products meet the samples at the
+subtract.
 The peak search squares I and Q with squarers that form each cross product
 once.
 

@@ -55,6 +55,8 @@ module tdv_tr_engine
   localparam int KERNEL_ISSUE_DELAY = 0;
   localparam int KERNEL_RD_LATENCY = 4;
   localparam int KERNEL_SUM_LATENCY = 1;
+  localparam int PRODUCT_LATENCY = 1;
+  localparam int GATHER_LATENCY = 1;
 
   // ---------------------------------------------------------------------------
   // Sweep control, rotations and write back
@@ -116,13 +118,14 @@ module tdv_tr_engine
   // ---------------------------------------------------------------------------
   // Kernel store
   // ---------------------------------------------------------------------------
-  // The kernel read of a pair is issued with its buffer read, so the kernel
-  // returns one cycle before the samples and spends that cycle in the kernel
-  // sum of each slot. The kernel and the samples of a pair reach the
-  // multipliers together.
+  // The kernel read of a pair is issued with its buffer read. The kernel
+  // reaches the slots two cycles before the samples, which also pass the
+  // sweep's gather register, and the slots spend those cycles on the kernel
+  // sum and the products.
   csample_t kernel[LANES];
 
-  if (STORE_RD_LATENCY != KERNEL_ISSUE_DELAY + KERNEL_RD_LATENCY + KERNEL_SUM_LATENCY)
+  if (STORE_RD_LATENCY + GATHER_LATENCY != KERNEL_ISSUE_DELAY + KERNEL_RD_LATENCY +
+      KERNEL_SUM_LATENCY + PRODUCT_LATENCY)
   begin : g_latency_check
     $error("tdv_tr_engine: kernel and buffer reads of a pair must reach the slots together");
   end

@@ -15,11 +15,11 @@ module tdv_tr_slot
     input logic signed [STEP_SUM_W-1:0] i_step_sum,
     input logic signed [STEP_SUM_W-1:0] i_step_diff,
 
-    // Kernel one cycle ahead of its sample
+    // Kernel two cycles ahead of its sample
     input csample_t i_kernel,
     input csample_t i_sample,
 
-    // Saturated difference, two cycles after the sample
+    // Saturated difference, one cycle after the sample
     output csample_t o_result
 );
 
@@ -64,13 +64,11 @@ module tdv_tr_slot
   logic signed [PRODUCT_W-1:0] product_shared_r;
   logic signed [PRODUCT_W-1:0] product_real_r;
   logic signed [PRODUCT_W-1:0] product_imag_r;
-  csample_t                    sample_s1_r;
 
   always_ff @(posedge i_clk) begin
     product_shared_r <= PRODUCT_W'(i_step_i) * PRODUCT_W'(kernel_sum_r);
     product_real_r   <= PRODUCT_W'(i_step_sum) * PRODUCT_W'(kernel_q_r);
     product_imag_r   <= PRODUCT_W'(i_step_diff) * PRODUCT_W'(kernel_i_r);
-    sample_s1_r      <= i_sample;
   end
 
   // ---------------------------------------------------------------------------
@@ -80,7 +78,7 @@ module tdv_tr_slot
   logic signed [       SUM_W-1:0] sum_q;
   logic signed [CORRECTION_W-1:0] correction_i_r;
   logic signed [CORRECTION_W-1:0] correction_q_r;
-  csample_t                       sample_s2_r;
+  csample_t                       sample_r;
 
   assign sum_i = product_shared_r - product_real_r + ROUND_HALF;
   assign sum_q = product_shared_r + product_imag_r + ROUND_HALF;
@@ -88,7 +86,7 @@ module tdv_tr_slot
   always_ff @(posedge i_clk) begin
     correction_i_r <= CORRECTION_W'(sum_i >>> KERNEL_FRAC);
     correction_q_r <= CORRECTION_W'(sum_q >>> KERNEL_FRAC);
-    sample_s2_r    <= sample_s1_r;
+    sample_r       <= i_sample;
   end
 
   // ---------------------------------------------------------------------------
@@ -97,8 +95,8 @@ module tdv_tr_slot
   logic signed [DIFF_W-1:0] diff_i;
   logic signed [DIFF_W-1:0] diff_q;
 
-  assign diff_i     = DIFF_W'(sample_s2_r.i) - DIFF_W'(correction_i_r);
-  assign diff_q     = DIFF_W'(sample_s2_r.q) - DIFF_W'(correction_q_r);
+  assign diff_i     = DIFF_W'(sample_r.i) - DIFF_W'(correction_i_r);
+  assign diff_q     = DIFF_W'(sample_r.q) - DIFF_W'(correction_q_r);
   assign o_result.i = sat_sample(diff_i);
   assign o_result.q = sat_sample(diff_q);
 

@@ -57,6 +57,7 @@ module tdv_tr_sweep
 
   localparam int RMW_DELAY = 9;  // read to write of one pair, odd
   localparam int PEAK_STAGE = RMW_DELAY - 1;  // written samples to the peak search
+  localparam int SLOT_SAMPLE_STAGE = STORE_RD_LATENCY + 1;  // gathered samples to the slots
 
   // ---------------------------------------------------------------------------
   // Sweep control
@@ -239,15 +240,24 @@ module tdv_tr_sweep
   // ---------------------------------------------------------------------------
   // Samples onto the slots
   // ---------------------------------------------------------------------------
-  csample_t read_sample[LANES];
+  // The gathered samples are registered here, before the wires to the far
+  // lanes, because the store's read data arrives late in the cycle. The slots
+  // have no sample register of their own ahead of the subtract, so the
+  // samples still meet their kernel products on time.
+  csample_t read_sample  [LANES];
+  csample_t slot_sample_r[LANES];
 
   for (genvar b = 0; b < LANES; b++) begin : g_read
     assign read_sample[b] = i_tr_rd_data[CSAMPLE_W*b+:CSAMPLE_W];
   end
 
-  for (genvar j = 0; j < LANES; j++) begin : g_gather
-    assign o_slot_sample[j] = read_sample[gather_sel_r[j]];
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      slot_sample_r[j] <= read_sample[gather_sel_r[j]];
+    end
   end
+
+  assign o_slot_sample = slot_sample_r;
 
   // ---------------------------------------------------------------------------
   // Write back in lane order
@@ -318,6 +328,21 @@ module tdv_tr_sweep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_fetch, i_pass_start, o_tr_rd_en, o_tr_wr_en}
   ));
+
+  // Slot j takes lane (j + shift) mod 16 of the pair read a cycle earlier
+  csample_t expected_sample_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      expected_sample_r[j] <= read_sample[LANE_SEL_W'(unsigned'(j))+shift_r];
+    end
+  end
+
+  for (genvar j = 0; j < LANES; j++) begin : g_slot_sample_check
+    a_slot_sample_gather :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_valid_r[SLOT_SAMPLE_STAGE] |-> o_slot_sample[j] == expected_sample_r[j]);
+  end
 `endif
 
 endmodule
