@@ -386,15 +386,15 @@ meet in one row bank. The store delays reads and writes alike, so this holds at
 the macros. L_RMW is made up of the five-cycle store read, the gather
 register of the sweep, one cycle of the lane and two write data registers.
 The second write data register only makes the distance odd, so the peak
-search takes the samples from the first. Samples are rotated onto the kernel
-banks before the lanes and rotated back before the write, so the multipliers
-see no rotation mux. The peak of the written samples, with its index and
+search takes the samples from the first. Samples are rotated into the order
+of the kernel banks before the lanes and rotated back before the write, so the
+multipliers see no rotation mux. The peak of the written samples, with its index and
 value, is found in the same sweep by a pipelined sixteen-lane reduction.
 
 The gather register holds the rotated samples at the sweep, before the wires
 to the lanes. In the engine's floorplan those wires run up to about 7 mm, and
-the store's read data arrives 4.1 ns into the cycle, so the rotation and the
-wires cannot share one cycle. The lane registers the sample once, beside its
+the store's read data is constrained to arrive 4.1 ns into the cycle, so the
+rotation and the wires cannot share one cycle. The lane registers the sample once, beside its
 correction, and has no other sample stage.
 
 Each of the sixteen lanes (``tdv_tr_slot``) forms the complex product of the

@@ -241,9 +241,9 @@ module tdv_tr_sweep
   // Samples onto the slots
   // ---------------------------------------------------------------------------
   // The gathered samples are registered here, before the wires to the far
-  // lanes, because the store's read data arrives late in the cycle. The slots
-  // have no sample register of their own ahead of the subtract, so the
-  // samples still meet their kernel products on time.
+  // lanes, because the store's read data arrives late in the cycle. Each slot
+  // registers its sample only once, beside its correction, which keeps the
+  // samples in step with their kernel products.
   csample_t read_sample  [LANES];
   csample_t slot_sample_r[LANES];
 
