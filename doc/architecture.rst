@@ -502,10 +502,10 @@ which placement removes and rebuilds.
      - -2.574 after synthesis
    * - ``tdv_tr_slot``
      - ``make place DESIGN=tdv_tr_slot``
-     - 8,180
-     - 91,035
-     - 8,337
-     - 3.906
+     - 8,148
+     - 89,467
+     - 8,276
+     - 3.428
    * - ``tdv_tr_peak``
      - ``make place DESIGN=tdv_tr_peak``
      - 73,980
@@ -546,12 +546,18 @@ so each mask bit drives the 32 mask pins of one half of one macro. With them,
 ``make synth DESIGN=tdv_tr_kernel_store`` gives 10,297 cells and
 8,035,558 um2, with a worst slack of +3.999 ns before placement, on a path
 from a macro's read data to its wrapper's output register. The flat engine
-row and the part rows were measured before that change.
+row and the rows of the peak search and the kernel store were measured
+before that change.
 
 The rotations, step sums and sweep control now form a part of their own,
 ``tdv_tr_sweep``, so ``tdv_tr_engine`` is wiring between the kernel store,
-the sixteen lanes, the peak search and the sweep. ``make place
-DESIGN=tdv_tr_sweep`` gives 16,492 placed cells and +2.882 ns.
+the sixteen lanes, the peak search and the sweep. With the gather register,
+``make place DESIGN=tdv_tr_sweep`` gives 12,601 cells after synthesis,
+17,544 placed cells and +6.848 ns, on a path from the store's read data into
+the gather register. Before the register it gave 16,492 placed cells and
++2.882 ns. The lane row of the table above is from the RTL with the gather
+register, and its worst path runs from the step difference into a
+multiplier, which the register does not touch.
 
 6 Guard Insertion
 =================
