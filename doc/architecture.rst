@@ -382,12 +382,19 @@ The pass engine sweeps a symbol two words (sixteen samples) a cycle as a
 read-modify-write on the row banks of the buffer in TR. It reads pair p while
 it writes the pair nine behind (L_RMW = 9, odd), so a read and a write never
 meet in one row bank. The store delays reads and writes alike, so this holds at
-the macros. The five-cycle store read, two cycles of the lane and two write
-data registers make up L_RMW. The second write data register only makes the
-distance odd, so the peak search takes the samples from the first. Samples are rotated onto the kernel banks
-before the multipliers and rotated back before the write, so the multipliers
-see no rotation mux. The peak of the written samples, with its index and
+the macros. L_RMW is made up of the five-cycle store read, the gather
+register of the sweep, one cycle of the lane and two write data registers.
+The second write data register only makes the distance odd, so the peak
+search takes the samples from the first. Samples are rotated into the order
+of the kernel banks before the lanes and rotated back before the write, so the
+multipliers see no rotation mux. The peak of the written samples, with its index and
 value, is found in the same sweep by a pipelined sixteen-lane reduction.
+
+The gather register holds the rotated samples at the sweep, before the wires
+to the lanes. In the engine's floorplan those wires run up to about 7 mm, and
+the store's read data is constrained to arrive 4.1 ns into the cycle, so the
+rotation and the wires cannot share one cycle. The lane registers the sample once, beside its
+correction, and has no other sample stage.
 
 Each of the sixteen lanes (``tdv_tr_slot``) forms the complex product of the
 step c = a + jb and the kernel sample p = c' + jd' with three multipliers, as
@@ -396,8 +403,9 @@ the imaginary part. The result is exactly that of the four-multiplier product.
 The step sums are formed once for all lanes, and the kernel sum in each lane.
 The kernel read of a pair is issued with its buffer read, and the store
 returns it four cycles later from a lane register beside its macro. The
-kernel arrives one cycle before the samples and spends that cycle in the
-kernel sum.
+kernel reaches the lane two cycles before the samples and spends them in the
+kernel sum and the multipliers, whose products meet the samples at the
+subtract.
 The peak search squares I and Q with squarers that form each cross product
 once.
 
@@ -493,10 +501,10 @@ which placement removes and rebuilds.
      - -2.574 after synthesis
    * - ``tdv_tr_slot``
      - ``make place DESIGN=tdv_tr_slot``
-     - 8,180
-     - 91,035
-     - 8,337
-     - 3.906
+     - 8,148
+     - 89,467
+     - 8,276
+     - 3.428
    * - ``tdv_tr_peak``
      - ``make place DESIGN=tdv_tr_peak``
      - 73,980
@@ -537,12 +545,18 @@ so each mask bit drives the 32 mask pins of one half of one macro. With them,
 ``make synth DESIGN=tdv_tr_kernel_store`` gives 10,297 cells and
 8,035,558 um2, with a worst slack of +3.999 ns before placement, on a path
 from a macro's read data to its wrapper's output register. The flat engine
-row and the part rows were measured before that change.
+row and the rows of the peak search and the kernel store were measured
+before that change.
 
 The rotations, step sums and sweep control now form a part of their own,
 ``tdv_tr_sweep``, so ``tdv_tr_engine`` is wiring between the kernel store,
-the sixteen lanes, the peak search and the sweep. ``make place
-DESIGN=tdv_tr_sweep`` gives 16,492 placed cells and +2.882 ns.
+the sixteen lanes, the peak search and the sweep. With the gather register,
+``make place DESIGN=tdv_tr_sweep`` gives 12,601 cells after synthesis,
+17,544 placed cells and +6.848 ns, on a path from the store's read data into
+the gather register. Before the register it gave 16,492 placed cells and
++2.882 ns. The lane row of the table above is from the RTL with the gather
+register, and its worst path runs from the step difference into a
+multiplier, which the register does not touch.
 
 6 Guard Insertion
 =================
