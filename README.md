@@ -264,7 +264,7 @@ from the synthesis and placement reports in one build folder.
 | --- | --- | --- | --- | --- |
 | `tdv_intake` | 48,452 (48 macros) | not placed on this RTL; 83,041 before its read-data registers | -1.983 ns at its ports before its read-data registers | `make place DESIGN=tdv_intake` |
 | `tdv_tr_engine` | 228,656 with modules kept (16 macros) | 209,157, placed whole from commit 06e1d79 | -3.108 ns, from kernel bank 8's macro to its read register across 5.4 ns of repeated wire; every path between the parts meets the clock | `make place DESIGN=tdv_tr_engine` with `SYNTH_HIERARCHICAL=1` |
-| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,180, 73,980, 10,297 (request registers kept per bank) | 8,337, 43,248, 18,465 (kernel store placed before the kept registers) | +3.906, +2.851, +1.475 ns | `make place DESIGN=<part>` |
+| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,148, 12,601, 73,980, 10,297 (request registers kept per bank) | 8,276, 17,544, 43,248, 18,465 (kernel store placed before the kept registers) | +3.428, +6.848, +2.851, +1.475 ns | `make place DESIGN=<part>` |
 | `tdv_tr_step` | 13,861; 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
 | `tdv_guard` | 8,539; 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
 | `tdv_interp` | 52,313 with modules kept | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
@@ -505,7 +505,8 @@ below for every module whose report holds them. The layouts of `tdv_guard`,
 
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
 changed to 0xA000, `tdv_adapt_control` from the RTL before the update engine
-moved into it, `tdv_intake_buffers` and `tdv_intake_peak` from the RTL
+moved into it, `tdv_tr_slot` and `tdv_tr_sweep` from the RTL before the
+lane's first sample register moved into the sweep, `tdv_intake_buffers` and `tdv_intake_peak` from the RTL
 before their reset registers and the buffer manager's role outputs, and
 `tdv_guard` and `tdv_tr_step` from RTL that this build keeps unchanged; every other row is from this build's RTL, or from RTL that
 differs from it only in assertions and comments. `tdv_dpd_fir_sum` has no
