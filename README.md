@@ -37,14 +37,18 @@ under about 50,000 cells with setup met.
 Guard insertion, TR step control, the interpolator, the solver, the registers
 (from slightly older RTL) and the top's own logic are covered by routed parts,
 and the interpolator and the solver are also laid out whole over their routed
-parts. Every part of the TR pass engine reached the final stage, but its
-kernel store misses hold by 0.401 ns. The intake store slice was routed only
-from the RTL before its role registers, where it missed setup and hold. The
-other units have some of their parts routed and the rest placed, waiting for
-a layout (see Layout). The whole-block netlist of the final RTL is mapped,
-meets setup before placement and leaves reset from X with every control
-output known, but no whole-block netlist has finished a top-level case, though every unit's netlist
-passes one with the rest of the block in RTL (`make gate-top`). The
+parts. Every part of the TR pass engine reached the final stage on earlier
+RTL, but its kernel store missed hold by 0.401 ns, and the lane and sweep
+changed in this build. The intake store slice was routed only from the RTL
+before its role registers, where it missed setup and hold. The other units
+have some of their parts routed and the rest placed, waiting for a layout,
+and the alignment, regression, predistorter and TR engine are configured for
+layout over their parts but not laid out (see Layout). The whole-block
+netlist of commit cb4b06c is mapped, meets setup before placement and leaves
+reset from X with every control output known; the sequencer's new cut and the
+TR sweep's sample register came after it. No whole-block netlist has finished
+a top-level case, though every unit's netlist passed one with the rest of the
+block in RTL (`make gate-top`, on the RTL before those two changes). The
 regression misses its area target. These, the other missed targets and the
 skipped checks are listed under known issues with their reasons.
 
@@ -461,6 +465,7 @@ is vectorless at the slow corner.
 | `tdv_dpd_bank` | final | +3.130 ns | +0.195 ns | 0 | 0 | 1.241 mm2 | 34.8% | 30,382 | 17.59 mW |
 | `tdv_align_solve` | final | +2.909 ns | +0.182 ns | 0 | 0 | 0.926 mm2 | 36.7% | 27,326 | 78.56 mW |
 | `tdv_regress_post` | final | +0.732 ns | +0.190 ns | 0 | 0 | 1.873 mm2 | 29.8% | 42,894 | 57.72 mW |
+| `tdv_align_peak` | final | +4.599 ns | +0.191 ns | 0 | 0 | 0.417 mm2 | 46.7% | 13,710 | 16.85 mW |
 
 Setup at the fast corner and hold at the slow corner are given in the table
 below for every module whose report holds them. The layouts of `tdv_guard`,
@@ -502,6 +507,7 @@ below for every module whose report holds them. The layouts of `tdv_guard`,
 | `tdv_dpd_bank` | +6.894 ns | +0.470 ns |
 | `tdv_align_solve` | +6.789 ns | +0.434 ns |
 | `tdv_regress_post` | +5.826 ns | +0.461 ns |
+| `tdv_align_peak` | +7.515 ns | +0.333 ns |
 
 `tdv_regs` was routed from the RTL before the `NMSE_MARGIN` reset value
 changed to 0xA000, `tdv_adapt_control` from the RTL before the update engine
@@ -536,7 +542,7 @@ slices. The table leaves out the parts routed above.
 | Symbol intake | `tdv_intake_store_slice` with its per-bank role registers and its own reset register 17,658, +2.825 ns (worst path from the `i_tr_wr_data` input into a bank write-data register, on commit 7e621da), and on the same placement, with the 4.102 ns input delay of the constraints, `i_rst_n` reaches the slice's reset register with +9.000 ns and the role inputs reach their registers with +6.301 ns or more; the intake assembled over the four slice blocks (`BLOCKS`) 13,325, -1.662 ns from `i_rst_n` into the slices, on the RTL before the slices and the control took the reset through a register of their own, and not placed over the slice blocks since. The flat `make place DESIGN=tdv_intake` on commit 7e621da synthesized to 48,500 cells with its seven reset registers and every per-bank register copy kept, but was stopped in its timing-driven global placement after 76 minutes on a loaded machine, so it gives no reset path figure |
 | TR pass engine | none; `tdv_tr_kernel_store` reached its final stage with hold missed (above) |
 | Predistorter datapath | none |
-| Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; `tdv_align_peak` 12,955, +4.106 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
+| Observation alignment | `tdv_align_store` (13 macros) 13,265, +1.929 ns; the stream's read control `tdv_align_stream_ctrl` (reads, stage flags, replay FIFO) 12,808, +5.469 ns |
 | Regression accumulator | `tdv_regress_lane` (two instances, three macros each) 16,594, +4.385 ns; `tdv_regress_filter` (three macros) 34,306, +2.779 ns; `tdv_regress_bounds` 20,526, +1.945 ns; `tdv_regress_control` (pass control, replay intake, records, target queue and load) 11,907, +3.293 ns |
 | Adaptation sequencer | `tdv_adapt_control` (rounds, bank checks, writer and update engine) 19,901, +0.582 ns, worst path from `i_read_work` through the update's add and saturation to `o_write_data` (`make place DESIGN=tdv_adapt_control`); `tdv_adapt_coef` (one plane of the working set, two instances) 19,890, +3.031 ns on a die of 0.9 mm set by its 2,727 pins, 27% utilization (`make place DESIGN=tdv_adapt_coef`). The cut moved in this build: the former coefficient part held both planes and the update engine, had 5,644 pins on a 1.6 mm die, placed its logic at 19% of the die, and its layout was still in detailed route with 21,122 violations after 2 h 40 min |
 
@@ -588,8 +594,8 @@ and feature not yet built, with its reason.
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. The hold repair aimed at the macro inputs (`MACRO_HOLD_MARGIN`, above) is set for both parts; the kernel store has not been laid out with it, and the slice's layout with it had not finished when this build was recorded. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), and `make gate DESIGN=tdv_top GATE_BLOCK=reset` on that netlist leaves reset with every control output known. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
-| Layout of the other units | Routed with setup and hold met at both corners in this build: `tdv_align_solve`, `tdv_regress_post`, `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_adapt_control`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, `tdv_adapt_coef`, the alignment's store, peak and stream read control and the regression's lane, filter, bounds and control parts have no finished layout. The layouts ran three at a time beside synthesis and simulation, and took 2 h 06 min (`tdv_align_solve`) to 2 h 39 min (`tdv_regress_post`) each; `tdv_adapt_coef` was still in detailed route after more than four hours (see Layout), and the queue did not reach the others. This was the fourth build of layouts under the parts approach |
-| Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer's assembly (`make pnr DESIGN=tdv_adapt ADAPT_PARTS=<folder>`) has been run through pin placement and global placement only, over views of unrouted parts, and waits for the routed views of both parts. Its floorplan moved the solver's and the interpolator's placement loop, blockages and clock-tree script into shared scripts (`syn/part_floorplan.tcl`, `syn/part_blockages.tcl`, `syn/part_cts.tcl`) with the same part coordinates, and those two assemblies have not been laid out again since. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
+| Layout of the other units | Routed with setup and hold met at both corners on this RTL: `tdv_align_solve`, `tdv_align_peak`, `tdv_regress_post`, `tdv_tr_peak`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts; `tdv_adapt_control`, `tdv_tr_slot` and `tdv_tr_sweep` were routed from the RTL before this build's changes to them. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, both sequencer parts of the new cut, the alignment's store and stream read control and the regression's lane, filter, bounds and control parts have no finished layout. When this build was recorded, the layouts of `tdv_align_store` (final report), `tdv_tr_kernel_store` with the macro hold margin (detailed route) and `tdv_intake_store_slice` with its role registers and the macro hold margin (detailed route after antenna repair) were running, with no final figures. Three layouts at a time beside the long simulations, the whole-block synthesis and CI took about 1 h 40 min (`tdv_align_peak`, 13,710 cells) to more than 3 h 30 min (`tdv_align_store`) each |
+| Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer, alignment, regression, predistorter and TR engine have their assembly configured (`syn/designs/<unit>.mk` over the shared `syn/designs/part_assembly.mk`) and were run through floorplan, power grid and global placement over stand-in views of unrouted parts, with no wire parasitics in the part models. Worst setup between parts after that placement: alignment +1.784 ns (`i_abort` through the sequence part into the store), regression +2.963 ns, predistorter +1.973 ns (every group to sum to registering part path above +6.3 ns), TR engine -6.113 ns on the sample wires from the sweep to the far lanes, -0.469 ns once the library's transition limit was set on every net (now in the constraints of every unit over parts). The TR sweep now registers its gathered samples, which moves the lane's first sample register and keeps the pass timing; no placement over parts has run since. A short global route of the regression over stand-ins left 149,395 overflow after two iterations, mostly wires to the second lane over the first, and the full global route was not run to the end, so its routability is open. The shared include, the transition limit and the black-box script that now finds parts below wiring-only modules and maps parts laid out once per parameter value by path have not been run in the solver's and interpolator's assemblies. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Sequencer cut not proved equivalent | the sequencer's new cut (two plane parts, the update engine in the control part) passes the sequencer unit test, the 21 adaptation and capture top-level cases, `loop_rollback_1k`, its mutant rows and both formal tasks, but `make equiv DESIGN=tdv_adapt EQUIV_BASE=2ffd5ba` is undecided and so fails: the one-step proof leaves 1,797 points open (the working set, the writer's word and two engine registers), the bounded run from reset found no difference in 10 cycles, and a 6-step induction gave no result in 35 minutes. Read against the old store, one input combination differs: a pair write masked to one plane in the same cycle as a knot extension of that pair extends the unmasked plane in the new cut and leaves it in the old. The engine's mode order appears to keep the two from meeting, but that has not been proved. The long closed-loop cases ran on the old cut. On main against itself the check passes in 26 s, and it caught two of three planted test bugs with a trace (the third, an extra register on a round event, stayed undecided) |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
