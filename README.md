@@ -393,6 +393,12 @@ to the functional nets beside them and which the macros ignore while their
 test enable is low. The alignment, regression and solver were not run on
 their netlists of commit cb4b06c.
 
+After these runs the sequencer's cut and the TR sweep and lane changed, so the
+netlists of `tdv_adapt` and `tdv_tr_engine` in the table are from the RTL
+before those changes. A run of `make gate-top GATE_UNITS=tdv_adapt` on the
+sequencer's netlist of the new cut was in its simulation when this build was
+recorded, and the TR engine's new netlist has not run.
+
 ## Layout
 
 `make pnr` runs the stock OpenROAD flow from `syn/config.mk` and
