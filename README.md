@@ -536,6 +536,7 @@ misses, or were started and had not finished when this build was recorded.
 | Module | Furthest stage and figure |
 | --- | --- |
 | `tdv_tr_kernel_store` (16 macros, TopMetal1 as a signal layer) | final stage with every net routed and no DRC violation, setup +1.428 ns slow and +6.210 ns fast, but hold -0.401 ns slow and -0.184 ns fast (total -29.709 and -3.339 ns) on the macros' data and address pins, whose hold time is 1.01 ns at the slow corner; 20,604 cells, 10.471 mm2 |
+| `tdv_align_store` (13 macros) | final stage with every net routed and no DRC violation, hold met (+0.354 ns slow, +0.158 ns fast) and setup +5.420 ns fast, but setup -0.461 ns slow (total -1.378 ns) from the clock of bank 2's 2048x64 macro, through its 9.12 ns read access and 1.6 ns of wire, into the wrapper's read-data register; four macro inputs also exceed the macros' 0.6 ns transition limit by up to 0.18 ns; 14,257 cells, 8.317 mm2, 79.3% utilization (first layout, `make pnr`) |
 | `tdv_intake_store_slice` (one of 4, 12 macros, TopMetal1 as a signal layer), from the RTL before its role registers | final stage with every net routed and no DRC violation (global route cleared its overflow after twelve extra iterations), but setup -1.019 ns slow (+5.296 ns fast, total -16.770 ns) from `i_buf_state` through the role decode and write multiplexers into the bank write-data registers, and hold -0.402 ns slow and -0.135 ns fast from those registers into the macros' data pins; 21,556 cells, 5.680 mm2 |
 
 The parts below are placed (`make place DESIGN=<part>`), all with setup met
@@ -600,7 +601,7 @@ and feature not yet built, with its reason.
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. The hold repair aimed at the macro inputs (`MACRO_HOLD_MARGIN`, above) is set for both parts; the kernel store has not been laid out with it, and the slice's layout with it had not finished when this build was recorded. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), and `make gate DESIGN=tdv_top GATE_BLOCK=reset` on that netlist leaves reset with every control output known. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
-| Layout of the other units | Routed with setup and hold met at both corners on this RTL: `tdv_align_solve`, `tdv_align_peak`, `tdv_regress_post`, `tdv_tr_peak`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts; `tdv_adapt_control`, `tdv_tr_slot` and `tdv_tr_sweep` were routed from the RTL before this build's changes to them. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, both sequencer parts of the new cut, the alignment's store and stream read control and the regression's lane, filter, bounds and control parts have no finished layout. When this build was recorded, the layouts of `tdv_align_store` (final report), `tdv_tr_kernel_store` with the macro hold margin (detailed route) and `tdv_intake_store_slice` with its role registers and the macro hold margin (detailed route after antenna repair) were running, with no final figures. Three layouts at a time beside the long simulations, the whole-block synthesis and CI took about 1 h 40 min (`tdv_align_peak`, 13,710 cells) to more than 3 h 30 min (`tdv_align_store`) each |
+| Layout of the other units | Routed with setup and hold met at both corners on this RTL: `tdv_align_solve`, `tdv_align_peak`, `tdv_regress_post`, `tdv_tr_peak`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts; `tdv_adapt_control`, `tdv_tr_slot` and `tdv_tr_sweep` were routed from the RTL before this build's changes to them. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, both sequencer parts of the new cut, the alignment's stream read control and the regression's lane, filter, bounds and control parts have no finished layout. `tdv_align_store` reached its final stage with setup missed by 0.461 ns on a macro read path (see Layout). When this build was recorded, the layouts of `tdv_tr_kernel_store` with the macro hold margin (detailed route) and `tdv_intake_store_slice` with its role registers and the macro hold margin (detailed route after antenna repair) were running, with no final figures. Three layouts at a time beside the long simulations, the whole-block synthesis and CI took about 1 h 40 min (`tdv_align_peak`, 13,710 cells) to more than 3 h 30 min (`tdv_align_store`) each |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer, alignment, regression, predistorter and TR engine have their assembly configured (`syn/designs/<unit>.mk` over the shared `syn/designs/part_assembly.mk`) and were run through floorplan, power grid and global placement over stand-in views of unrouted parts, with no wire parasitics in the part models. Worst setup between parts after that placement: alignment +1.784 ns (`i_abort` through the sequence part into the store), regression +2.963 ns, predistorter +1.973 ns (every group to sum to registering part path above +6.3 ns), TR engine -6.113 ns on the sample wires from the sweep to the far lanes, -0.469 ns once the library's transition limit was set on every net (now in the constraints of every unit over parts). The TR sweep now registers its gathered samples, which moves the lane's first sample register and keeps the pass timing; no placement over parts has run since. A short global route of the regression over stand-ins left 149,395 overflow after two iterations, mostly wires to the second lane over the first, and the full global route was not run to the end, so its routability is open. The shared include, the transition limit and the black-box script that now finds parts below wiring-only modules and maps parts laid out once per parameter value by path have not been run in the solver's and interpolator's assemblies. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Sequencer cut not proved equivalent | the sequencer's new cut (two plane parts, the update engine in the control part) passes the sequencer unit test, the 21 adaptation and capture top-level cases, `loop_rollback_1k`, its mutant rows and both formal tasks, but `make equiv DESIGN=tdv_adapt EQUIV_BASE=2ffd5ba` is undecided and so fails: the one-step proof leaves 1,797 points open (the working set, the writer's word and two engine registers), the bounded run from reset found no difference in 10 cycles, and a 6-step induction gave no result in 35 minutes. Read against the old store, one input combination differs: a pair write masked to one plane in the same cycle as a knot extension of that pair extends the unmasked plane in the new cut and leaves it in the old. The engine's mode order appears to keep the two from meeting, but that has not been proved. The long closed-loop cases ran on the old cut. On main against itself the check passes in 26 s, and it caught two of three planted test bugs with a trace (the third, an extra register on a round event, stayed undecided) |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
