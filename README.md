@@ -170,13 +170,13 @@ RTL of this build unless the row says otherwise.
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
-| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -68.59 dB (window spread 1.71 dB) on the final RTL (commit ecd9d28) | -40 dB or lower |
+| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -68.59 dB (window spread 1.71 dB) on the final RTL (commit 3b4b7bd) | -40 dB or lower |
 | Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.21 dB apart on the final RTL | within 1.5 dB |
 | Adjacent-channel power against bypass, same windows | `make adapt-figures` | 8.02 dB lower, bound 8.02 dB, on the final RTL | at least 20 dB lower |
 | The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.32 dB, +0.05 dB, 25.14 dB lower (bound 45.14 dB) on the final RTL | as above |
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
-| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit cb4b06c | 0.003 samples |
-| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit cb4b06c, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
+| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit 3b4b7bd | 0.003 samples |
+| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit 3b4b7bd, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | STOP at the top level found by `ADAPT_STATUS` in mid-regression of each problem and in mid-solve, six stops (`adapt_stop_phases`) | `make test` | `BUSY` zero 2 cycles after each STOP, both banks unchanged, next round clean and DAC stream bit-exact | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
@@ -216,32 +216,27 @@ measured on the same windows through the fixed-point DPD model and the
 amplifier copy. The adjacent-channel bound is the bypass output's adjacent
 power over the DPD input's own, which no bank can exceed.
 
-The final RTL of this build is that of commit cb4b06c, which adds the
-intake's registered role bits and reset staging. Every long case has run on
-it with the closing-operation check, with every DAC sample equal to the
-model. `loop_margin` and `loop_knot_gap` ran on cb4b06c, each in a build
-folder of its own. `loop_rollback_32k` and `loop_scatter` ran on the same
-commit after first runs that were stopped part way. The other five ran
-together from one build on commit ecd9d28, which changes the loop checker
-and the README but no RTL, at nice 5 beside three layouts, and finished in
-66 minutes. The wall times of the first four include the Verilator build of
-about 530 s in the case's own build folder, and those of the last five are
-the simulation alone. The stream margin is the part of the stream left after
-the closing operations, as the loop checker prints it. On earlier runs
-`check_top.py` peaked at 2.34 GB on the longest case (47.8 million DAC
-samples).
+All nine long cases ran on the final RTL (commit 3b4b7bd, with the
+sequencer's new cut and the TR sweep's sample register) from one build, six
+at a time at nice 5 beside three layouts, CI and the whole-block synthesis,
+with the closing-operation check and every DAC sample equal to the model.
+Every figure is the same as on the RTL before those changes (commits cb4b06c
+and ecd9d28). Wall times are of the simulation alone. The stream margin is
+the part of the stream left after the closing operations, as the loop
+checker prints it. On earlier runs `check_top.py` peaked at 2.34 GB on the
+longest case (47.8 million DAC samples).
 
 | Case | Command | Commit | Result | Stream margin | Wall time |
 | --- | --- | --- | --- | --- | --- |
-| `loop_8rounds` | `make adapt-figures` | ecd9d28 | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | 13.5% | 3,532 s |
-| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | ecd9d28 | pass, with all three figures and the DAC stream compared to the end | 20.2% | 3,566 s |
-| `loop_limiter_r2` | same runner | ecd9d28 | pass, final E/P -52.50 dB, 21 knots trained | 30.1% | 1,440 s |
-| `loop_rollback_32k` | same runner | cb4b06c | pass, final E/P -45.03 dB | 75.8% | 3,554 s (2,676 s simulation) |
-| `loop_scatter` | same runner | cb4b06c | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | 76.9% | 3,151 s (2,234 s simulation) |
-| `loop_margin` | same runner | cb4b06c | known failing on the alignment bound of one noisy capture (+0.29726 against +0.30662); the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) | 60.9% | 1,445 s (832 s simulation) |
-| `loop_knot_gap` | same runner | cb4b06c | known failing on the fractional delay of the round and check captures (0.004 and 0.016 samples); the knot checks pass (9 knots trained, highest 18) | 16.5% | 1,582 s (939 s simulation) |
-| `loop_a3_cubic` | same runner | ecd9d28 | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | 15.2% | 3,567 s |
-| `loop_a3_backoff` | same runner | ecd9d28 | pass at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) | 18.5% | 3,559 s |
+| `loop_8rounds` | `make adapt-figures` | 3b4b7bd | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | 13.5% | 6,015 s |
+| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 3b4b7bd | pass, with all three figures and the DAC stream compared to the end | 20.2% | 6,078 s |
+| `loop_limiter_r2` | same runner | 3b4b7bd | pass, final E/P -52.50 dB, 21 knots trained | 30.1% | 1,939 s |
+| `loop_rollback_32k` | same runner | 3b4b7bd | pass, final E/P -45.03 dB | 75.8% | 3,008 s |
+| `loop_scatter` | same runner | 3b4b7bd | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | 76.9% | 2,532 s |
+| `loop_margin` | same runner | 3b4b7bd | known failing on the alignment bound of one noisy capture (+0.29726 against +0.30662); the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) | 60.9% | 536 s |
+| `loop_knot_gap` | same runner | 3b4b7bd | known failing on the fractional delay of the round and check captures (0.004 and 0.016 samples); the knot checks pass (9 knots trained, highest 18) | 16.5% | 658 s |
+| `loop_a3_cubic` | same runner | 3b4b7bd | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | 15.2% | 6,052 s |
+| `loop_a3_backoff` | same runner | 3b4b7bd | pass at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) | 18.5% | 6,061 s |
 
 The short closed-loop cases of `make test` passed with the check on commit
 5e7f930, the RTL before the intake change, with stream margins of 46.7%
@@ -603,11 +598,11 @@ and feature not yet built, with its reason.
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), and `make gate DESIGN=tdv_top GATE_BLOCK=reset` on that netlist leaves reset with every control output known. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
 | Layout of the other units | Routed with setup and hold met at both corners on this RTL: `tdv_align_solve`, `tdv_align_peak`, `tdv_regress_post`, `tdv_tr_peak`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts; `tdv_adapt_control`, `tdv_tr_slot` and `tdv_tr_sweep` were routed from the RTL before this build's changes to them. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, both sequencer parts of the new cut, the alignment's stream read control and the regression's lane, filter, bounds and control parts have no finished layout. `tdv_align_store` reached its final stage with setup missed by 0.461 ns on a macro read path (see Layout). When this build was recorded, the layouts of `tdv_tr_kernel_store` with the macro hold margin (detailed route) and `tdv_intake_store_slice` with its role registers and the macro hold margin (detailed route after antenna repair) were running, with no final figures. Three layouts at a time beside the long simulations, the whole-block synthesis and CI took about 1 h 40 min (`tdv_align_peak`, 13,710 cells) to more than 3 h 30 min (`tdv_align_store`) each |
 | Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer, alignment, regression, predistorter and TR engine have their assembly configured (`syn/designs/<unit>.mk` over the shared `syn/designs/part_assembly.mk`) and were run through floorplan, power grid and global placement over stand-in views of unrouted parts, with no wire parasitics in the part models. Worst setup between parts after that placement: alignment +1.784 ns (`i_abort` through the sequence part into the store), regression +2.963 ns, predistorter +1.973 ns (every group to sum to registering part path above +6.3 ns), TR engine -6.113 ns on the sample wires from the sweep to the far lanes, -0.469 ns once the library's transition limit was set on every net (now in the constraints of every unit over parts). The TR sweep now registers its gathered samples, which moves the lane's first sample register and keeps the pass timing; no placement over parts has run since. A short global route of the regression over stand-ins left 149,395 overflow after two iterations, mostly wires to the second lane over the first, and the full global route was not run to the end, so its routability is open. The shared include, the transition limit and the black-box script that now finds parts below wiring-only modules and maps parts laid out once per parameter value by path have not been run in the solver's and interpolator's assemblies. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
-| Sequencer cut not proved equivalent | the sequencer's new cut (two plane parts, the update engine in the control part) passes the sequencer unit test, the 21 adaptation and capture top-level cases, `loop_rollback_1k`, its mutant rows and both formal tasks, but `make equiv DESIGN=tdv_adapt EQUIV_BASE=2ffd5ba` is undecided and so fails: the one-step proof leaves 1,797 points open (the working set, the writer's word and two engine registers), the bounded run from reset found no difference in 10 cycles, and a 6-step induction gave no result in 35 minutes. Read against the old store, one input combination differs: a pair write masked to one plane in the same cycle as a knot extension of that pair extends the unmasked plane in the new cut and leaves it in the old. The engine's mode order appears to keep the two from meeting, but that has not been proved. The long closed-loop cases ran on the old cut. On main against itself the check passes in 26 s, and it caught two of three planted test bugs with a trace (the third, an extra register on a round event, stayed undecided) |
+| Sequencer cut not proved equivalent | the sequencer's new cut (two plane parts, the update engine in the control part) passes the sequencer unit test, the 21 adaptation and capture top-level cases, `loop_rollback_1k`, its mutant rows and both formal tasks, but `make equiv DESIGN=tdv_adapt EQUIV_BASE=2ffd5ba` is undecided and so fails: the one-step proof leaves 1,797 points open (the working set, the writer's word and two engine registers), the bounded run from reset found no difference in 10 cycles, and a 6-step induction gave no result in 35 minutes. Read against the old store, one input combination differs: a pair write masked to one plane in the same cycle as a knot extension of that pair extends the unmasked plane in the new cut and leaves it in the old. The engine's mode order appears to keep the two from meeting, but that has not been proved. All nine long closed-loop cases give the same figures on the new cut as on the old. On main against itself the check passes in 26 s, and it caught two of three planted test bugs with a trace (the third, an extra register on a round event, stayed undecided) |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
-| CI run of this build | `.ci/run` on a fresh clone of commit 74336c4 with an empty home folder, on a machine shared with three layouts and long simulations, closed with 230 passed, 4 failed in 1 h 54 min. Every lint, elaboration, formal, model, unit and top-level step passed. The mutant table's baseline run of the sequencer unit test wrote an empty log, so the three sequencer mutant rows were not run; the same unit test passed in the test step of that run and, rerun by hand in the baseline's copy afterwards, in 2 min 29 s, so the baseline most likely hit the runner's 1,800 s wall-clock limit. No CI run on an idle machine has been made of this build; the last one, of commit ee42a56, gave 233 passed, 0 failed in 18 min 35 s |
+| CI run of this build | `.ci/run` on a fresh clone of commit 0361d12 (the RTL and tests of the final main; later commits change only the README and the known-failing list's reason texts) with an empty home folder, on a machine shared with three layouts, nine long simulations and the whole-block synthesis (load average 17 to 40), closed with 230 passed, 4 failed in 5,833 s, 5,747 s of it in the mutant table. Every lint, elaboration, formal, model, filter, TR review, unit and top-level step passed. As in the previous build, the mutant table's baseline run of the sequencer unit test wrote an empty log, so its three rows (M41, M42, M60) were not run; rerun by hand in the baseline's copy after CI ended, the same test passed every check in 149 s, so the baseline most likely hit the runner's 1,800 s wall-clock limit on the loaded machine. The three rows were killed on the new cut by `dv/mutants/run_mutants.sh adapt` outside CI. No CI run on an idle machine has been made of this build; the last one, of commit ee42a56, gave 233 passed, 0 failed in 18 min 35 s |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
