@@ -291,21 +291,26 @@ measured on earlier RTL, and `tdv_adapt` has since gained the phase register.
 
 `make synth DESIGN=tdv_top` maps every unit in a run of its own, two at a
 time, with the large units' modules kept, and times the units' netlists
-together. On the final RTL of this build (commit cb4b06c) every unit and the
-top-level glue were mapped afresh, with no netlist reused, and give 1,066,345
-cells and 90 macros, 13.535 mm2 of logic and 29.673 mm2 of macros. The
-mapping took 43 minutes beside three layouts and other jobs (load average 17
-to 30). `repair_design` then buffered the eleven unit netlists in another
-43 minutes. The slow-corner timing of the netlists together gives a worst
-setup slack of +1.693 ns before placement, with zero TNS, from
-`i_apb_paddr` through the register decode into the capture window register of
-the alignment store. The worst path between registers of two units has
-+4.479 ns (the intake's configuration register through `o_slot_busy` into the
-same alignment register). Every unit boundary that passes logic without a
-register meets the clock, the worst being the sequencer's path from
-`i_cmd_stop` to `o_coef_wr_en` at +3.227 ns and the guard's `o_drain_start`
-at +7.648 ns. The timing step took 12 minutes in a second run of the target,
-which kept every unit netlist by its stamp.
+together. On the final RTL of this build (commit 3b4b7bd) it gives
+1,063,911 cells and 90 macros, 13.491 mm2 of logic and 29.673 mm2 of macros,
+and a worst setup slack of +1.581 ns before placement at the slow corner, with
+zero TNS. The TR step control, TR engine, alignment and regression were mapped
+on that commit; the other units' netlists were kept by their source stamps
+from commit a042346, whose sources for those units are the same. The worst
+path and the figures between units were not read out of this run.
+
+On commit cb4b06c, before the sequencer's new cut and the TR sweep register,
+every unit and the top-level glue were mapped afresh and gave 1,066,345 cells,
+13.535 mm2 of logic and +1.693 ns, with zero TNS, from `i_apb_paddr` through
+the register decode into the capture window register of the alignment store.
+The worst path between registers of two units had +4.479 ns (the intake's
+configuration register through `o_slot_busy` into the same alignment
+register). Every unit boundary that passes logic without a register met the
+clock, the worst being the sequencer's path from `i_cmd_stop` to
+`o_coef_wr_en` at +3.227 ns and the guard's `o_drain_start` at +7.648 ns. The
+reset check (`make gate DESIGN=tdv_top GATE_BLOCK=reset`) ran on the
+netlist of cb4b06c; on that of 3b4b7bd it was not run, because its 10 GB
+build would have left less than 6 GiB free beside the layouts.
 
 The previous whole-block timing, on the RTL of commit 61393a3, gave a worst setup slack of +2.867 ns at the slow corner before
 placement, after `repair_design` on the unplaced netlists, and +5.814 ns on
