@@ -26,18 +26,22 @@ def port_table(module):
     return {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
 
 
-def compare_ports(gold, gate, where):
+def compare_tables(gold, gate, label, differs):
+    """Entries missing on either side, and those whose values differ."""
     problems = []
-    gold_ports = port_table(gold)
-    gate_ports = port_table(gate)
-    for name in sorted(set(gold_ports) | set(gate_ports)):
-        if name not in gate_ports:
-            problems.append(f"{where}: port {name} is missing in the gate")
-        elif name not in gold_ports:
-            problems.append(f"{where}: port {name} is missing in the gold")
-        elif gold_ports[name] != gate_ports[name]:
-            problems.append(f"{where}: port {name} is {gold_ports[name]} in the gold, {gate_ports[name]} in the gate")
+    for name in sorted(set(gold) | set(gate)):
+        if name not in gate:
+            problems.append(f"{label} {name} is missing in the gate")
+        elif name not in gold:
+            problems.append(f"{label} {name} is missing in the gold")
+        elif gold[name] != gate[name]:
+            problems.append(f"{label} {name} {differs(gold[name], gate[name])}")
     return problems
+
+
+def compare_ports(gold, gate, where):
+    return compare_tables(port_table(gold), port_table(gate), f"{where}: port",
+                          lambda a, b: f"is {a} in the gold, {b} in the gate")
 
 
 def wrappers(design, top, types):
@@ -56,13 +60,8 @@ def compare_wrappers(gold_design, gate_design, top, types):
             problems += compare_ports(gold_design[kind], gate_design[kind], f"wrapper {kind}")
     gold_cells = wrappers(gold_design, top, types)
     gate_cells = wrappers(gate_design, top, types)
-    for name in sorted(set(gold_cells) | set(gate_cells)):
-        if name not in gate_cells:
-            problems.append(f"wrapper instance {name} is missing in the gate")
-        elif name not in gold_cells:
-            problems.append(f"wrapper instance {name} is missing in the gold")
-        elif gold_cells[name] != gate_cells[name]:
-            problems.append(f"wrapper instance {name} differs in type or parameters")
+    problems += compare_tables(gold_cells, gate_cells, "wrapper instance",
+                               lambda a, b: "differs in type or parameters")
     return problems, len(gold_cells)
 
 
