@@ -59,6 +59,9 @@ if {[info commands flow_repair_timing_helper] eq ""} {
 
 proc repair_timing_helper {args} {
   set margin $::env(MACRO_HOLD_MARGIN)
+  if {$margin < 0.3} {
+    error "MACRO_HOLD_MARGIN $margin is below the clock's hold uncertainty of 0.3 ns"
+  }
   set cells  [macro_hold_cells]
   set clocks [macro_hold_clock_pins $cells]
   if {[llength $clocks] == 0} {
@@ -71,8 +74,8 @@ proc repair_timing_helper {args} {
   puts [format "Macro hold margin %.3f ns on %d clock pins of %d macros, %d timed inputs, buffer cap %d %%" \
     $margin [llength $clocks] [llength $cells] [llength $data] $cap]
 
-  # A pin uncertainty replaces the clock's own, which the SDC sets to zero for
-  # hold, so the macro checks see the margin and nothing else.
+  # A pin uncertainty replaces the clock's own, so the margin set for a part
+  # must be at least the hold uncertainty of the constraints.
   set_clock_uncertainty -hold $margin $clocks
   try {
     flow_repair_timing_helper -max_buffer_percent $cap {*}$args
