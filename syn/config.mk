@@ -60,7 +60,7 @@ export CORNERS           = slow fast
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.6
-export HOLD_SLACK_MARGIN ?= 0.2
+export HOLD_SLACK_MARGIN ?= 0.1
 export CORE_MARGIN       ?= 20
 export MACRO_PLACE_HALO  ?= 20 20
 export TNS_END_PERCENT   = 100
@@ -73,17 +73,15 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 export FASTROUTE_TCL ?= $(PROJECT_ROOT)/syn/fastroute.tcl
 
 # -----------------------------------------------------------------------------
-# Hold margin at the SRAM macros
+# Hold repair
 # -----------------------------------------------------------------------------
-# A module .mk sets MACRO_HOLD_MARGIN (ns) to raise the hold target of the
-# repairs after the clock tree and after global route on the macro inputs
-# alone (syn/macro_hold.tcl). The hook takes both PRE hooks of those stages.
-MACRO_HOLD_TCL = $(PROJECT_ROOT)/syn/macro_hold.tcl
-ifneq ($(MACRO_HOLD_MARGIN),)
-ifneq ($(filter-out $(MACRO_HOLD_TCL),$(PRE_CTS_TCL) $(PRE_GLOBAL_ROUTE_TCL)),)
-$(error MACRO_HOLD_MARGIN needs PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL, which the module already sets)
-endif
+# The constraints hold a 0.3 ns uncertainty, so the margin above it covers
+# only the move from the repair's estimate to the routed figure.
+# syn/hold_repair.tcl takes both PRE hooks of the repairs after the clock
+# tree and after global route. It raises the flow's buffer cap to
+# HOLD_BUFFER_PERCENT and, where a module .mk sets MACRO_HOLD_MARGIN (ns),
+# raises the hold target on the macro inputs alone while a repair runs.
+export HOLD_BUFFER_PERCENT ?= 60
 export MACRO_HOLD_MARGIN
-export PRE_CTS_TCL          = $(MACRO_HOLD_TCL)
-export PRE_GLOBAL_ROUTE_TCL = $(MACRO_HOLD_TCL)
-endif
+export PRE_CTS_TCL          = $(PROJECT_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl

@@ -21,8 +21,8 @@ export PLACE_DENSITY = 0.5
 # The die above sets the core, so no utilization is given
 export CORE_UTILIZATION =
 
-# Hold repair aims 0.8 ns above the common margin at the macro inputs only
-# (syn/macro_hold.tcl). In the kernel store and intake slice layouts, hold on
+# Hold repair takes 0.8 ns of uncertainty in place of the clock's 0.3 ns at the macro inputs only
+# (syn/hold_repair.tcl). In the kernel store and intake slice layouts, hold on
 # those pins fell by about 0.6 ns from the repair after global route to the
 # final report, and the macros ask about 1 ns of hold at the slow corner.
 export MACRO_HOLD_MARGIN = 0.8

@@ -17,8 +17,8 @@ export CORE_UTILIZATION =
 # overflow at the corridors and over the central macros.
 export MAX_ROUTING_LAYER = TopMetal1
 
-# Hold repair aims 0.8 ns above the common margin at the macro inputs only
-# (syn/macro_hold.tcl). In the kernel store and intake slice layouts, hold on
+# Hold repair takes 0.8 ns of uncertainty in place of the clock's 0.3 ns at the macro inputs only
+# (syn/hold_repair.tcl). In the kernel store and intake slice layouts, hold on
 # those pins fell by about 0.6 ns from the repair after global route to the
 # final report, and the macros ask about 1 ns of hold at the slow corner.
 export MACRO_HOLD_MARGIN = 0.8

@@ -1,5 +1,5 @@
 # =============================================================================
-# macro_hold.tcl : extra hold margin at the SRAM macro inputs
+# hold_repair.tcl : buffer cap and macro margin of the hold repairs
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -48,16 +48,26 @@ proc macro_hold_worst {pins} {
 # -----------------------------------------------------------------------------
 # Repair wrapper
 # -----------------------------------------------------------------------------
-# The flow's helper is wrapped so that the margin exists only while a repair
-# runs, and the SDC that each stage writes never holds it.
-# The buffer cap is the flow's 20 % of the instances plus four buffers for
-# every timed macro input, because the buffers that the margin needs follow
-# the macro pin count and not the instance count.
+# The flow's helper is wrapped for the repairs after the clock tree and after
+# global route. The flow caps the buffers of a repair at 20 % of the
+# instances, which the hold uncertainty of the constraints exceeds on
+# register files and shift chains, so the cap is HOLD_BUFFER_PERCENT.
+# With MACRO_HOLD_MARGIN set, the macro inputs get that margin while a repair
+# runs, and four more buffers for every timed macro input, because those
+# buffers follow the macro pin count and not the instance count. The SDC that
+# each stage writes never holds the margin.
 if {[info commands flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper flow_repair_timing_helper
 }
 
 proc repair_timing_helper {args} {
+  set cap $::env(HOLD_BUFFER_PERCENT)
+  if {![info exists ::env(MACRO_HOLD_MARGIN)] || $::env(MACRO_HOLD_MARGIN) eq ""} {
+    puts [format "Hold repair buffer cap %d %%" $cap]
+    flow_repair_timing_helper -max_buffer_percent $cap {*}$args
+    return
+  }
+
   set margin $::env(MACRO_HOLD_MARGIN)
   if {$margin < 0.3} {
     error "MACRO_HOLD_MARGIN $margin is below the clock's hold uncertainty of 0.3 ns"
@@ -67,9 +77,9 @@ proc repair_timing_helper {args} {
   if {[llength $clocks] == 0} {
     error "MACRO_HOLD_MARGIN is set but no SRAM macro clock pin was found"
   }
-  set data   [macro_hold_data_pins $cells]
-  set insts  [llength [[ord::get_db_block] getInsts]]
-  set cap    [expr {20 + int(ceil(400.0 * [llength $data] / $insts))}]
+  set data  [macro_hold_data_pins $cells]
+  set insts [llength [[ord::get_db_block] getInsts]]
+  set cap   [expr {$cap + int(ceil(400.0 * [llength $data] / $insts))}]
 
   puts [format "Macro hold margin %.3f ns on %d clock pins of %d macros, %d timed inputs, buffer cap %d %%" \
     $margin [llength $clocks] [llength $cells] [llength $data] $cap]
