@@ -1114,14 +1114,17 @@ The settings are listed in the table below.
      - IHP SG13G2, ``sg13g2_stdcell``, ``RM_IHPSG13_1P`` and ``RM_IHPSG13_2P``
        SRAM macros
    * - Clock
-     - ``i_clk``, 13.672 ns, uncertainty 0.3 ns
+     - ``i_clk``, 13.672 ns, uncertainty 0.3 ns for setup and for hold
    * - Port delays
-     - maximum 4.102 ns (30 % of the period), minimum 0.5 ns, on every
-       input but the clock and on every output
+     - maximum 4.102 ns (30 % of the period) on every input but the clock
+       and on every output, minimum 0.5 ns on those inputs and -0.5 ns on
+       every output, so every output holds for the 0.5 ns that the inputs
+       assume
    * - Corners
      - slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
-   * - Hold margin
-     - 0.2 ns (``HOLD_SLACK_MARGIN``)
+   * - Hold repair
+     - 0.1 ns above the uncertainty (``HOLD_SLACK_MARGIN``), with up to 60 %
+       of the instances in buffers (``HOLD_BUFFER_PERCENT``)
    * - Core utilization
      - 40 %, placement density 0.6, unless the module's own settings say
        otherwise (30 % with density 0.5 for ``tdv_dpd_gain``,

@@ -51,7 +51,8 @@ proc macro_hold_worst {pins} {
 # The flow's helper is wrapped for the repairs after the clock tree and after
 # global route. The flow caps the buffers of a repair at 20 % of the
 # instances, which the hold uncertainty of the constraints exceeds on
-# register files and shift chains, so the cap is HOLD_BUFFER_PERCENT.
+# register files and shift chains, so the cap is HOLD_BUFFER_PERCENT unless
+# the caller gives its own.
 # With MACRO_HOLD_MARGIN set, the macro inputs get that margin while a repair
 # runs, and four more buffers for every timed macro input, because those
 # buffers follow the macro pin count and not the instance count. The SDC that
@@ -62,6 +63,11 @@ if {[info commands flow_repair_timing_helper] eq ""} {
 
 proc repair_timing_helper {args} {
   set cap $::env(HOLD_BUFFER_PERCENT)
+  set given [lsearch -exact $args -max_buffer_percent]
+  if {$given >= 0} {
+    set cap  [lindex $args [expr {$given + 1}]]
+    set args [lreplace $args $given [expr {$given + 1}]]
+  }
   if {![info exists ::env(MACRO_HOLD_MARGIN)] || $::env(MACRO_HOLD_MARGIN) eq ""} {
     puts [format "Hold repair buffer cap %d %%" $cap]
     flow_repair_timing_helper -max_buffer_percent $cap {*}$args
