@@ -165,8 +165,10 @@ parabola in the delay (a capture with many clipped samples, for example), and
 the bound is not given.
 
 The integer delay, the bank, the causes and P are exact. The other results
-may differ from the same equations evaluated in double precision on the same
-capture by no more than the bounds below.
+may differ by no more than the bounds below from the same equations evaluated
+in double precision with h_k(mu), yr and z formed as section 2.7 states, for
+abs(G) from 1/4 to 2 with each part below 2 in magnitude. The delta bounds
+apply where E/P at the final delta is -20 dB or lower.
 
 .. list-table:: Alignment accuracy
    :header-rows: 1
@@ -178,18 +180,18 @@ capture by no more than the bounds below.
      - 2^-10 against the double-precision delta, and 0.003 samples against
        the delta of least error
    * - G
-     - 2^-12 of abs(G), for abs(G) from 1/4 to 2 with each part below 2 in
-       magnitude
+     - 2^-12 of abs(G)
    * - z
      - sum of abs(z - z_ref)^2 at most 2^-20 of the sum of abs(z_ref)^2
    * - E
      - 0.02 E_ref + 2^-22 P
 
-The G bound applies to the value in ``GAIN``, whose rounding to 14 fraction
-bits is at most 2^-14.5 in magnitude, and so is within the bound together with
-the 2^-16 error of the reciprocal down to abs(G) = 1/4. A gain outside the
-stated range is saturated part by part or may exceed the bound. z uses the
-unrounded gain.
+The G bound applies to the value in ``GAIN``. It covers the rounding to 14
+fraction bits, at most 2^-14.5 in magnitude, and the 2^-16 error of the
+reciprocal, which together stay within it down to abs(G) = 1/4. The roundings
+of h_k(mu) and yr are part of the reference and not of the bound. A gain
+outside the stated range is saturated part by part or may exceed the bound.
+z uses the unrounded gain.
 
 2.7 Internal formats
 --------------------
