@@ -27,8 +27,9 @@ round is solved. The shared types and widths named below are those of
 A capture records ``CAP_LEN`` pairs of the DPD input x(n) and output u(n),
 n = 0 to ``CAP_LEN`` - 1, and ``CAP_LEN`` + 72 observed samples. The pair x(0),
 u(0) is the sample on the DPD capture taps in cycle c0, four cycles after the
-cycle of the start pulse. Pair n is taken in cycle
-c0 + n. The observed sample y_c(k) is the ``i_obs_tdata`` value in cycle
+cycle of the start pulse. The start pulse of ``ADAPT_CTRL.CAPTURE`` is the
+cycle that ends with the completing edge of the write. Pair n is taken in
+cycle c0 + n. The observed sample y_c(k) is the ``i_obs_tdata`` value in cycle
 c0 + ``COARSE_DELAY`` + k, for k = -4 to ``CAP_LEN`` + 67. The capture window
 is the span of cycles from c0 to c0 + ``COARSE_DELAY`` + ``CAP_LEN`` + 67.
 
@@ -139,6 +140,7 @@ The complex gain is the least-squares gain from x to yr over the whole capture,
 ``G = sum yr(n) conj(x(n)) / sum |x(n)|^2``. Each replay pass streams, for
 n = 0 to ``CAP_LEN`` - 1, the triple of ``z(n) = yr(n) / G``, x(n) and u(n). z is
 signed with 15 fraction bits in 18 bits (``zsample_t``), rounded and saturated.
+Where the sum of yr conj(x) is zero, G and every z(n) are zero.
 
 Every pass, and the pass that ends alignment, accumulates
 
@@ -433,14 +435,14 @@ is three times the bound of section 3.6 on the 16K knot case of the unit test.
 3.3 Knot classing
 -----------------
 
-The scan pass counts the samples n whose segment s(n) places weight on each
-knot (a sample counts for knots s and s + 1). Knots are classed by these counts
-against ``KNOT_MIN_COUNT``. A knot with enough samples is trained. A sparse knot
-below the highest trained knot is held at its working value and left out of
-the problem. A sparse knot above the highest trained knot is left out of the
-problem and set to the gain solved for the highest trained knot. This
-extrapolation lets the drive, and so the coverage of the upper knots, grow
-from round to round. A capture with fewer trained knots than
+The scan pass counts the samples n = 14 to ``CAP_LEN`` - 1 whose segment s(n)
+places weight on each knot (a sample counts for knots s and s + 1). Knots are
+classed by these counts against ``KNOT_MIN_COUNT``. A knot with enough samples
+is trained. A sparse knot below the highest trained knot is held at its working
+value and left out of the problem. A sparse knot above the highest trained knot
+is left out of the problem and set to the gain solved for the highest trained
+knot. This extrapolation lets the drive, and so the coverage of the upper
+knots, grow from round to round. A capture with fewer trained knots than
 ``KNOT_MIN_OCCUPIED`` is rejected with ``KNOT_REJECT``. Unknown j of the knot
 problem is the j-th trained knot in increasing order.
 
@@ -1306,9 +1308,9 @@ selects adaptive, and is refused with ``PSLVERR`` in any other mode. It is
 ignored while a sequence runs. ``START`` and ``STOP`` written together do not
 start a sequence. ``CAPTURE`` starts one capture when the sequencer is idle
 and the capture unit is neither busy nor serving a readback, and is ignored
-otherwise. A sequence leaves the round count and unchecked flag of an earlier
-sequence as they were, so a sequence started with the flag set begins with the
-check of step 3.
+otherwise. ``START`` clears the round count and leaves the unchecked flag of
+an earlier sequence as it was, so a sequence started with the flag set begins
+with the check of step 3.
 
 5.6 Leaving adaptive mode
 -------------------------
@@ -1660,7 +1662,8 @@ keeps the stored E and P, the regression results and the step reported in
 ``ADAPT_STATUS``.
 
 Its ports are listed below. Every start and request output is a one-cycle
-pulse from a register.
+pulse from a register, except that a ``CAPTURE`` command drives
+``o_capture_start`` directly, in the cycle given in section 2.1.
 
 .. list-table:: Sequencer ports
    :header-rows: 1
@@ -1695,7 +1698,8 @@ pulse from a register.
      - abort pulse to the capture, regression and solver units
    * - ``i_read_active``
      - in
-     - a capture readback is in flight, so no capture starts
+     - a capture readback is in flight, so no capture starts after its setup
+       cycle (interface specification, section 7.6)
    * - ``o_regress_start``, ``o_problem``, ``o_work``
      - out
      - regression start, problem and working coefficients
