@@ -894,22 +894,22 @@ The adaptation registers are listed below.
      - ``ADAPT_LAMBDA``
      - RW
      - 0x0010
-     - Tikhonov lambda, unsigned with 16 fraction bits
+     - Bits 15:0 Tikhonov lambda, unsigned with 16 fraction bits
    * - 0x218
      - ``ADAPT_EPSILON``
      - RW
      - 0x0100
-     - Diagonal floor epsilon, unsigned with 16 fraction bits
+     - Bits 15:0 diagonal floor epsilon, unsigned with 16 fraction bits
    * - 0x21C
      - ``PIVOT_MIN``
      - RW
      - 0x0000_0040
-     - Pivot ratio threshold times 2^32
+     - Bits 31:0 pivot ratio threshold times 2^32
    * - 0x220
      - ``NMSE_MARGIN``
      - RW
      - 0xA000
-     - Relative rollback margin, unsigned with 11 fraction bits
+     - Bits 15:0 relative rollback margin, unsigned with 11 fraction bits
    * - 0x224
      - ``CAP_LEN``
      - RW
@@ -930,12 +930,12 @@ The adaptation registers are listed below.
      - ``CLIP_LIMIT``
      - RW
      - 0
-     - Clipped observation samples allowed per capture
+     - Bits 14:0 clipped observation samples allowed per capture
    * - 0x234
      - ``KNOT_MIN_COUNT``
      - RW
      - 16
-     - Samples a knot needs to be trained
+     - Bits 14:0 samples a knot needs to be trained
    * - 0x238
      - ``KNOT_MIN_OCCUPIED``
      - RW
@@ -950,7 +950,7 @@ The adaptation registers are listed below.
      - ``SETTLE``
      - RW
      - 0
-     - Extra settling cycles after switch-done
+     - Bits 31:0 extra settling cycles after switch-done
    * - 0x244, 0x248
      - ``ERR_LO``, ``ERR_HI``
      - RO
@@ -984,7 +984,7 @@ The adaptation registers are listed below.
      - ``CAP_ADDR``
      - RW
      - 0
-     - Capture readback index
+     - Bits 14:0 capture readback index
    * - 0x264
      - ``CAP_X``
      - RO
