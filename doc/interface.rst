@@ -369,6 +369,9 @@ transfers. An erroring write changes no state.
   or while ``CTRL.DPD_MODE`` selects adaptive
 * a write of ``KDATA`` whose address falls in a slot that is valid or busy
   (section 10)
+* a write to ``SLOT[s]`` that changes ``BASE`` while the slot refuses it
+  (section 7.5), judged on the state before the write, so also when the same
+  write clears ``VALID``
 * a read of ``CAP_X``, ``CAP_U`` or ``CAP_Y`` while the capture memories are
   busy (``CAP_STATUS.BUSY``)
 * a read of ``CAP_X`` or ``CAP_U`` with ``CAP_ADDR`` at or above ``CAP_LEN``, or of
@@ -752,11 +755,15 @@ event in the same cycle as a clearing write leaves the bit set.
      - a capture, regression or solve of the sequencer did not end within the
        watchdog bound
 
+``CAPTURE_DONE`` or ``CAPTURE_REJECT`` is set three cycles after the done pulse
+of the capture (adaptation specification, sections 2.1 and 2.8).
+
 7.4 TR statistics
 -----------------
 
 ``TR_STAT0`` and ``TR_STAT1`` describe the last symbol that left WAIT_TR or TR,
-including a symbol that skipped TR (exit 3).
+including a symbol that skipped TR (exit 3). For a symbol that skipped TR both
+fields of ``TR_STAT1`` hold the peak found at intake.
 
 .. list-table:: TR statistics fields
    :header-rows: 1
@@ -1119,10 +1126,11 @@ listed below.
 
 A ``CAP_X``, ``CAP_U`` or ``CAP_Y`` read asks the capture memories for the
 word at ``CAP_ADDR`` in its setup cycle and completes with the word three
-cycles later. No capture starts while such a read is in flight. A ``KDATA``
-read asks the kernel store for the sample at ``KADDR`` in its setup cycle,
-holds ``o_apb_pready`` low until the sample returns and then increments
-``KADDR``.
+cycles later. A capture may start in the setup cycle of such a read, which
+then returns the word of the earlier capture, but in none of the read's later
+cycles. A ``KDATA`` read asks the kernel store for the sample at ``KADDR`` in
+its setup cycle, holds ``o_apb_pready`` low until the sample returns and then
+increments ``KADDR``.
 
 7.7 DPD bank windows
 --------------------
@@ -1296,8 +1304,9 @@ The fixed latencies that place events in time are listed below, in cycles.
      - Definition
      - Value
    * - D_F
-     - From the edge that accepts a closing beat to the cycle the buffer leaves
-       FILL, for a symbol not zero-filled (clock cycles)
+     - For a symbol not zero-filled, F is t in cycle D_F, counting the cycle
+       that begins at the edge that accepts the closing beat as cycle 1 (clock
+       cycles)
      - 5
    * - L_TX
      - From the slot that emits a sample to the enabled cycle that writes its
