@@ -368,7 +368,7 @@ transfers. An erroring write changes no state.
 * a write of ``DPD_SWITCH.REQ`` as 1 while a switch is pending or in transition,
   or while ``CTRL.DPD_MODE`` selects adaptive
 * a write of ``KDATA`` whose address falls in a slot that is valid or busy
-  (section 10)
+  (section 9.4)
 * a write to ``SLOT[s]`` that changes ``BASE`` while the slot refuses it
   (section 7.5), judged on the state before the write, so also when the same
   write clears ``VALID``
