@@ -378,8 +378,10 @@ transfers. An erroring write changes no state.
 Apart from the capture reads above, a read never errors at a mapped address,
 and an erroring capture read has no wait state and does not change
 ``CAP_ADDR``. Bits of a register that are not defined read as zero and are
-ignored on write. A range in the register tables applies to the whole written
-word, so for example a write of 0x101 to ``ADAPT_ROUNDS`` errors. Read-only fields of a register
+ignored on write. A range given for a register of one field applies to the whole
+written word, so for example a write of 0x101 to ``ADAPT_ROUNDS`` or of
+0x0001_0000 to ``KADDR`` errors. In a register of several fields, a range
+applies to the bits of its field. Read-only fields of a register
 that also has writable fields are ignored on write.
 
 6.3 Interrupt

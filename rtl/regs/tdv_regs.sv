@@ -326,6 +326,9 @@ module tdv_regs
         range_error = wr_tr_cfg.passes < PASSES_MIN ||
             wr_tr_cfg.passes > PASSES_MAX || wr_tr_cfg.reserve > RESERVE_MAX;
       end
+      SEL_KADDR: begin
+        range_error = i_apb_pwdata > KADDR_MAX;
+      end
       SEL_DPD_SWITCH: begin
         request_error = i_apb_pwdata[SWITCH_REQ_BIT] && (i_switch_pending || switch_transition || adaptive);
       end
@@ -801,6 +804,11 @@ module tdv_regs
   ) && $stable(
       o_kern_wr_data
   )));
+
+  // Kernel address range
+  a_kaddr_write_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_commit && sel == SEL_KADDR) |-> i_apb_pwdata <= KADDR_MAX);
 
   // Bank protection and one-cycle pulses
   a_coef_write_unlocked :

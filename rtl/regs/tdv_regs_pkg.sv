@@ -115,6 +115,7 @@ package tdv_regs_pkg;
   localparam logic [RESERVE_W-1:0] RESERVE_MAX = 5'd16;
   localparam logic [SIZE_CODE_W-1:0] SIZE_MAX = FFT_32K;
   localparam logic [DPD_MODE_W-1:0] DPD_MODE_ILLEGAL = DPD_MODE_W'(3);
+  localparam apb_data_t KADDR_MAX = apb_data_t'({KERNEL_ADDR_W{1'b1}});
   localparam logic [BANK_INDEX_W-1:0] SCALE_INDEX = 7'(BANK_SCALE_IDX);
 
   // ---------------------------------------------------------------------------

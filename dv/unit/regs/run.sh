@@ -16,7 +16,7 @@ if ! python3 dv/unit/regs/check_map.py; then
 fi
 
 # Warnings do not stop the build here, because make lint owns them
-if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 0 \
+if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j "${JOBS:-2}" \
   --x-assign unique --x-initial unique \
   --top-module tdv_regs_tb --Mdir "$build/obj" -o tdv_regs_tb \
   rtl/common/tdv_pkg.sv rtl/common/tdv_adapt_pkg.sv -f rtl/regs/regs.f \

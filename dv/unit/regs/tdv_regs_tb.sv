@@ -671,7 +671,7 @@ module tdv_regs_tb;
     write(A_IRQ_MASK, 32'hFFFF_FFFF, 1'b0);
     read(A_IRQ_MASK, 32'hFFFF_FFFF);
     write(A_IRQ_MASK, 32'h0, 1'b0);
-    write(A_KADDR, 32'h0001_2345, 1'b0);
+    write(A_KADDR, 32'h0000_2345, 1'b0);
     read(A_KADDR, 32'h0000_2345);
     write(A_KADDR, 32'h0, 1'b0);
 
@@ -814,6 +814,72 @@ module tdv_regs_tb;
     write(A_TR_CFG, 32'h0000_1020, 1'b0);
     write(A_TR_CFG, R_TR_CFG, 1'b0);
     end_test("errors_protocol");
+  endtask
+
+  // Refused write that leaves the register as it was
+  task automatic refuse_word(input logic [11:0] addr, input logic [31:0] outside,
+                             input logic [31:0] kept);
+    write(addr, outside, 1'b1);
+    read(addr, kept);
+  endtask
+
+  task automatic test_word_ranges();
+    begin_test();
+
+    // Kernel address
+    write(A_KADDR, 32'h0000_0F0F, 1'b0);
+    refuse_word(A_KADDR, 32'h0001_0000, 32'h0000_0F0F);
+    refuse_word(A_KADDR, 32'hFFFF_FFFF, 32'h0000_0F0F);
+    refuse_word(A_KADDR, 32'h0001_2345, 32'h0000_0F0F);
+    check(kern_wr_addr == 16'h0F0F && kern_rd_addr == 16'h0F0F, "kernel address output");
+    write(A_KADDR, 32'h0000_FFFF, 1'b0);
+    read(A_KADDR, 32'h0000_FFFF);
+    write(A_KADDR, 32'h0, 1'b0);
+
+    // Adaptation settings
+    write(A_ADAPT_ROUNDS, 32'd5, 1'b0);
+    refuse_word(A_ADAPT_ROUNDS, 32'h0000_0101, 32'd5);
+    refuse_word(A_ADAPT_ROUNDS, 32'h8000_0005, 32'd5);
+    write(A_ADAPT_ITERS, 32'd3, 1'b0);
+    refuse_word(A_ADAPT_ITERS, 32'h0000_0013, 32'd3);
+    refuse_word(A_ADAPT_ITERS, 32'h0001_0003, 32'd3);
+    write(A_CHECK_REJECT_LIMIT, 32'd4, 1'b0);
+    refuse_word(A_CHECK_REJECT_LIMIT, 32'h0000_0014, 32'd4);
+    refuse_word(A_CHECK_REJECT_LIMIT, 32'hFFFF_FFF4, 32'd4);
+    write(A_ADAPT_DAMPING, 32'h4000, 1'b0);
+    refuse_word(A_ADAPT_DAMPING, 32'h0001_0000, 32'h4000);
+    refuse_word(A_ADAPT_DAMPING, 32'h0001_4000, 32'h4000);
+    write(A_CAP_LEN, 32'd4096, 1'b0);
+    refuse_word(A_CAP_LEN, 32'h0000_8040, 32'd4096);
+    refuse_word(A_CAP_LEN, 32'h0001_1000, 32'd4096);
+    write(A_CORR_LEN, 32'd256, 1'b0);
+    refuse_word(A_CORR_LEN, 32'h0000_8040, 32'd256);
+    refuse_word(A_CORR_LEN, 32'h0001_0100, 32'd256);
+    write(A_COARSE_DELAY, 32'd32, 1'b0);
+    refuse_word(A_COARSE_DELAY, 32'h0001_0020, 32'd32);
+    refuse_word(A_COARSE_DELAY, 32'hFFFF_0004, 32'd32);
+    write(A_KNOT_MIN_OCCUPIED, 32'd9, 1'b0);
+    refuse_word(A_KNOT_MIN_OCCUPIED, 32'h0000_0048, 32'd9);
+    refuse_word(A_KNOT_MIN_OCCUPIED, 32'h0001_0009, 32'd9);
+    check(
+        adapt_cfg.rounds == 5 && adapt_cfg.iters == 3 && adapt_cfg.check_reject_limit == 4 &&
+          adapt_cfg.damping == 16'h4000 && adapt_cfg.knot_min_occupied == 9,
+        "sequencer settings after refused writes");
+    check(
+        capture_cfg.cap_len == 4096 && capture_cfg.corr_len == 256 &&
+          capture_cfg.coarse_delay == 32,
+        "capture settings after refused writes");
+
+    // Restore reset values
+    write(A_ADAPT_ROUNDS, 32'd8, 1'b0);
+    write(A_ADAPT_ITERS, 32'd1, 1'b0);
+    write(A_CHECK_REJECT_LIMIT, 32'd2, 1'b0);
+    write(A_ADAPT_DAMPING, 32'h6000, 1'b0);
+    write(A_CAP_LEN, 32'd16384, 1'b0);
+    write(A_CORR_LEN, 32'd4096, 1'b0);
+    write(A_COARSE_DELAY, 32'd16, 1'b0);
+    write(A_KNOT_MIN_OCCUPIED, 32'd8, 1'b0);
+    end_test("word_ranges");
   endtask
 
   task automatic test_status_w1c();
@@ -1169,6 +1235,7 @@ module tdv_regs_tb;
       A_CTRL:   return data[1:0] != 2'd3;
       A_FRAME:  return data[2:0] <= 3'd5 && data[6:4] != 3'd7;
       A_TR_CFG: return data[5:0] >= 6'd1 && data[5:0] <= 6'd32 && data[12:8] <= 5'd16;
+      A_KADDR:  return data <= 32'h0000_FFFF;
       default:  return 1'b1;
     endcase
   endfunction
@@ -1213,6 +1280,9 @@ module tdv_regs_tb;
           wdata[6:4] = 3'($urandom_range(6));
           wdata[2:0] = 3'($urandom_range(5));
           wdata[1] = 1'b0;
+          if (shadow[pick].addr == A_KADDR) begin
+            wdata[31:16] = '0;
+          end
         end
         strb = ($urandom_range(9) == 0) ? 4'($urandom_range(14)) : 4'hF;
         access (1'b1, addr, wdata, strb, 1'($urandom_range(1)), data);
@@ -1579,6 +1649,7 @@ module tdv_regs_tb;
     test_read_write();
     test_read_only();
     test_errors_protocol();
+    test_word_ranges();
     test_status_w1c();
     test_counters();
     test_irq();
