@@ -174,6 +174,8 @@ module tdv_regs
   logic                          request_error;
   logic                          base_error;
   logic                          kernel_error;
+  logic                          read_error;
+  logic                          write_error;
   logic                          access_error;
   logic                          coef_rd_issue;
   logic                          kern_issue;
@@ -350,9 +352,10 @@ module tdv_regs
       end
     endcase
 
-    access_error = addr_error || (i_apb_pwrite && (strb_error || readonly_error || range_error ||
-        bank_error || request_error || base_error || kernel_error)) ||
-        (!i_apb_pwrite && adapt_cap_error && sel == SEL_ADAPT);
+    read_error = addr_error || (adapt_cap_error && sel == SEL_ADAPT);
+    write_error = addr_error || strb_error || readonly_error || range_error || bank_error ||
+        request_error || base_error || kernel_error;
+    access_error = i_apb_pwrite ? write_error : read_error;
   end
 
   // ---------------------------------------------------------------------------
@@ -368,9 +371,11 @@ module tdv_regs
   assign wr_commit = commit && i_apb_pwrite;
 
   assign coef_rd_issue = start && !i_apb_pwrite && sel == SEL_BANK;
-  assign kern_issue = start && i_apb_pwrite && sel == SEL_KDATA && !access_error;
-  assign kern_rd_issue = start && !i_apb_pwrite && sel == SEL_KDATA && !access_error;
-  assign cap_rd_issue = start && !i_apb_pwrite && sel == SEL_ADAPT && adapt_cap_read && !access_error;
+  // Each issue takes only the checks of its own direction, which keeps the
+  // write checks off the address-to-output paths of reads.
+  assign kern_issue = start && i_apb_pwrite && sel == SEL_KDATA && !write_error;
+  assign kern_rd_issue = start && !i_apb_pwrite && sel == SEL_KDATA && !read_error;
+  assign cap_rd_issue = start && !i_apb_pwrite && sel == SEL_ADAPT && adapt_cap_read && !read_error;
 
   always_comb begin
     active_nxt       = (start || active_r) && !pready_r;
