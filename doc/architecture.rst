@@ -413,31 +413,47 @@ The kernel store has sixteen banks of one 2048 x 64 macro each, two samples per
 row, 64K samples in all. Bank j holds the store addresses congruent to j modulo
 16, and lane b of pair p reads kernel index (16p + b - m) mod N from bank
 (b - m) mod 16. Kernel writes from the registers pass through a queue of four
-entries and are written one sample per cycle in cycles with no sweep read.
-Writes still queued at a reset are dropped, which is harmless because reset
-clears every slot.
+entries and are written one sample per cycle, each in a cycle that the sweep
+leaves free in the bank of its sample. Writes still queued at a reset are
+dropped, which is harmless because reset clears every slot.
+
+A bank's kernel index rises by one in every sweep cycle, so a row read for its
+low half is wanted for its high half in the next cycle. The bank reads the
+macro only for the low half. In the next cycle the lane takes the high half
+from a register that holds it for one cycle after the RAM wrapper's read
+data, and the macro is free for a queued write or a register read. During a
+sweep every bank is therefore free in at least one cycle of any two, or of any
+three at the start of a sweep whose first index is odd. The rule relies on the
+engine's sweep order, so assertions check that a reused row is the one its
+bank read in the cycle before, and that no write applied during a sweep falls
+inside the kernel that the sweep reads. The register file refuses writes into
+a slot that is valid or busy, and a sweep reads only its own slot's kernel,
+so a write never changes a row that a sweep is using.
 
 The store chooses each queued write or register read one cycle ahead, from the
-engine's sweep request, and loads it into request registers that are
-replicated per bank. The sweep request and its row are registered in each bank
-in the same way. Every macro's enable, row, mask and data pins are driven by
-that bank's own registers through at most the row select. The registers carry
-a keep attribute where the banks would otherwise share one, so synthesis keeps
-all sixteen copies (section 10.3). A register read selects its half in the
-bank that holds the sample, and the sixteen banks' results are merged by an
-OR, so no select fans out across the array.
+engine's sweep request and the half that each bank reads in the current cycle,
+and loads it into request registers that are replicated per bank. The sweep
+request and its row are registered in each bank in the same way. Every macro's
+enable, row, mask and data pins are driven by that bank's own registers
+through at most the row select. The registers carry a keep attribute where the
+banks would otherwise share one, so synthesis keeps all sixteen copies
+(section 10.3). A register read selects its half in the bank that holds the
+sample, and the sixteen banks' results are merged by an OR, so no select fans
+out across the array.
 
 The register read port takes one request at a time. ``i_kern_rd_en`` is a
 one-cycle request with ``i_kern_rd_addr``, and ``o_kern_rd_valid`` is a
 one-cycle pulse with the sample on ``o_kern_rd_data``. A read returns the
 sample as it stands after every write accepted before the request or on the
 same edge. It waits for those writes to leave the queue and then takes the
-next free kernel-store cycle, ahead of any later write. The pulse comes at
-least 5 cycles after the request and at most N/16 + 9 cycles after it (2,057
-at 32K), because a sweep holds every bank for N/16 cycles and leaves at least
-six free cycles before the next sweep, enough for four queued writes and the
-read. A write that finds the queue full waits for the end of the sweep in the
-same way, up to N/16 + 2 cycles.
+next free cycle of its bank, ahead of any later write. Each queued write and
+the read wait at most one cycle for their bank, or two at the start of a
+sweep, which happens at most once in that time because a sweep lasts 64 or
+more cycles. The pulse therefore comes at least 5 and at most 15 cycles after
+the request, the latter with four writes queued ahead. A write that finds the
+queue full is accepted at most 3 cycles later when no register read is
+pending. A ``KDATA`` write never waits behind a read from the register file,
+so it has at most 3 wait states.
 
 5.2 Step control
 ----------------

@@ -41,15 +41,15 @@ below with the test or run that covers each fix.
        write lands before a queued symbol's TR.
      - high
      - Per-slot busy count over FILL, WAIT_TR and TR, refusal of writes into a
-       valid or busy slot, VALID set only after the queue drains.
+       valid or busy slot, VALID set only after the queue drains. Queued
+       writes take the cycle in which a bank reuses the row it read before, so
+       a reload during another slot's sweep keeps ``KDATA`` within 8 wait
+       states.
      - Top case ``tr_review_kernel_reload_8k``: writes refused while the slot
        is valid and while busy, reload while another slot's symbol runs TR,
-       every symbol bit-exact. Also ``tr_kernel_reload`` and ``unit_regs``.
-       This case showed that a write finding the queue full waits for the
-       sweep in progress (506 wait states at 8K), because queued writes use
-       only cycles that the sweep leaves free. The wait-state table of the
-       interface specification now allows up to 2,100, and the register
-       file's assertion and the testbench hold that bound.
+       every symbol bit-exact, at most 8 wait states per write. Also
+       ``tr_kernel_reload``, ``unit_regs`` and ``unit_tr``, whose mid-sweep
+       case fills the kernel write queue during a 32K sweep.
    * - R5
      - A 32K size change, or two 32K symbol types, needs two 32K kernels in an
        eight-bank store of 32K samples.

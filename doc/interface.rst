@@ -341,11 +341,10 @@ listed below, which insert wait states.
    * - Read of a DPD bank window word
      - exactly one
    * - Write of ``KDATA``
-     - while the kernel write queue is full, until a TR sweep leaves the
-       kernel store free, at most 2,100
+     - while the kernel write queue is full, at most 8
    * - Read of ``KDATA``
-     - until the kernel store has a free cycle after the queued writes, at
-       most 2,100
+     - until the writes queued before it are applied and the sample returns,
+       at most 15
    * - Read of ``CAP_X``, ``CAP_U`` or ``CAP_Y``
      - exactly three
 

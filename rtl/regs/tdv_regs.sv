@@ -743,17 +743,25 @@ module tdv_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // A sweep holds the kernel store for up to one pass, so a full queue can
-  // wait that long, as the wait-state table allows
-  localparam int KERN_WAIT_W = 12;
-  localparam logic [KERN_WAIT_W-1:0] KERN_WAIT_MAX = KERN_WAIT_W'(2100);
+  localparam int KERN_WAIT_W = 4;
+  localparam logic [KERN_WAIT_W-1:0] KERN_WAIT_MAX = KERN_WAIT_W'(8);
+  localparam logic [KERN_WAIT_W-1:0] KERN_READ_WAIT_MAX = KERN_WAIT_W'(15);
   logic [KERN_WAIT_W-1:0] kern_wait_count_r;
+  logic [KERN_WAIT_W-1:0] kern_rd_wait_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !kern_wait_r) begin
       kern_wait_count_r <= '0;
     end else begin
       kern_wait_count_r <= kern_wait_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !kern_rd_wait_r) begin
+      kern_rd_wait_count_r <= '0;
+    end else begin
+      kern_rd_wait_count_r <= kern_rd_wait_count_r + 1'b1;
     end
   end
 
@@ -792,6 +800,9 @@ module tdv_regs
       o_coef_rd_en |=> !o_apb_pready ##1 o_apb_pready);
   a_kern_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kern_wait_r |-> kern_wait_count_r < KERN_WAIT_MAX);
+  a_kern_read_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kern_rd_wait_r |-> kern_rd_wait_count_r < KERN_READ_WAIT_MAX);
 
   // Kernel write handshake
   a_kern_hold :

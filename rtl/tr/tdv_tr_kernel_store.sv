@@ -64,18 +64,21 @@ module tdv_tr_kernel_store
 
   // Reads and queued writes take bank cycles that the sweep leaves free. The
   // choice is made a cycle ahead, so every bank access comes from a register.
-  logic                             slot_free;
+  kernel_addr_t                     head_addr;
+  kernel_addr_t                     read_addr_r;
+  logic         [        LANES-1:0] free_next;
   logic                             read_pending_r;
   logic         [QUEUE_COUNT_W-1:0] read_ahead_r;
+  logic                             read_next;
   logic                             read_issue;
 
   assign o_kern_wr_ready    = ready_r;
   assign o_kern_queue_empty = queue_count_r == '0;
   assign queue_push         = i_kern_wr_en && ready_r;
 
-  assign slot_free          = !i_rd_en;
-  assign read_issue         = slot_free && read_pending_r && (read_ahead_r == '0);
-  assign queue_pop          = slot_free && !read_issue && (queue_count_r != '0);
+  assign read_next          = read_pending_r && (read_ahead_r == '0);
+  assign read_issue         = read_next && free_next[read_addr_r.bank];
+  assign queue_pop          = !read_next && (queue_count_r != '0) && free_next[head_addr.bank];
 
   always_comb begin
     queue_count_nxt = queue_count_r;
@@ -116,9 +119,8 @@ module tdv_tr_kernel_store
   // Read request
   // ---------------------------------------------------------------------------
   // A request waits for the writes queued before it, counting a write accepted
-  // on the same edge, and then for a free cycle.
-  kernel_addr_t read_addr_r;
-
+  // on the same edge, and then for a free cycle of its bank. Later writes wait
+  // behind it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
@@ -145,15 +147,12 @@ module tdv_tr_kernel_store
   // ---------------------------------------------------------------------------
   // Bank access
   // ---------------------------------------------------------------------------
-  kernel_addr_t                 head_addr;
-  logic                         read_next;
-  logic         [    ROW_W-1:0] access_row;
-  logic                         access_half;
-  logic         [CSAMPLE_W-1:0] head_data;
+  logic [    ROW_W-1:0] access_row;
+  logic                 access_half;
+  logic [CSAMPLE_W-1:0] head_data;
 
   assign head_addr   = queue_addr_r[queue_head_r];
   assign head_data   = queue_data_r[queue_head_r];
-  assign read_next   = read_pending_r && (read_ahead_r == '0);
   assign access_row  = read_next ? read_addr_r.row : head_addr.row;
   assign access_half = read_next ? read_addr_r.half : head_addr.half;
 
@@ -177,6 +176,8 @@ module tdv_tr_kernel_store
   logic [    LANES-1:0] bank_write;
   logic [    LANES-1:0] bank_read;
   logic [    LANES-1:0] bank_sweep;
+  logic [    LANES-1:0] bank_repeat;
+  logic [    LANES-1:0] row_again;
   logic [    LANES-1:0] sweep_half;
   logic [   BANK_W-1:0] bank_rdata  [LANES];
 
@@ -217,20 +218,28 @@ module tdv_tr_kernel_store
     end
 
     // Sweep request registers
+    // The kernel index of a bank rises by one a cycle, so a row read for its
+    // low half is wanted again in the next cycle. That cycle takes the word
+    // held after the macro and leaves the macro to a queued access.
     (* keep *)logic               sweep_r;
+    logic               repeat_r;
     logic               sweep_half_r;
     logic [  ROW_W-1:0] sweep_row_r;
     logic               take_high;
     logic [GROUP_W-1:0] local_index;
 
-    assign take_high   = (BANK_ID + {1'b0, i_rd_shift}) >= (LANE_SEL_W + 1)'(LANES);
-    assign local_index = take_high ? local_high : local_low;
+    assign take_high    = (BANK_ID + {1'b0, i_rd_shift}) >= (LANE_SEL_W + 1)'(LANES);
+    assign local_index  = take_high ? local_high : local_low;
+    assign row_again[j] = sweep_r && !sweep_half_r;
+    assign free_next[j] = !i_rd_en || row_again[j];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        sweep_r <= 1'b0;
+        sweep_r  <= 1'b0;
+        repeat_r <= 1'b0;
       end else begin
-        sweep_r <= i_rd_en;
+        sweep_r  <= i_rd_en && !row_again[j];
+        repeat_r <= i_rd_en && row_again[j];
       end
     end
 
@@ -243,13 +252,14 @@ module tdv_tr_kernel_store
     logic [ ROW_W-1:0] addr;
     logic [BANK_W-1:0] mask;
 
-    assign sweep_half[j] = sweep_half_r;
-    assign bank_sweep[j] = sweep_r;
-    assign bank_write[j] = write_r;
-    assign bank_read[j]  = read_r;
-    assign bank_en[j]    = sweep_r || write_r || read_r;
-    assign addr          = sweep_r ? sweep_row_r : row_r;
-    assign mask          = {{CSAMPLE_W{half_r[1]}}, {CSAMPLE_W{half_r[0]}}};
+    assign sweep_half[j]  = sweep_half_r;
+    assign bank_sweep[j]  = sweep_r;
+    assign bank_repeat[j] = repeat_r;
+    assign bank_write[j]  = write_r;
+    assign bank_read[j]   = read_r;
+    assign bank_en[j]     = sweep_r || write_r || read_r;
+    assign addr           = sweep_r ? sweep_row_r : row_r;
+    assign mask           = {{CSAMPLE_W{half_r[1]}}, {CSAMPLE_W{half_r[0]}}};
 
     // Register read select
     logic read_s1_r;
@@ -291,25 +301,40 @@ module tdv_tr_kernel_store
   // Sweep return, in bank order
   // ---------------------------------------------------------------------------
   // Each lane leaves through a register of its own beside its macro, so the
-  // wire to the lane that takes it has the whole cycle.
+  // wire to the lane that takes it has the whole cycle. The high half of every
+  // word is held for a cycle, because a register read in the repeat cycle
+  // replaces the wrapper's read data.
   logic     [LANES-1:0] half_s1_r;
   logic     [LANES-1:0] half_s2_r;
-  csample_t             kernel_r  [LANES];
+  logic     [LANES-1:0] repeat_s1_r;
+  logic     [LANES-1:0] repeat_s2_r;
+  csample_t             held_r      [LANES];
+  csample_t             kernel_r    [LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      half_s1_r <= '0;
-      half_s2_r <= '0;
+      half_s1_r   <= '0;
+      half_s2_r   <= '0;
+      repeat_s1_r <= '0;
+      repeat_s2_r <= '0;
     end else begin
-      half_s1_r <= sweep_half;
-      half_s2_r <= half_s1_r;
+      half_s1_r   <= sweep_half;
+      half_s2_r   <= half_s1_r;
+      repeat_s1_r <= bank_repeat;
+      repeat_s2_r <= repeat_s1_r;
     end
   end
 
   for (genvar j = 0; j < LANES; j++) begin : g_half
     always_ff @(posedge i_clk) begin
-      kernel_r[j] <= half_s2_r[j] ? bank_rdata[j][CSAMPLE_W+:CSAMPLE_W] :
-          bank_rdata[j][0+:CSAMPLE_W];
+      held_r[j] <= bank_rdata[j][CSAMPLE_W+:CSAMPLE_W];
+      if (repeat_s2_r[j]) begin
+        kernel_r[j] <= held_r[j];
+      end else if (half_s2_r[j]) begin
+        kernel_r[j] <= bank_rdata[j][CSAMPLE_W+:CSAMPLE_W];
+      end else begin
+        kernel_r[j] <= bank_rdata[j][0+:CSAMPLE_W];
+      end
     end
 
     assign o_rd_kernel[j] = kernel_r[j];
@@ -380,7 +405,7 @@ module tdv_tr_kernel_store
       read_pending_r |-> read_ahead_r <= queue_count_r);
   a_access_free_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|bank_write || |bank_read) |-> !(|bank_sweep));
+      !(|((bank_write | bank_read) & bank_sweep)));
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       bank_write | bank_read
@@ -390,13 +415,95 @@ module tdv_tr_kernel_store
       read_take
   ) && ((|read_take) == read_stage_r[READ_RETURN-1]));
   a_read_all_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |=> &bank_en && &bank_sweep);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |=> &(bank_sweep | bank_repeat));
   a_sweep_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&bank_sweep) || !(|bank_sweep));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (&(bank_sweep | bank_repeat)) || !(|(bank_sweep | bank_repeat)));
+  a_sweep_or_repeat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(bank_sweep & bank_repeat)));
   a_no_x_ctrl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_kern_wr_en, i_kern_rd_en, i_rd_en}
   ));
+
+  // The head of the queue, or a read with no write ahead, finds a free cycle
+  // of its bank within three
+  localparam int BANK_WAIT_MAX = 2;
+  int head_wait_r;
+  int read_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wait_r <= 0;
+      read_wait_r <= 0;
+    end else begin
+      head_wait_r <= (queue_count_r != '0 && !read_next && !queue_pop) ? head_wait_r + 1 : 0;
+      read_wait_r <= (read_next && !read_issue) ? read_wait_r + 1 : 0;
+    end
+  end
+
+  a_write_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_wait_r <= BANK_WAIT_MAX);
+  a_read_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_wait_r <= BANK_WAIT_MAX);
+
+  // A repeat cycle serves the high half of the row its bank read a cycle
+  // earlier, and no write lands on that row
+  for (genvar j = 0; j < LANES; j++) begin : g_repeat_check
+    a_repeat_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_repeat[j] |-> $past(
+        bank_sweep[j]
+    ) && !$past(
+        sweep_half[j]
+    ) && sweep_half[j] && g_bank[j].sweep_row_r == $past(
+        g_bank[j].sweep_row_r
+    ));
+    a_repeat_row_unwritten :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_repeat[j] && bank_write[j]) |-> g_bank[j].row_r != g_bank[j].sweep_row_r);
+  end
+
+  // Writes during a sweep against the kernel it reads. A sweep reads the
+  // groups from its slot offset on, one a cycle, so its kernel spans as many
+  // groups as the sweep has cycles.
+  logic               sweep_seen_r;
+  logic [GROUP_W-1:0] sweep_offset_r;
+  logic [GROUP_W-1:0] sweep_cycles_r;
+  logic [  GROUP_W:0] write_distance_r;
+  logic [  GROUP_W:0] closest_write;
+  logic [GROUP_W-1:0] write_distance;
+
+  assign write_distance = {head_addr.row, head_addr.half} - slot_offset;
+
+  always_comb begin
+    closest_write = sweep_seen_r ? write_distance_r : '1;
+    if (queue_pop && {1'b0, write_distance} < closest_write) begin
+      closest_write = {1'b0, write_distance};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_seen_r     <= 1'b0;
+      sweep_offset_r   <= '0;
+      sweep_cycles_r   <= '0;
+      write_distance_r <= '1;
+    end else begin
+      sweep_seen_r <= i_rd_en;
+      if (i_rd_en) begin
+        sweep_offset_r   <= slot_offset;
+        sweep_cycles_r   <= sweep_seen_r ? sweep_cycles_r + 1'b1 : GROUP_W'(1);
+        write_distance_r <= closest_write;
+      end
+    end
+  end
+
+  a_sweep_offset_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rd_en && sweep_seen_r) |-> slot_offset == sweep_offset_r);
+  a_write_outside_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sweep_seen_r && !i_rd_en) |-> write_distance_r >= {1'b0, sweep_cycles_r});
 `endif
 
 endmodule

@@ -15,8 +15,11 @@ module tb_tr;
   localparam int FIRST_OVERHEAD = 100;
   localparam longint TIMEOUT_CYCLES = 2_000_000;
   localparam int KERNEL_SAMPLES = 1 << KERNEL_ADDR_W;
-  localparam int KERN_READ_LIMIT = MAX_FFT / LANES + 9;  // sweep, four queued writes, return
+  localparam int KERN_READ_LIMIT = 15;
   localparam int KERN_READ_GAP = 600;
+  localparam int KERN_WRITE_LIMIT = 8;
+  localparam int BURST_WRITES = 64;
+  localparam int BURST_START = 256;
 
   localparam int MODE_FREE = 0;
   localparam int MODE_AFTER = 1;
@@ -62,6 +65,12 @@ module tb_tr;
   logic                            kern_wr_en;
   logic        [KERNEL_ADDR_W-1:0] kern_wr_addr;
   logic        [    CSAMPLE_W-1:0] kern_wr_data;
+  logic                            load_wr_en;
+  logic        [KERNEL_ADDR_W-1:0] load_wr_addr;
+  logic        [    CSAMPLE_W-1:0] load_wr_data;
+  logic                            burst_wr_en;
+  logic        [KERNEL_ADDR_W-1:0] burst_wr_addr;
+  logic        [    CSAMPLE_W-1:0] burst_wr_data;
   logic                            kern_wr_ready;
   logic                            kern_queue_empty;
   logic                            kern_rd_en;
@@ -378,9 +387,9 @@ module tb_tr;
       stat_case     <= run_first;
       checked       <= 0;
       stats_done    <= 0;
-      kern_wr_en    <= 1'b0;
-      kern_wr_addr  <= '0;
-      kern_wr_data  <= '0;
+      load_wr_en    <= 1'b0;
+      load_wr_addr  <= '0;
+      load_wr_data  <= '0;
       run_done      <= 1'b0;
       release_delay <= 0;
     end else begin
@@ -444,22 +453,22 @@ module tb_tr;
           end
         end
         P_LOAD: begin
-          if (!kern_wr_en || kern_wr_ready) begin
+          if (!load_wr_en || kern_wr_ready) begin
             if (load_index == points(case_size[load_case])) begin
-              kern_wr_en <= 1'b0;
+              load_wr_en <= 1'b0;
               producer   <= P_DRAIN_QUEUE;
             end else if (($urandom % 4) != 0) begin
-              kern_wr_en   <= 1'b1;
-              kern_wr_addr <= KERNEL_ADDR_W'(case_base[load_case] * 1024 + load_index);
-              kern_wr_data <= kernel_words[load_index];
+              load_wr_en   <= 1'b1;
+              load_wr_addr <= KERNEL_ADDR_W'(case_base[load_case] * 1024 + load_index);
+              load_wr_data <= kernel_words[load_index];
               load_index   <= load_index + 1;
             end else begin
-              kern_wr_en <= 1'b0;
+              load_wr_en <= 1'b0;
             end
           end
         end
         P_DRAIN_QUEUE: begin
-          if (kern_queue_empty && !kern_wr_en) producer <= P_PLACE;
+          if (kern_queue_empty && !load_wr_en) producer <= P_PLACE;
         end
         P_PLACE: begin
           if (buf_state[fill_ptr] == BUF_FREE) begin
@@ -597,6 +606,63 @@ module tb_tr;
   end
 
   // ---------------------------------------------------------------------------
+  // Kernel writes in mid-sweep
+  // ---------------------------------------------------------------------------
+  // Once armed, a burst offers a write in every cycle from BURST_START cycles
+  // into a sweep on, into the half of the store that the swept kernel leaves
+  // free, so the queue fills while the sweep reads every bank.
+  logic burst_armed;
+  int   burst_free_base;
+  int   burst_offered;
+  int   burst_accepted;
+  int   burst_in_sweep;
+  int   burst_wait;
+  int   burst_wait_longest;
+  int   burst_full_cycles;
+  int   sweep_cycles;
+  int   burst_addr         [$];
+
+  assign kern_wr_en   = load_wr_en || burst_wr_en;
+  assign kern_wr_addr = burst_wr_en ? burst_wr_addr : load_wr_addr;
+  assign kern_wr_data = burst_wr_en ? burst_wr_data : load_wr_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_wr_en   <= 1'b0;
+      burst_wr_addr <= '0;
+      burst_wr_data <= '0;
+      burst_offered <= 0;
+      burst_wait    <= 0;
+      sweep_cycles  <= 0;
+    end else begin
+      sweep_cycles <= u_engine.u_sweep.sweep_r ? sweep_cycles + 1 : 0;
+
+      if (burst_wr_en && !kern_wr_ready) begin
+        burst_wait        <= burst_wait + 1;
+        burst_full_cycles <= burst_full_cycles + 1;
+        if (burst_wait + 1 > burst_wait_longest) burst_wait_longest <= burst_wait + 1;
+      end else if (burst_wr_en) begin
+        burst_wait     <= 0;
+        burst_accepted <= burst_accepted + 1;
+        if (u_engine.u_sweep.sweep_r) burst_in_sweep <= burst_in_sweep + 1;
+        burst_addr.push_back(int'(burst_wr_addr));
+      end
+
+      if (!burst_wr_en || kern_wr_ready) begin
+        if (burst_armed && burst_offered < BURST_WRITES &&
+            (burst_offered != 0 || sweep_cycles >= BURST_START)) begin
+          burst_wr_en   <= 1'b1;
+          burst_wr_addr <= KERNEL_ADDR_W'(burst_free_base + int'($urandom % MAX_FFT));
+          burst_wr_data <= $urandom;
+          burst_offered <= burst_offered + 1;
+        end else begin
+          burst_wr_en <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Kernel read port
   // ---------------------------------------------------------------------------
   // The model applies every accepted write at once, and a request expects the
@@ -611,7 +677,9 @@ module tb_tr;
   int                     kern_reads;
   int                     kern_reads_in_sweep;
   int                     kern_reads_behind_writes;
+  int                     kern_reads_in_burst;
   longint                 kern_read_max_latency;
+  int                     readback_addr            [             $];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -635,6 +703,7 @@ module tb_tr;
         if (!kern_queue_empty || (kern_wr_en && kern_wr_ready)) begin
           kern_reads_behind_writes <= kern_reads_behind_writes + 1;
         end
+        if (burst_wr_en) kern_reads_in_burst <= kern_reads_in_burst + 1;
       end
 
       kern_rd_en <= 1'b0;
@@ -650,8 +719,12 @@ module tb_tr;
         end
         read_outstanding <= 1'b0;
         read_wait        <= int'($urandom % KERN_READ_GAP);
+      end else if (!read_outstanding && !kern_rd_en && readback_addr.size() != 0) begin
+        kern_rd_en   <= 1'b1;
+        kern_rd_addr <= KERNEL_ADDR_W'(readback_addr.pop_front());
       end else if (!read_outstanding && !kern_rd_en && known_addr.size() != 0) begin
-        if (read_wait == 0) begin
+        // Reads follow each other closely during a burst, behind a full queue
+        if (read_wait == 0 || burst_wr_en) begin
           kern_rd_en <= 1'b1;
           // Half the reads take the latest write, which is often still queued
           if ($urandom % 2 == 0) begin
@@ -842,6 +915,13 @@ module tb_tr;
     kern_reads_in_sweep      = 0;
     kern_reads_behind_writes = 0;
     kern_read_max_latency    = 0;
+    kern_reads_in_burst      = 0;
+    burst_armed              = 1'b0;
+    burst_free_base          = 0;
+    burst_accepted           = 0;
+    burst_in_sweep           = 0;
+    burst_wait_longest       = 0;
+    burst_full_cycles        = 0;
     read_cases();
 
     // All cases, three buffers in flight
@@ -872,15 +952,67 @@ module tb_tr;
     run_cases(0, 0);
     $display("%s reset: mid-sweep reset, then the symbol again", errors == 0 ? "PASS" : "FAIL");
 
+    // A full kernel queue in mid-sweep at 32K, each write taken within the
+    // limit while the sweep goes on, and the TR result still bit-exact
+    begin
+      int c32;
+      int burst_errors;
+      c32 = -1;
+      for (int c = case_count - 1; c >= 0; c--) begin
+        if (case_size[c] == 5) c32 = c;
+      end
+      burst_errors = errors;
+      checks++;
+      if (c32 < 0) begin
+        fail("no 32K case for the mid-sweep burst");
+      end else begin
+        burst_free_base = ((case_base[c32] + 32) % 64) * 1024;
+        burst_armed     = 1'b1;
+        run_cases(c32, c32);
+        burst_armed = 1'b0;
+        checks++;
+        if (burst_accepted != BURST_WRITES || burst_in_sweep != BURST_WRITES) begin
+          fail($sformatf(
+               "%0d of %0d burst writes taken, %0d of them in the sweep",
+               burst_accepted,
+               BURST_WRITES,
+               burst_in_sweep
+               ));
+        end
+        checks++;
+        if (burst_full_cycles == 0) fail("kernel queue never full during the burst");
+        checks++;
+        if (burst_wait_longest > KERN_WRITE_LIMIT) begin
+          fail($sformatf(
+               "burst write waited %0d cycles, limit %0d", burst_wait_longest, KERN_WRITE_LIMIT));
+        end
+        checks++;
+        if (kern_reads_in_burst == 0) fail("no kernel read during the burst");
+
+        // Every burst write read back
+        foreach (burst_addr[k]) readback_addr.push_back(burst_addr[k]);
+        while (readback_addr.size() != 0 || read_outstanding || kern_rd_en) @(posedge clk);
+      end
+      $display(
+          "%s mid-sweep writes: %0d in a 32K sweep, queue full %0d cycles, longest write wait %0d (limit %0d), %0d reads during the burst, all read back",
+          errors == burst_errors ? "PASS" : "FAIL", burst_in_sweep, burst_full_cycles,
+          burst_wait_longest, KERN_WRITE_LIMIT, kern_reads_in_burst);
+    end
+
     // Stall paths reached
     checks++;
     if (queue_full_cycles == 0) fail("kernel queue never full");
     checks++;
     if (deadline_wait_cycles == 0) fail("no decision waited for a valid deadline");
+    checks++;
+    if (queue_full_longest > KERN_WRITE_LIMIT) begin
+      fail($sformatf(
+           "kernel write waited %0d cycles, limit %0d", queue_full_longest, KERN_WRITE_LIMIT));
+    end
     $display(
-        "%s stalls: kernel queue full %0d cycles (longest write wait %0d), deadline wait %0d cycles",
-        (queue_full_cycles > 0 && deadline_wait_cycles > 0) ? "PASS" : "FAIL", queue_full_cycles,
-        queue_full_longest, deadline_wait_cycles);
+        "%s stalls: kernel queue full %0d cycles (longest write wait %0d, limit %0d), deadline wait %0d cycles",
+        (queue_full_cycles > 0 && deadline_wait_cycles > 0 && queue_full_longest <= KERN_WRITE_LIMIT) ? "PASS" : "FAIL",
+        queue_full_cycles, queue_full_longest, KERN_WRITE_LIMIT, deadline_wait_cycles);
 
     // Kernel reads
     checks++;
