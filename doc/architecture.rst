@@ -529,10 +529,10 @@ which placement removes and rebuilds.
      - 2.851
    * - ``tdv_tr_kernel_store``
      - ``make place DESIGN=tdv_tr_kernel_store``
-     - 9,527
-     - 8,001,970
-     - 18,465
-     - 1.475
+     - 10,881
+     - 8,102,678
+     - 17,673
+     - 2.205
 
 The areas of the engine and the kernel store each hold 7,866,148 um2 of SRAM
 macros. The placement of the whole engine reached 3.1 GB and took 1 hour and
@@ -557,12 +557,12 @@ byte-mask pins of the kernel macros (-2.574 ns, 512 loads), the register read
 return of the kernel store (-1.624 ns) and the rotation selects (-0.340 ns).
 In those runs synthesis merged the per-bank request registers of the kernel
 store into one register per signal. They are now kept per bank (section 10.3),
-so each mask bit drives the 32 mask pins of one half of one macro. With them,
-``make synth DESIGN=tdv_tr_kernel_store`` gives 10,297 cells and
-8,035,558 um2, with a worst slack of +3.999 ns before placement, on a path
-from a macro's read data to its wrapper's output register. The flat engine
-row and the rows of the peak search and the kernel store were measured
-before that change.
+so each mask bit drives the 32 mask pins of one half of one macro. The kernel
+store row of the table above is measured on this RTL, with the kept registers
+and the held high halves of section 5.1. Its worst path after placement runs
+from a bank's register read select through the OR merge into the read return
+register. The flat engine row and the row of the peak search were measured
+before the kept registers.
 
 The rotations, step sums and sweep control now form a part of their own,
 ``tdv_tr_sweep``, so ``tdv_tr_engine`` is wiring between the kernel store,
