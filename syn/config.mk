@@ -60,7 +60,7 @@ export CORNERS           = slow fast
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.6
-export HOLD_SLACK_MARGIN ?= 0.1
+export HOLD_SLACK_MARGIN ?= 0.2
 export CORE_MARGIN       ?= 20
 export MACRO_PLACE_HALO  ?= 20 20
 export TNS_END_PERCENT   = 100
@@ -75,7 +75,7 @@ export FASTROUTE_TCL ?= $(PROJECT_ROOT)/syn/fastroute.tcl
 # -----------------------------------------------------------------------------
 # Hold repair
 # -----------------------------------------------------------------------------
-# The constraints hold a 0.3 ns uncertainty, so the margin above it covers
+# The constraints hold a 0.3 ns uncertainty, and the margin above it covers
 # only the move from the repair's estimate to the routed figure.
 # syn/hold_repair.tcl takes both PRE hooks of the repairs after the clock
 # tree and after global route. It raises the flow's buffer cap to
