@@ -633,13 +633,13 @@ The constants below complete Table 10.2 of the interface specification.
      - 54
      - TR, last read of one pass to the first write of the next
    * - L_INTERP
-     - 119
+     - 249
      - from the slot to the direct image at the limiter output
    * - L_DPD
      - 35
      - DPD input to ``o_dac_tdata``
    * - L_TX
-     - 154
+     - 284
      - L_INTERP plus L_DPD, enabled cycles, to the write into the DAC output
        buffer
 
@@ -1229,7 +1229,7 @@ The floorplans are listed in the table below.
      - 2,152 x 734.6
      - the same arrangement with three 256x32 macros
    * - ``tdv_interp`` (over four part blocks)
-     - 2,814 x 1,233.12
+     - 3,272.64 x 1,233.12
      - stages 1 to 3 and the limiter in one row at y = 151.2, 40 um apart,
        above a routing channel; sample in at the left, limiter settings
        below it, output above it
@@ -1688,9 +1688,12 @@ with the default input activity of the timer.
 Every row was measured by ``make pnr DESIGN=<module>`` and printed by
 ``make pnr-report``. ``tdv_regs`` was routed from the RTL before the
 ``NMSE_MARGIN`` reset value changed to 0xA000, and ``tdv_guard`` and
-``tdv_tr_step`` from RTL that this build keeps unchanged. Every other row is
-from this build's RTL. ``tdv_hb_stage`` is laid out once for each stage
-number. ``tdv_dpd_fir_sum`` has no clock, so its setup figure is the path
+``tdv_tr_step`` from RTL that this build keeps unchanged. The three
+``tdv_hb_stage`` rows and the interpolator over its parts were routed with
+the earlier half-band table, whose band reached 0.21 of the symbol sample
+rate, and have not been routed with the table of the datapath specification,
+section 3.1. Every other row is from this build's RTL. ``tdv_hb_stage`` is
+laid out once for each stage number. ``tdv_dpd_fir_sum`` has no clock, so its setup figure is the path
 from input to output within the port budget and its power is zero. The two
 units laid out over their parts count their own cells only, and their power
 leaves out the parts, whose timing models carry none. The worst path between
@@ -1701,6 +1704,32 @@ unregistered ``o_diag_wr`` into the prep. Before the cell padding and the Metal2
 route with 10,000 to 41,000 violations and did not converge in the hours they
 had. With them, every part converged in four to eight iterations, but for
 the kernel store with its sixteen macros, which took fourteen.
+
+The half-band stages of this build's RTL were placed with ``make place
+DESIGN=tdv_hb_stage HB_STAGE=<s>``, which gives the results below. The die is
+that of the floorplan at 40 % utilization, and the interpolator's floorplan in
+section 11.2 spaces the parts by these sizes.
+
+.. list-table:: Half-band stages placed on this build's RTL, slow corner
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Stage
+     - Placed cells
+     - Die (um)
+     - Setup WNS (ns)
+   * - 1
+     - 24,088
+     - 880.775 x 880.775
+     - +3.597
+   * - 2
+     - 11,200
+     - 602.380 x 602.380
+     - +5.122
+   * - 3
+     - 8,463
+     - 526.650 x 526.650
+     - +5.119
 
 The layouts in the next table reached their final stage with a figure that
 misses, or had not finished when the build was recorded.

@@ -142,26 +142,82 @@ exactly one. They are listed below as the first half, g_0 to g_(T/2-1).
      - D
      - g_0 to g_(T/2-1)
    * - 1
+     - 40
+     - 19
+     - -6, 16, -35, 69, -125, 211, -339, 522, -776, 1121, -1580, 2186,
+       -2982, 4034, -5453, 7443, -10443, 15603, -27150, 83220
+   * - 2
      - 10
      - 4
-     - 191, -1461, 6096, -19598, 80308
-   * - 2
-     - 6
-     - 2
-     - 1759, -13434, 77211
+     - 196, -1482, 6139, -19646, 80329
    * - 3
      - 6
      - 2
-     - 1589, -12956, 76903
+     - 1764, -13448, 77220
 
-The coefficients come from one generated constant table. Each stage, measured
-with SciPy on these values, has a passband ripple below 0.003 dB peak to peak
-up to 0.21 of the symbol sample rate, and a stopband attenuation of at least
-85 dB over every image of that band. The cascade of the three stages must keep
-a passband ripple of 0.01 dB or less and an image attenuation of 85 dB or more.
+The coefficients come from one generated constant table. The signal band
+reaches 0.425 of the symbol sample rate, the widest DVB-T2 spectrum of an
+8 MHz channel (extended carrier mode). Each stage must have a passband ripple
+below 0.003 dB peak to peak up to 0.425 of the symbol sample rate, and a
+stopband attenuation of at least 85 dB over every image of that band. The
+cascade of the three stages must keep a passband ripple of 0.01 dB or less
+and an image attenuation of 85 dB or more over the same band. The table
+below gives the figures measured with SciPy on these values.
+
+.. list-table:: Half-band response up to 0.425 of the symbol sample rate
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Filter
+     - Ripple (dB peak to peak)
+     - Image attenuation (dB)
+   * - Stage 1
+     - 0.00037
+     - 93.37
+   * - Stage 2
+     - 0.00016
+     - 95.07
+   * - Stage 3
+     - 0.00014
+     - 98.13
+   * - Cascade
+     - 0.00055
+     - 93.43
 
 The stage-1 input is the guard-insertion slot stream, one sample per 8 enabled
-cycles. Stage 3 delivers one sample per enabled cycle to the limiter.
+cycles, so stage s receives one sample every P = 8 / 2^(s-1) enabled cycles.
+Each rail of a stage has M = ceil(T / (2P)) multipliers, and each multiplier
+takes one pre-added pair of symmetric samples per cycle over
+R = ceil(T / (2M)) rounds. Stage 3 delivers one sample per enabled cycle to
+the limiter. The latency of a stage, in enabled cycles from an input sample
+to its direct image at the stage output, is ``D P + R + P/2 + 4``, as given
+below. With the 46 cycles of the limiter, the three stages make up L_INTERP
+(architecture specification, section 9).
+
+.. list-table:: Half-band stage structure
+   :header-rows: 1
+   :widths: 16 16 20 16 32
+
+   * - Stage
+     - P
+     - M (per rail)
+     - R
+     - Latency (enabled cycles)
+   * - 1
+     - 8
+     - 3
+     - 7
+     - 167
+   * - 2
+     - 4
+     - 2
+     - 3
+     - 25
+   * - 3
+     - 2
+     - 2
+     - 2
+     - 11
 
 3.2 Peak limiter
 ----------------

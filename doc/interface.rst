@@ -1302,4 +1302,4 @@ The fixed latencies that place events in time are listed below, in cycles.
    * - L_TX
      - From the slot that emits a sample to the enabled cycle that writes its
        direct image into the DAC output buffer (enabled cycles)
-     - 154
+     - 284

@@ -48,7 +48,9 @@ below with the make target that runs them.
      - ``make test``
    * - ``unit_interp``
      - Half-bands and limiter against an independent implementation of the
-       datapath equations, with stalls and marker-timed settings
+       datapath equations, with stalls and marker-timed settings, the latency
+       against L_INTERP, and on a multitone to 0.425 of the symbol sample rate
+       the ripple and image attenuation limits of the cascade
      - ``make test``
    * - ``unit_regs``
      - Reset values, access types, every PSLVERR case, wait states, locks,

@@ -9,7 +9,7 @@ source [file join [file dirname [info script]] part_floorplan.tcl]
 
 place_parts interp {
   u_hb1     60.06   151.2 R0
-  u_hb2     628.32  151.2 R0
-  u_hb3     1145.34 151.2 R0
-  u_limiter 1732.08 151.2 R0
+  u_hb2     981.12  151.2 R0
+  u_hb3     1623.72 151.2 R0
+  u_limiter 2190.72 151.2 R0
 }

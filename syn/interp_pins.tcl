@@ -4,7 +4,7 @@
 # Each port faces the part pins it drives or reads: the sample input the left
 # edge of stage 1, the limiter settings the limiter's lower edge, and the
 # output sample its upper edge. Bounds follow syn/interp_floorplan.tcl.
-set limiter_x 1732.08
+set limiter_x 2190.72
 
 set regions [dict create \
   left:180-630                                                     {i_sample i_valid i_marker} \

@@ -25,7 +25,7 @@ from scipy.signal import freqz, remez
 # -----------------------------------------------------------------------------
 COEF_W = 18
 COEF_FRAC = 17
-BAND_EDGE = 0.21  # passband edge, in units of the symbol sample rate
+BAND_EDGE = 0.425  # passband edge, in units of the symbol sample rate
 RIPPLE_MAX_DB = 0.003
 STAGE_ATTEN_MIN_DB = 85.0
 CASCADE_RIPPLE_MAX_DB = 0.01
@@ -33,9 +33,9 @@ CASCADE_ATTEN_MIN_DB = 85.0
 
 # (remez length, passband edge at the stage output rate)
 STAGES = [
-    (19, 0.105),
-    (11, 0.0525),
-    (11, 0.02625),
+    (79, 0.2125),
+    (19, 0.10625),
+    (11, 0.053125),
 ]
 
 PACKAGE = pathlib.Path(__file__).resolve().parent / "tdv_hb_coef_pkg.sv"
@@ -137,10 +137,11 @@ def package_text(table):
     for stage, coef in enumerate(table, start=1):
         half = coef[: len(coef) // 2]
         padded = half + [0] * (half_max - len(half))
-        values = ", ".join(f"{value}" for value in padded)
         lines.append(f"  // Stage {stage}, g_0 to g_{len(half) - 1}")
         lines.append(f"  localparam int HB{stage}_TAPS = {len(coef)};")
-        lines.append(f"  localparam hb_half_t HB{stage}_COEF = '{{{values}}};")
+        lines.append(f"  localparam hb_half_t HB{stage}_COEF = '{{")
+        lines.append(",\n".join(f"      {value}" for value in padded))
+        lines.append("  };")
         lines.append("")
     lines.append("endpackage")
     return "\n".join(lines) + "\n"

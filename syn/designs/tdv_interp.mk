@@ -21,8 +21,8 @@ export PART_CELLS       = u_hb1=tdv_hb_stage1_block \
 include $(PROJECT_ROOT)/syn/designs/part_assembly.mk
 
 # Four parts in a row above a routing channel
-export DIE_AREA  = 0 0 2814 1233.12
-export CORE_AREA = 20 20 2794 1213.12
+export DIE_AREA  = 0 0 3272.64 1233.12
+export CORE_AREA = 20 20 3252.64 1213.12
 export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/interp_floorplan.tcl
 export PRE_IO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/interp_pins.tcl
 

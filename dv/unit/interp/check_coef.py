@@ -24,11 +24,13 @@ PACKAGE = ROOT / "rtl" / "interp" / "tdv_hb_coef_pkg.sv"
 # Table 3.1 and section 3.1 limits
 # -----------------------------------------------------------------------------
 TABLE = [
-    (10, [191, -1461, 6096, -19598, 80308]),
-    (6, [1759, -13434, 77211]),
-    (6, [1589, -12956, 76903]),
+    (40, [-6, 16, -35, 69, -125, 211, -339, 522, -776, 1121,
+          -1580, 2186, -2982, 4034, -5453, 7443, -10443, 15603, -27150, 83220]),
+    (10, [196, -1482, 6139, -19646, 80329]),
+    (6, [1764, -13448, 77220]),
 ]
-BAND_EDGE = 0.21
+HALF_MAX = max(len(half) for _, half in TABLE)
+BAND_EDGE = 0.425
 STAGE_RIPPLE_DB = 0.003
 STAGE_ATTEN_DB = 85.0
 CASCADE_RIPPLE_DB = 0.01
@@ -80,7 +82,7 @@ package = PACKAGE.read_text()
 for stage, (taps, half) in enumerate(TABLE, start=1):
     match = re.search(rf"HB{stage}_COEF = '\{{([^}}]*)\}}", package)
     values = [int(v) for v in match.group(1).split(",")] if match else []
-    padded = half + [0] * (5 - len(half))
+    padded = half + [0] * (HALF_MAX - len(half))
     taps_match = re.search(rf"HB{stage}_TAPS = (\d+)", package)
     ok = values == padded and taps_match and int(taps_match.group(1)) == taps
     report(bool(ok), f"coef_stage{stage}_values", f"T={taps} {half}")

@@ -8,11 +8,17 @@ The model follows the datapath specification, sections 3.1 and 3.2, with its
 own copy of the coefficient table. Markers are carried as the index of the
 input sample they started on, so the limiter settings of every output sample
 can be looked up from the marker that opened its segment.
+
+Runs a and b are random segments. Run c is a periodic multitone over the
+signal band with the limiter bypassed, for the spectral checks of
+check_multitone.py. The folder also gets L_INTERP from the architecture
+specification, which the testbench compares with the measured latency.
 """
 
 import argparse
 import math
 import pathlib
+import re
 
 import numpy as np
 
@@ -20,9 +26,10 @@ import numpy as np
 # Specification constants
 # -----------------------------------------------------------------------------
 HALF_BANDS = [
-    [191, -1461, 6096, -19598, 80308],
-    [1759, -13434, 77211],
-    [1589, -12956, 76903],
+    [-6, 16, -35, 69, -125, 211, -339, 522, -776, 1121,
+     -1580, 2186, -2982, 4034, -5453, 7443, -10443, 15603, -27150, 83220],
+    [196, -1482, 6139, -19646, 80329],
+    [1764, -13448, 77220],
 ]
 WINDOW = [32768, 31521, 27969, 22654, 16384, 10114, 4799, 1247]
 WINDOW_RADIUS = 7
@@ -30,6 +37,17 @@ CLIP_RESET = 0x7FFF
 BYPASS_RESET = 0
 FULL_SCALE = 1 << 15
 NO_MARKER = -1
+INPUT_PERIOD = 8
+ARCH_DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "architecture.rst"
+
+# Multitone: tones on a grid of one period, both sides of zero, to the band edge
+TONE_PERIOD = 2048
+TONE_PERIODS = 2
+TONE_COUNT = 24
+TONE_LOW = 0.012
+TONE_HIGH = 0.425
+TONE_PEAK = 0.4
+TONE_SEED = 5
 
 
 def rnd(value, shift):
@@ -128,10 +146,17 @@ def random_clip(rng):
                 CLIP_RESET][choice])
 
 
-def stimulus(rng, count, flush):
+def stimulus(rng, count, flush, hold):
+    """Random segments, each opened by a marker with its limiter settings.
+
+    The testbench drives the settings from the input marker, and the limiter
+    samples them when that marker reaches it, so a segment shorter than hold
+    input samples passes its settings on to the next one unchanged.
+    """
     samples, markers = [], []
     clip_of, bypass_of = {}, {}
     index = 0
+    previous = None
     while index < count:
         length = int(rng.integers(12, 61))
         samples.append(segment_samples(rng, length, int(rng.integers(0, 5))))
@@ -140,6 +165,10 @@ def stimulus(rng, count, flush):
         markers.append(marks)
         clip_of[index] = random_clip(rng)
         bypass_of[index] = int(rng.random() < 0.25)
+        if previous is not None and index - previous < hold:
+            clip_of[index] = clip_of[previous]
+            bypass_of[index] = bypass_of[previous]
+        previous = index
         index += length
     samples.append(np.zeros((flush, 2), dtype=np.int64))
     markers.append(np.full(flush, NO_MARKER, dtype=np.int64))
@@ -147,8 +176,42 @@ def stimulus(rng, count, flush):
             clip_of, bypass_of)
 
 
-def write_run(directory, name, rng, count, flush):
-    samples, markers, clip_of, bypass_of = stimulus(rng, count, flush)
+def tone_bins():
+    """Tone frequencies as bins of one period, negative ones included."""
+    low = math.ceil(TONE_LOW * TONE_PERIOD)
+    high = math.floor(TONE_HIGH * TONE_PERIOD)
+    positive = np.unique(np.rint(np.linspace(low, high, TONE_COUNT)).astype(np.int64))
+    return np.concatenate([-positive[::-1], positive])
+
+
+def multitone(flush):
+    """Repeated multitone period, each period opened by a bypass marker."""
+    rng = np.random.default_rng(TONE_SEED)
+    bins = tone_bins()
+    phases = rng.uniform(0, 2 * np.pi, size=bins.size)
+    time = np.arange(TONE_PERIOD)
+    wave = np.exp(1j * (2 * np.pi * np.outer(time, bins) / TONE_PERIOD + phases)).sum(axis=1)
+    wave *= TONE_PEAK * FULL_SCALE / np.abs(np.concatenate([wave.real, wave.imag])).max()
+    period = np.stack([np.rint(wave.real), np.rint(wave.imag)], axis=1).astype(np.int64)
+
+    samples = np.concatenate([np.tile(period, (TONE_PERIODS, 1)),
+                              np.zeros((flush, 2), dtype=np.int64)])
+    markers = np.full(samples.shape[0], NO_MARKER, dtype=np.int64)
+    clip_of, bypass_of = {}, {}
+    for start in range(0, TONE_PERIODS * TONE_PERIOD, TONE_PERIOD):
+        markers[start] = start
+        clip_of[start] = CLIP_RESET
+        bypass_of[start] = 1
+    return samples, markers, clip_of, bypass_of
+
+
+def spec_latency():
+    """L_INTERP from the architecture specification, None if not given."""
+    match = re.search(r"\*\s+-\s+L_INTERP\s*\n\s+-\s+(\d+)\s*\n", ARCH_DOC.read_text())
+    return int(match.group(1)) if match else None
+
+
+def write_run(directory, name, samples, markers, clip_of, bypass_of):
     out, out_markers = interpolate(samples, markers, clip_of, bypass_of)
     with open(directory / f"stim_{name}.txt", "w") as handle:
         handle.write(f"{samples.shape[0]}\n")
@@ -174,10 +237,22 @@ def main():
                        for k in range(WINDOW_RADIUS + 1)]
     assert expected_window == WINDOW, expected_window
 
+    latency = spec_latency()
+    if latency is None:
+        raise SystemExit(f"no L_INTERP in {ARCH_DOC.name}")
+    hold = -(-latency // INPUT_PERIOD) + 1
+
     args.out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     for name in ("a", "b"):
-        write_run(args.out, name, rng, args.samples, flush=64)
+        write_run(args.out, name, *stimulus(rng, args.samples, flush=64, hold=hold))
+    write_run(args.out, "c", *multitone(flush=64))
+    (args.out / "out_c.txt").unlink(missing_ok=True)
+    with open(args.out / "tones.txt", "w") as handle:
+        handle.write(f"{TONE_PERIOD} {TONE_PERIODS}\n")
+        handle.write(" ".join(str(value) for value in tone_bins()) + "\n")
+    with open(args.out / "latency.txt", "w") as handle:
+        handle.write(f"{latency}\n")
 
 
 if __name__ == "__main__":

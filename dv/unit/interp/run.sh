@@ -40,7 +40,10 @@ for seed in $seeds; do
     +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
   rc=$?
   grep -E '^(PASS|FAIL) ' "$log"
-  if ! RC=$rc RUN=$seed LOG=$log unit_pass unit_interp; then
+  passed=1
+  BUILD=$build RC=$rc RUN=$seed LOG=$log unit_pass unit_interp || passed=0
+  grep -E '^(PASS|FAIL) ' "$vectors/multitone.log"
+  if [ $passed -eq 0 ]; then
     grep -E 'Assertion|%Error' "$log" | head -n 5
     echo "FAIL interp_sim_seed$seed: exit $rc, see $log"
     status=1

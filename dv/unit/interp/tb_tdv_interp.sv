@@ -62,7 +62,8 @@ module tb_tdv_interp;
   int out_q           [$];
   int out_marker_seen [$];
   int failures;
-  int measured_latency[2];
+  int measured_latency[3];
+  int output_shift;
 
   task automatic load(input string stim_file, input string exp_file, ref vectors_t vec);
     int fd;
@@ -216,6 +217,7 @@ module tb_tdv_interp;
     end
     measured_latency[run_index] = first_out - first_in * INPUT_PERIOD;
     shift = first_out - first_exp;
+    output_shift = shift;
 
     errors = 0;
     compared = 0;
@@ -244,16 +246,39 @@ module tb_tdv_interp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Output on the model's sample index, for the spectral checks
+  // ---------------------------------------------------------------------------
+  task automatic save_output(input string file_name, ref vectors_t vec);
+    int fd;
+    int count;
+    int e;
+    count = 0;
+    while (count < vec.exp_i.size() && count + output_shift < out_i.size()) count++;
+    fd = $fopen(file_name, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", file_name);
+    $fdisplay(fd, "%0d", count);
+    for (int n = 0; n < count; n++) begin
+      e = n + output_shift;
+      if (e < 0) $fdisplay(fd, "0 0");
+      else $fdisplay(fd, "%0d %0d", out_i[e], out_q[e]);
+    end
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   vectors_t vec_a;
   vectors_t vec_b;
+  vectors_t vec_c;
 
   initial begin
     string dir;
     string suffix;
     int    seed;
     int    stop_at;
+    int    spec_latency;
+    int    fd;
     failures   = 0;
     stall_mode = 0;
     stall_left = 0;
@@ -271,18 +296,34 @@ module tb_tdv_interp;
     void'($urandom(seed));
     load({dir, "/stim_a.txt"}, {dir, "/exp_a.txt"}, vec_a);
     load({dir, "/stim_b.txt"}, {dir, "/exp_b.txt"}, vec_b);
+    load({dir, "/stim_c.txt"}, {dir, "/exp_c.txt"}, vec_c);
+    spec_latency = -1;
+    fd = $fopen({dir, "/latency.txt"}, "r");
+    if (fd != 0) begin
+      void'($fscanf(fd, "%d", spec_latency));
+      $fclose(fd);
+    end
 
     // Run A is cut by a reset in mid-traffic, run B starts in the first cycle
-    // after that reset and drains completely.
+    // after that reset and drains completely, and so does run C.
     stop_at = vec_a.in_i.size() - $urandom_range(80, 200);
     run(vec_a, stop_at);
     check({"interp_reset_mid_traffic", suffix}, vec_a, 0);
     run(vec_b, -1);
     check({"interp_random_stalls", suffix}, vec_b, 1);
 
-    if (measured_latency[0] != measured_latency[1]) begin
-      $display("FAIL interp_latency%s: %0d then %0d enabled cycles", suffix, measured_latency[0],
-               measured_latency[1]);
+    // Multitone over the signal band, analysed by check_multitone.py
+    run(vec_c, -1);
+    check({"interp_multitone", suffix}, vec_c, 2);
+    save_output({dir, "/out_c.txt"}, vec_c);
+
+    if (spec_latency < 0) begin
+      $display("FAIL interp_latency%s: no L_INTERP in the specification", suffix);
+      failures++;
+    end else if (measured_latency[0] != spec_latency || measured_latency[1] != spec_latency ||
+                 measured_latency[2] != spec_latency) begin
+      $display("FAIL interp_latency%s: %0d, %0d and %0d enabled cycles, L_INTERP is %0d", suffix,
+               measured_latency[0], measured_latency[1], measured_latency[2], spec_latency);
       failures++;
     end else begin
       $display("PASS interp_latency%s: %0d enabled cycles from i_valid to the direct image",
