@@ -18,7 +18,7 @@ except ImportError:
 # Limits
 # =============================================================================
 
-PASSBAND_EDGE = 0.21          # of the symbol sample rate
+PASSBAND_EDGE = 0.425         # of the symbol sample rate
 STAGE_RIPPLE_DB = 0.003
 CASCADE_RIPPLE_DB = 0.01
 IMAGE_ATTEN_DB = 85.0

@@ -93,7 +93,7 @@ SAMPLES_PER_WORD = 8
 ZERO_FILL_CYCLES = 1024
 
 # Slots ahead of an interpolator block, more than the half-band reach
-SLOT_HISTORY = 32
+SLOT_HISTORY = model.INTERP_REACH + 16
 
 # Cycles from the start pulse to c0, and the span searched after the
 # completing edge of the CAPTURE write, which also holds the pulse's own delay

@@ -1147,7 +1147,7 @@ def analog_settings(case):
 # Zero slots ahead of the first symbol and after the last, enough for the
 # half-band histories to fill and the limiter and DPD to drain
 GATE_LEAD_SLOTS = 16
-GATE_TAIL_SLOTS = 32
+GATE_TAIL_SLOTS = model.INTERP_REACH + 16
 
 # A symbol with a TR reserve under this many enabled cycles may miss its
 # first slot, as the checker allows

@@ -48,9 +48,10 @@ KNOT_SCALE_RESET = 31 << KNOT_SCALE_FRAC
 
 # Half-band odd-phase coefficients, first half only
 HALFBAND_HALF = (
-    (191, -1461, 6096, -19598, 80308),
-    (1759, -13434, 77211),
-    (1589, -12956, 76903),
+    (-6, 16, -35, 69, -125, 211, -339, 522, -776, 1121,
+     -1580, 2186, -2982, 4034, -5453, 7443, -10443, 15603, -27150, 83220),
+    (196, -1482, 6139, -19646, 80329),
+    (1764, -13448, 77220),
 )
 
 # Limiter window w(k) for k = 0 to 7
@@ -77,6 +78,9 @@ def limiter_window():
 
 # Direct image of input-rate sample m is output sample 8 m + INTERP_IMAGE_OFFSET
 INTERP_IMAGE_OFFSET = 8 * halfband_delay(0) + 4 * halfband_delay(1) + 2 * halfband_delay(2) + 7
+
+# Slots of history, rounded up, that one interpolator output depends on
+INTERP_REACH = (8 * len(halfband_taps(0)) + 4 * len(halfband_taps(1)) + 2 * len(halfband_taps(2)) + 7) // 8
 
 
 # =============================================================================

@@ -160,9 +160,10 @@ def test_halfband():
         assert np.array_equal(model.halfband(x, stage), scalar_halfband(x, stage))
 
     # DC gain of the cascade is exactly one once the histories fill
-    level = np.full(64, 12345, dtype=np.int64)
+    settled = 8 * model.INTERP_REACH
+    level = np.full(2 * model.INTERP_REACH, 12345, dtype=np.int64)
     y_i, y_q = model.interp(level, -level)
-    assert np.all(y_i[200:] == 12345) and np.all(y_q[200:] == -12345)
+    assert np.all(y_i[settled:] == 12345) and np.all(y_q[settled:] == -12345)
 
 
 def test_marker_image():
@@ -220,8 +221,9 @@ def test_float_identity():
     bank = model.DpdBank.identity()
     u_i, u_q = model.dpd(x, -x, 0, False, [bank, bank], fixed=False)
     assert np.allclose(u_i, x) and np.allclose(u_q, -x)
-    y_i, _ = model.interp(np.full(50, 0.5), np.zeros(50), fixed=False)
-    assert np.allclose(y_i[200:], 0.5)
+    length = 2 * model.INTERP_REACH
+    y_i, _ = model.interp(np.full(length, 0.5), np.zeros(length), fixed=False)
+    assert np.allclose(y_i[8 * model.INTERP_REACH:], 0.5)
 
 
 def test_tone_reservation():
