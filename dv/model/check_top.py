@@ -113,6 +113,13 @@ ALIGN_TIME_BASE = 651
 REJECT_TIME_BASE = 72
 STATUS_VISIBLE = 8
 
+# Cascade figures of the half-band stages (datapath specification, section
+# 3.1), measured at the tones of cases that ask for them. A DFT bin whose
+# input power is above TONE_FLOOR of the largest holds a tone.
+BAND_RIPPLE_DB = 0.01
+BAND_IMAGE_DB = 85.0
+TONE_FLOOR = 1e-6
+
 # TR figures of the requirements, applied to cases that ask for them
 TARGET_DATA_ERROR_DB = -55.0
 TARGET_PAPR_DELTA_DB = 0.1
@@ -1450,6 +1457,7 @@ class Epoch(AdaptChecks):
         self.plan = None
         self.tr_results = {}
         self.expected_dac = None
+        self.stream = None
         self.kernels = checker.expected.get("kernels", [])
         self.kernel_exact = bool(self.kernels)
         self.deadline_hit = False
@@ -1467,6 +1475,7 @@ class Epoch(AdaptChecks):
         self.check_markers()
         self.check_schedule()
         self.check_stream()
+        self.check_band()
         self.check_tone_reservation()
         self.check_apb()
         self.check_bank_dumps()
@@ -1729,6 +1738,7 @@ class Epoch(AdaptChecks):
         if not self.kernel_exact and self.kernels_loaded():
             self.report.error(f"{self.tag}: a slot is set valid outside a kernel load, so TR cannot be modelled")
 
+        self.stream = stream
         interp_i, interp_q, interp_marker = interpolate(*stream)
         span = len(self.dac)
         compare = span if self.last else max(0, span - TAIL_UNKNOWN)
@@ -1781,6 +1791,72 @@ class Epoch(AdaptChecks):
             self.report.error(f"{self.tag}: DAC sample {j} ({where}, slot sample {stimulus}): expected "
                               f"({int(expected_i[j])}, {int(expected_q[j])}), observed "
                               f"({int(observed_i[j])}, {int(observed_q[j])})")
+
+    # Passband gain and images at the tones of a periodic stream
+    def check_band(self):
+        if not self.checker.expected.get("band_figures"):
+            return
+        positions = self.marker_pos.tolist()[:len(self.sent)]
+        if len(positions) < 3 or self.stream is None:
+            self.report.error(f"{self.tag}: band figures need three symbols sent, {len(positions)} seen")
+            return
+
+        # Every symbol from the first to the last follows the one before it
+        # with no zero slot, so the window and the reach around it are
+        # periodic.
+        for k in range(1, len(positions)):
+            previous = self.sent[k - 1]
+            if positions[k] - positions[k - 1] != 8 * (previous["n_points"] + previous["g_points"]):
+                self.report.error(f"{self.tag}: band figures need back-to-back symbols, symbol "
+                                  f"{self.sent[k]['index']} does not follow at once")
+                return
+
+        # Slots of the second to the last but one symbol and their DAC samples
+        first_slot = self.symbol_start[self.sent[1]["index"]]
+        slots = self.symbol_start[self.sent[-1]["index"]] - first_slot
+        samples = 8 * slots
+        if positions[1] + samples > len(self.words):
+            self.report.error(f"{self.tag}: band window ends after the last DAC sample")
+            return
+        slot_i, slot_q = self.stream[0], self.stream[1]
+        x = model.to_real(slot_i[first_slot:first_slot + slots]) + \
+            1j * model.to_real(slot_q[first_slot:first_slot + slots])
+        dac_i, dac_q = model.unpack_words(self.words[positions[1]:positions[1] + samples])
+        y = model.to_real(dac_i) + 1j * model.to_real(dac_q)
+        spectrum_x = np.fft.fft(x) / slots
+        spectrum_y = np.fft.fft(y) / samples
+
+        # Tones of the input and their gain and images at the DAC rate
+        power = np.abs(spectrum_x) ** 2
+        tones = np.nonzero(power > TONE_FLOOR * power.max())[0]
+        if len(tones) < 2:
+            self.report.error(f"{self.tag}: band figures need two tones or more, {len(tones)} found")
+            return
+        signed = np.where(tones < slots // 2, tones, tones - slots)
+        output = np.abs(spectrum_y[signed % samples])
+        gain_db = 20.0 * np.log10(output / np.abs(spectrum_x[tones]))
+        images = np.max([np.abs(spectrum_y[(signed + image * slots) % samples]) for image in range(1, 8)], axis=0)
+        image_db = 20.0 * np.log10(output / images)
+
+        # Gain against the tone nearest zero frequency
+        gain_db -= gain_db[np.argmin(np.abs(signed))]
+        frequency = signed / slots
+
+        ripple = float(gain_db.max() - gain_db.min())
+        worst = int(np.argmin(image_db))
+        self.report.metrics.append(f"band_ripple_db {ripple:.5f}")
+        self.report.metrics.append(f"band_image_db {image_db[worst]:.2f}")
+        for tone in np.argsort(frequency):
+            self.report.note(f"{self.tag}: tone at {frequency[tone]:+.4f} of the input rate, gain "
+                             f"{gain_db[tone]:+.4f} dB, images {image_db[tone]:.2f} dB below")
+        if ripple > BAND_RIPPLE_DB:
+            low = int(np.argmin(gain_db))
+            self.report.error(f"{self.tag}: passband ripple {ripple:.4f} dB over {len(tones)} tones, limit "
+                              f"{BAND_RIPPLE_DB} dB (gain {gain_db[low]:+.4f} dB at {frequency[low]:+.4f} "
+                              f"of the input rate)")
+        if image_db[worst] < BAND_IMAGE_DB:
+            self.report.error(f"{self.tag}: image attenuation {image_db[worst]:.2f} dB at the tone at "
+                              f"{frequency[worst]:+.4f} of the input rate, limit {BAND_IMAGE_DB} dB")
 
     # TR output against its input and the floating-point model
     def check_tone_reservation(self):

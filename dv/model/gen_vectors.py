@@ -18,11 +18,15 @@ Test case (dv/tests/cases/NAME.json)
     (``length`` beats, default 1024, with size code 6 or guard code 7 unless
     the codes given are already invalid). N is taken from ``FRAME`` when
     ``CTRL.SB_OVERRIDE`` is set at the first beat.
-    ``content`` is ``"ofdm"``, ``"random"``, ``"ramp"`` or ``"tone"``, or an
-    object with ``type`` and its parameters (ofdm: ``occupied``, ``rms``,
-    ``qam``, ``spacing`` of the carriers in use and ``same`` for the same
-    data in every symbol; random: ``amplitude``; ramp: ``start``; tone: ``bin`` and
-    ``rms``, the magnitude of a constant-envelope tone). Any content may also take ``peak_at``
+    ``content`` is ``"ofdm"``, ``"random"``, ``"ramp"``, ``"tone"`` or
+    ``"multitone"``, or an object with ``type`` and its parameters (ofdm:
+    ``occupied``, ``rms``, ``qam``, ``spacing`` of the carriers in use and
+    ``same`` for the same data in every symbol; random: ``amplitude``; ramp:
+    ``start``; tone: ``bin`` and ``rms``, the magnitude of a constant-envelope
+    tone; multitone: ``period`` in samples, ``bins``, the tones in cycles per
+    period with negative frequencies below zero, and ``rms``, each tone at the
+    same amplitude with the phase pi i^2 / M of the i-th of M tones). Any
+    content may also take ``peak_at``
     (rotate the symbol circularly so that its largest sample lands on that
     index), ``peak_value`` (replace the largest sample by the given I and Q
     codes) and ``copy_peak_to`` (copy the largest sample to that index too).
@@ -114,6 +118,11 @@ Test case (dv/tests/cases/NAME.json)
 ``tr_targets``
     When true, the checker also holds the TR results to the accuracy and
     PAPR targets of the requirements.
+``band_figures``
+    When true, the checker also measures the interpolator's passband ripple
+    and image attenuation at every tone of the DAC stream between the
+    markers of the second and the last symbol, which must carry a periodic
+    signal with no zero slot between them.
 ``check_capture_time``
     When true, the checker also holds the end of every capture, as seen by
     the STATUS wait that follows it, to the cycle counts of the adaptation
@@ -593,6 +602,23 @@ def content_occupied(spec):
     return float(spec.get("occupied", 0.8))
 
 
+def multitone(length, period, bins, rms):
+    """Equal tones at whole cycles per period, with low-crest phases, as codes."""
+    count = len(bins)
+    if not count:
+        raise ValueError("a multitone has at least one tone")
+    index = np.arange(period)
+    phases = np.pi * np.arange(count) ** 2 / count
+    wave = np.zeros(period, dtype=np.complex128)
+    for tone, phase in zip(bins, phases):
+        wave += np.exp(1j * (2.0 * np.pi * int(tone) * index / period + phase))
+    wave *= rms / np.sqrt(np.mean(np.abs(wave) ** 2)) * (1 << model.SAMPLE_FRAC)
+    wave = np.resize(wave, length)
+    codes_i = model.sat(np.round(wave.real).astype(np.int64), model.SAMPLE_W)
+    codes_q = model.sat(np.round(wave.imag).astype(np.int64), model.SAMPLE_W)
+    return codes_i, codes_q
+
+
 def content_samples(spec, seed, index, n_points, n_beats, reserved=None):
     """Samples for the beats of one symbol."""
     if isinstance(spec, str):
@@ -632,6 +658,11 @@ def content_samples(spec, seed, index, n_points, n_beats, reserved=None):
         scale = float(spec.get("rms", 0.25)) * (1 << model.SAMPLE_FRAC)
         codes_i = np.clip(np.round(scale * np.cos(phase)), -32768, 32767).astype(np.int64)
         codes_q = np.clip(np.round(scale * np.sin(phase)), -32768, 32767).astype(np.int64)
+    elif kind == "multitone":
+        period = int(spec.get("period", n_points))
+        if period < 1 or n_points % period:
+            raise ValueError(f"multitone period {period} does not divide N {n_points}")
+        codes_i, codes_q = multitone(length, period, spec["bins"], float(spec.get("rms", 0.25)))
     else:
         raise ValueError(f"unknown content {kind}")
 
@@ -1072,6 +1103,7 @@ class Generator:
             "symbols": self.symbols,
             "kernels": self.kernels,
             "tr_targets": bool(self.case.get("tr_targets", False)),
+            "band_figures": bool(self.case.get("band_figures", False)),
             "check_capture_time": bool(self.case.get("check_capture_time", False)),
             "stop_exit_bound": self.case.get("stop_exit_bound"),
             "banks_unchanged": self.case.get("banks_unchanged", []),
