@@ -909,6 +909,7 @@ FIELD_RANGES = {
     "ADAPT_DAMPING":      [(0, 32, 0, 0x8000)],
     "CAP_LEN":            [(0, 32, 64, 16384)],
     "COARSE_DELAY":       [(0, 32, 4, 65535)],
+    "KADDR":              [(0, 32, 0, 65535)],
     "KNOT_MIN_OCCUPIED":  [(0, 32, 2, 32)],
     "CHECK_REJECT_LIMIT": [(0, 32, 1, 15)],
 }

@@ -81,6 +81,8 @@ BANK_WORDS = 97
 # Writable registers: a legal value other than the reset value, with bits
 # set outside the defined fields, and the value read back. The adaptation
 # registers whose width the tables leave open get values of at most 15 bits.
+# A register with one field and a stated range takes no bits outside it,
+# because the range applies to the whole written word.
 WRITE_BACK = (
     ("FRAME",              0xFFFF_FFA5, 0x0000_0025),
     ("TR_CFG",             0x1234_EC45, 0x1234_0C05),
@@ -88,7 +90,7 @@ WRITE_BACK = (
     ("LIM_CLIP",           0xFFFF_7000, 0x0000_7000),
     ("SWITCH_TIMEOUT",     0x0012_3456, 0x0012_3456),
     ("IRQ_MASK",           0xFFFF_FFFF, 0xFFFF_FFFF),
-    ("KADDR",              0xFFFF_1234, 0x0000_1234),
+    ("KADDR",              0x0000_1234, 0x0000_1234),
     ("SLOT[7]",            0x7FFF_FFC5, 0x0000_0005),
     ("SLOT[23]",           0x0000_003F, 0x0000_003F),
     ("ADAPT_ROUNDS",       3,           3),
@@ -148,6 +150,21 @@ OUT_OF_RANGE = (
     ("CHECK_REJECT_LIMIT", 0),
     ("CHECK_REJECT_LIMIT", 16),
 )
+
+# Values whose bits in the range are legal but with bits set above it
+HIGH_BITS = (
+    ("ADAPT_ITERS",        0x0001_0001),
+    ("ADAPT_DAMPING",      0x0001_0000),
+    ("CAP_LEN",            0x0001_0040),
+    ("CORR_LEN",           0x0001_0040),
+    ("COARSE_DELAY",       0x8000_0010),
+    ("KNOT_MIN_OCCUPIED",  0x0000_0102),
+    ("CHECK_REJECT_LIMIT", 0x0000_0101),
+)
+
+# KADDR over the top of its range, after a legal write that must survive
+KADDR_HELD = 0x0000_0F0F
+KADDR_OVER = (0x0001_0000, 0xFFFF_FFFF, 0x0001_2345)
 
 # Both ends of every legal range, written and read back
 RANGE_ENDS = (
@@ -315,8 +332,12 @@ def access_errors_case():
     ops += [read(name, RESET_VALUES[name]) for name in READ_ONLY if name in RESET_VALUES]
 
     # Values outside a legal range, then both ends of each range
-    for name, value in OUT_OF_RANGE:
+    for name, value in OUT_OF_RANGE + HIGH_BITS:
         ops += [write(name, value, err=1), read(name, RESET_VALUES[name])]
+    ops.append(write("KADDR", KADDR_HELD))
+    for value in KADDR_OVER:
+        ops += [write("KADDR", value, err=1), read("KADDR", KADDR_HELD)]
+    ops += [write("KADDR", 0x0000_FFFF), read("KADDR", 0x0000_FFFF), write("KADDR", 0), read("KADDR", 0)]
     for name, value in RANGE_ENDS:
         ops += [write(name, value), read(name, value)]
     ops += [write("CTRL", 0x0000_0006), read("CTRL", 0x0000_0006), write("CTRL", 0x0000_0004),
