@@ -1693,8 +1693,9 @@ Every row was measured by ``make pnr DESIGN=<module>`` and printed by
 the earlier half-band table, whose band reached 0.21 of the symbol sample
 rate, and have not been routed with the table of the datapath specification,
 section 3.1. Every other row is from this build's RTL. ``tdv_hb_stage`` is
-laid out once for each stage number. ``tdv_dpd_fir_sum`` has no clock, so its setup figure is the path
-from input to output within the port budget and its power is zero. The two
+laid out once for each stage number. ``tdv_dpd_fir_sum`` has no clock, so its
+setup figure is the path from input to output within the port budget and its
+power is zero. The two
 units laid out over their parts count their own cells only, and their power
 leaves out the parts, whose timing models carry none. The worst path between
 parts has +6.652 ns of setup in the interpolator (stage 3 to the limiter),
