@@ -42,9 +42,11 @@ for seed in $seeds; do
   grep -E '^(PASS|FAIL) ' "$log"
   passed=1
   BUILD=$build RC=$rc RUN=$seed LOG=$log unit_pass unit_interp || passed=0
-  grep -E '^(PASS|FAIL) ' "$vectors/multitone.log"
   if [ $passed -eq 0 ]; then
     grep -E 'Assertion|%Error' "$log" | head -n 5
+  fi
+  grep -E '^(PASS|FAIL) ' "$vectors/multitone.log"
+  if [ $passed -eq 0 ]; then
     echo "FAIL interp_sim_seed$seed: exit $rc, see $log"
     status=1
   fi
