@@ -25,7 +25,8 @@ module tdv_tb_gate_top;
   localparam logic [11:0] REG_BANK_LAST = 12'h780;
   localparam logic [11:0] REG_CAP_X = 12'h264;
   localparam logic [11:0] REG_CAP_Y = 12'h26C;
-  localparam int KDATA_WAITS = 2100;
+  localparam int KDATA_WRITE_WAITS = 8;
+  localparam int KDATA_READ_WAITS = 2100;
   localparam int CAP_READ_WAITS = 3;
   localparam int MAX_WAITS = 4096;
 
@@ -375,7 +376,7 @@ module tdv_tb_gate_top;
   bit irq_mask_written = 1'b0;
 
   function automatic int max_waits(input bit write, input logic [11:0] addr);
-    if (addr == REG_KDATA) return KDATA_WAITS;
+    if (addr == REG_KDATA) return write ? KDATA_WRITE_WAITS : KDATA_READ_WAITS;
     if (!write && addr >= REG_CAP_X && addr <= REG_CAP_Y) return CAP_READ_WAITS;
     if (!write && addr >= REG_BANK_FIRST && addr <= REG_BANK_LAST && (addr & 12'h1FF) <= 12'h180)
       return 1;

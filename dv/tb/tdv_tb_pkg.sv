@@ -42,7 +42,7 @@ package tdv_tb_pkg;
   localparam int CAP_READ_WAITS = 3;
 
   // Wait-state limits of the kernel port
-  localparam int KDATA_WRITE_WAITS = 2100;
+  localparam int KDATA_WRITE_WAITS = 8;
   localparam int KDATA_READ_WAITS = 2100;
 
   // Reset values of the fields the testbench tracks
