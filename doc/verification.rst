@@ -147,6 +147,13 @@ the model.
      - bypass to frozen and back with no sample lost or repeated
    * - ``limiter_clip_bypass``
      - limiter clip level and bypass changes at markers
+   * - ``interp_band_multitone``
+     - 1K symbols with guard 1/4 carrying 20 equal tones from 0.012 to 0.414
+       of the input rate, periodic across the guard, limiter and DPD
+       bypassed, with the gain of every tone within the passband ripple and
+       every image below the image attenuation of the half-band cascade
+       (datapath specification, section 3.1), both measured on the DAC
+       stream
    * - ``reset_mid_traffic``, ``reset_backpressure``
      - reset in mid-traffic, and an access on every port in the first cycle
        after reset ends
@@ -162,10 +169,12 @@ the model.
        mid-traffic that follows a kernel load, a bank switch, frozen mode,
        symbol errors, a size change and an accepted capture, with every
        writable register written with its undefined bits set and read back
+       (none above a range that covers the whole word)
    * - ``reg_access_errors``
      - every ``PSLVERR`` case that needs no traffic (unmapped and misaligned
        addresses, partial strobes, read-only registers, values outside and at
-       the ends of each range, ``CORR_LEN`` against ``CAP_LEN``, ``START``
+       the ends of each range, values with bits set above a range,
+       ``KADDR`` above 65535, ``CORR_LEN`` against ``CAP_LEN``, ``START``
        outside adaptive mode), each followed by reads that show no change,
        then W1C clearing, ``IRQ_STATUS`` and ``o_irq`` under the mask during
        traffic
@@ -201,6 +210,10 @@ the model.
      - 8K traffic on two slots, ``KDATA`` refused while a slot is valid and
        while it is busy, reload of that slot while the other slot's symbol
        runs TR, with at most 8 wait states per write
+   * - ``tr_kernel_load_32k_sweep``
+     - an 8K kernel loaded into a slot that is neither valid nor busy while
+       32K symbols of another slot run TR, so the kernel write queue fills
+       in mid-sweep, with at most 8 wait states per ``KDATA`` write
    * - ``tr_review_two_32k``
      - 16K to 32K with three buffers busy, then two 32K kernels that fill the
        store, TR on every symbol
