@@ -191,8 +191,8 @@ RTL of this build unless the row says otherwise.
 | Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived, on commit 875bb79 | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
 | CI wall time, clean clone with an empty home folder | `.ci/run` (`make ci`) | 1,515 s on commit 5826574 (the run on a clean machine after the previous build), 227 passed and 1 failed: a coverage exclusion still named the FIR saturation line in the file it had left, since fixed; the last complete pass was 1,695 s on commit 40e60aa | 30 minutes |
-| Half-band passband ripple, cascade | `make test` | 0.00023 dB p-p | 0.01 dB or less |
-| Half-band image attenuation, cascade | `make test` | 101.9 dB | 85 dB or more |
+| Half-band passband ripple, cascade, up to 0.425 of the input rate | `make test` | 0.00055 dB p-p | 0.01 dB or less |
+| Half-band image attenuation, cascade, up to 0.425 of the input rate | `make test` | 93.4 dB | 85 dB or more |
 
 The CI wall time above is from the run of commit 40e60aa on a clean machine,
 with every check passing. On this build `.ci/run` was started on a clean clone
