@@ -211,9 +211,9 @@ the model.
        while it is busy, reload of that slot while the other slot's symbol
        runs TR, with at most 8 wait states per write
    * - ``tr_kernel_load_32k_sweep``
-     - an 8K kernel loaded into a slot that is neither valid nor busy while
-       32K symbols of another slot run TR, so the kernel write queue fills
-       in mid-sweep, with at most 8 wait states per ``KDATA`` write
+     - an 8K kernel loaded into a slot that is neither valid nor busy, with
+       ``KDATA`` writes back to back while 32K symbols of another slot run TR
+       sweeps, and at most 8 wait states per write
    * - ``tr_review_two_32k``
      - 16K to 32K with three buffers busy, then two 32K kernels that fill the
        store, TR on every symbol
