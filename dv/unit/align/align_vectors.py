@@ -9,8 +9,11 @@ section 2, in double precision on the same captured samples, through the
 alignment reference model. Only the integer delay, the bank, the causes, the
 clip count and P are exact integers. The delay sweep cases drive an OFDM-like
 stream at eight times oversampling through the testbench amplifier's
-Wiener-Hammerstein equations, and their delta is also held against the delay
-of least error.
+Wiener-Hammerstein equations. The short OFDM cases drive 1K symbols at eight
+times oversampling through a bank close to identity, with a small second tap
+in each filter, and the same amplifier. The delta of both groups is also held
+against the delay of least error, wherever delta_f lies within half a sample
+of it and E/P there is -20 dB or lower.
 
 Row r of a stimulus file is driven in the cycle r after the capture start
 pulse, so x(0) and u(0) are on row 4 and y_c(k) is on row 4 + COARSE_DELAY + k.
@@ -55,6 +58,14 @@ AMP_REFERENCE_RMS = 0.2
 OFDM_EDGE = 0.026  # occupied band edge, fraction of the clock rate
 SWEEP_DELAYS = 16
 
+# 1K symbols at eight times oversampling, central 27/32 of the carriers, DC empty
+SYMBOL_LEN = 8192
+SYMBOL_CARRIERS = 432
+BANK_TAP_PART = 1.0 / 16.0
+SHORT_DELAYS = 16
+BEST_HALF_SPAN = 0.5
+BEST_NMSE_DB = -20.0
+
 
 # -----------------------------------------------------------------------------
 # Stimulus
@@ -90,6 +101,20 @@ def ofdm_like(rng, length, rms):
     return signal * rms / np.sqrt(np.mean(np.abs(signal) ** 2))
 
 
+def ofdm_symbols(rng, length, rms):
+    """QPSK symbols of 1K carriers interpolated eight times, end to end."""
+    carrier = np.fft.fftfreq(SYMBOL_LEN) * SYMBOL_LEN
+    used = (np.abs(carrier) <= SYMBOL_CARRIERS) & (carrier != 0)
+    count = int(np.count_nonzero(used))
+    symbols = []
+    for _ in range(-(-length // SYMBOL_LEN)):
+        spectrum = np.zeros(SYMBOL_LEN, dtype=np.complex128)
+        spectrum[used] = rng.choice([-1.0, 1.0], count) + 1j * rng.choice([-1.0, 1.0], count)
+        symbols.append(np.fft.ifft(spectrum))
+    signal = np.concatenate(symbols)[:length]
+    return signal * rms / np.sqrt(np.mean(np.abs(signal) ** 2))
+
+
 def amplifier(u, delay, gain, phase_deg):
     """Input filter, Rapp AM/AM with AM/PM, output filter, delay, gain, phase."""
     filtered = np.convolve(u, AMP_IN_TAPS)[:len(u)]
@@ -111,6 +136,8 @@ def make_case(rng, case):
     # periodic stream makes lags one period apart tie exactly.
     if case.get("period"):
         x = np.tile(band_limited(rng, case["period"], 0.5, 0.12), length // case["period"])
+    elif case.get("symbols"):
+        x = ofdm_symbols(rng, length, case["rms"])
     elif case.get("amplifier"):
         x = ofdm_like(rng, length, case["rms"])
     elif case.get("zero"):
@@ -121,7 +148,12 @@ def make_case(rng, case):
     x = x * scale
     x_i, x_q = to_int(x)
     xf = (x_i + 1j * x_q) / 32768.0
-    u = xf * (1.0 + 0.15 * np.abs(xf) ** 2) * np.exp(0.08j * np.abs(xf) ** 2)
+    if case.get("symbols"):
+        bank_in = np.array([1.0, complex(*rng.uniform(-BANK_TAP_PART, BANK_TAP_PART, 2))])
+        bank_out = np.array([1.0, complex(*rng.uniform(-BANK_TAP_PART, BANK_TAP_PART, 2))])
+        u = np.convolve(np.convolve(xf, bank_in)[:length], bank_out)[:length]
+    else:
+        u = xf * (1.0 + 0.15 * np.abs(xf) ** 2) * np.exp(0.08j * np.abs(xf) ** 2)
     u_i, u_q = to_int(u)
     uf = (u_i + 1j * u_q) / 32768.0
 
@@ -132,6 +164,8 @@ def make_case(rng, case):
     elif case.get("amplifier"):
         y = amplifier(uf, coarse + case["delay"], case["gain"], case["phase"])
         noise_rms = AMP_REFERENCE_RMS * 10.0 ** (NOISE_DB / 20.0)
+        if case.get("symbols"):
+            noise_rms = np.sqrt(np.mean(np.abs(y) ** 2) * 10.0 ** (NOISE_DB / 10.0))
         y = y + noise_rms / np.sqrt(2.0) * (rng.normal(size=length) + 1j * rng.normal(size=length))
         y_i, y_q = to_int(y)
     else:
@@ -209,7 +243,8 @@ def reference(case, stim):
                               search=case.get("amplifier", False))
     result.update(d0=model["d0"], delta=model["delta"], g=model["gain"], err=model["err"],
                   pwr=model["pwr"], z=model["z"])
-    if model["best"] is not None:
+    if model["best"] is not None and abs(model["fitted"] - model["best"]) <= BEST_HALF_SPAN and \
+            model["best_nmse_db"] <= BEST_NMSE_DB:
         result["best"] = model["best"]
     return result
 
@@ -264,6 +299,15 @@ CASES += [
          delay=17.0 + index / SWEEP_DELAYS, gain=0.8, phase=25.0 + 20.0 * index,
          amplifier=True, rms=0.25)
     for index in range(SWEEP_DELAYS)
+]
+
+# Short captures of 1K OFDM symbols at 0.15 rms, delay swept across one sample
+CASES += [
+    dict(name=f"ofdm_{cap_len:03d}_{index:02d}", cap_len=cap_len, corr_len=corr_len, coarse=12,
+         delay=base + index / SHORT_DELAYS, gain=0.8, phase=25.0 + 40.0 * index,
+         amplifier=True, symbols=True, rms=0.15)
+    for cap_len, corr_len, base in ((64, 64, 9.0), (256, 128, 21.0), (512, 111, 40.0))
+    for index in range(SHORT_DELAYS)
 ]
 
 

@@ -6,7 +6,7 @@ module tb_align;
   import tdv_adapt_pkg::*;
   import tdv_align_pkg::*;
 
-  localparam int MAX_CASES = 48;
+  localparam int MAX_CASES = 96;
   localparam int MAX_ROWS = 16384 + 65536 + 256;
   localparam int Y_WORDS = CAP_MAX + Y_EXTRA;
   localparam longint WATCHDOG_CYCLES = 20_000_000;
