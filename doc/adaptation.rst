@@ -77,9 +77,10 @@ the fit below.
 2.3 Fractional delay
 --------------------
 
-The fractional delay is found in two steps. A parabolic fit of the correlation
-magnitude gives a first estimate, and the error of the capture itself then
-places the final delay.
+The fractional delay is found in three steps. A parabolic fit of the
+correlation magnitude gives a first estimate, and the error of the capture
+itself then places the delay twice, first over a span of one sample and then
+over a span of 1/8 sample.
 
 With ``a = |Rt(d0 - 1)|``, ``b = |Rt(d0)|`` and ``c = |Rt(d0 + 1)|``, the
 fitted delay is
@@ -97,9 +98,20 @@ E0 and E+, the vertex of the parabola through them is
 ``v = (E- - E+) / (4 (E- + E+ - 2 E0))``
 
 limited to -0.5 to 0.5 - 2^-16, and zero when the denominator is not positive.
-The fractional delay is ``delta = delta_f + v``, limited to -0.5 to 0.5 - 2^-16
-and held with 16 fraction bits. The total delay is D = d0 + delta, its integer
-part is ``m = floor(D)`` and ``mu = D - m`` lies in [0, 1).
+The first refinement is ``delta_1 = delta_f + v``, limited to -0.5 to
+0.5 - 2^-16 and held with 16 fraction bits.
+
+Three more trials at the total delays d0 + delta_1 - 1/16, d0 + delta_1 and
+d0 + delta_1 + 1/16, each again with its own gain and error sum, give the
+errors F-, F0 and F+. The vertex of their parabola is
+
+``w = (F- - F+) / (32 (F- + F+ - 2 F0))``
+
+limited to -1/8 to 1/8, and zero when the denominator is not positive. The
+fractional delay is ``delta = delta_1 + w``, limited to -0.5 to 0.5 - 2^-16 and
+held with 16 fraction bits. The total delay is D = d0 + delta, its integer
+part is ``m = floor(D)`` and ``mu = D - m`` lies in [0, 1). The error pass at
+the final delay gives the capture's E and P.
 
 The error is the criterion because E/P is what the sequencer compares. With
 the least-squares gain, E = P (P Y / abs(C)^2 - 1), where C is the sum of
@@ -111,16 +123,14 @@ through the Farrow response and the ends of the capture. The parabolic fit
 alone was found 0.04 samples from the delay of least error on a closed-loop
 capture.
 
-Near its minimum, the error of a least-squares fit is an even function of the
-delay error, so the vertex of three points half a sample apart lies close to
-the minimum. For a first estimate e from the minimum, the fourth-order term of
-the error moves the vertex by about e (2 pi)^2 (E[f^4] / E[f^2]) (s^2 - 4 e^2)
-/ 12, with s = 1/2 and f in cycles per sample. For power spread evenly up to
-0.05 of the clock rate, that is under 2 10^-4 samples for e up to 1/4 and
-1.8 10^-3 samples at e = 1/2. The delay of least error is therefore found
-whenever delta_f lies within half a sample of it. Observation noise adds a
-term that changes with mu by the Farrow noise gain, which moves the vertex by
-less than 10^-4 samples at -55 dB.
+Over a span of a full sample the error need not be an even function of the
+delay, for example where the amplifier's distortion rather than the delay
+dominates E, and the first vertex can then lie a few hundredths of a sample
+from the minimum. Over the span of 1/8 sample around delta_1, the odd and
+higher-order terms shrink with the square of the span, so the second vertex
+lies within the bound of section 2.6. Observation noise adds a term that
+changes with mu by the Farrow noise gain, which moves the vertex by less than
+10^-4 samples at -55 dB.
 
 2.4 Resampling
 --------------
@@ -223,8 +233,17 @@ relative error.
    * - v
      - (E- - E+) times the reciprocal of 4 (E- + E+ - 2 E0) from the shifted
        values, normalized and rounded as delta_f, clamp decided exactly
-   * - delta
+   * - delta_1
      - delta_f + v, saturated to 16 fraction bits
+   * - F-, F0, F+
+     - the E sums of the second trials, shifted together as E-, E0 and E+
+   * - w
+     - (F- - F+) times the reciprocal of 32 (F- + F+ - 2 F0) from the shifted
+       values, normalized and rounded as v. The clamp is decided exactly, so
+       w is 1/8 in magnitude when abs(F- - F+) >= 4 (F- + F+ - 2 F0) with a
+       positive denominator
+   * - delta
+     - delta_1 + w, saturated to 16 fraction bits
    * - h_k(mu)
      - signed, 16 fraction bits in 18 bits, from mu with 16 fraction bits,
        truncated at each product
@@ -267,9 +286,9 @@ to carry them was not done.
        three cycles while the next pass runs
    * - Shared fit and gain pair
      - 2, 19 x 19
-     - delta_f and v times the reciprocal, mu^2, the four Farrow polynomial
-       products and two sixths in the fit, and G, abs(G)^2 and 1/G in the
-       gain solution
+     - delta_f, v and w times the reciprocal, mu^2, the four Farrow
+       polynomial products and two sixths in the fit, and G, abs(G)^2 and 1/G
+       in the gain solution
    * - Shared reciprocal
      - 4, 18 x 18
      - two Newton steps of two products each
@@ -293,15 +312,15 @@ the same capture.
 ------------------
 
 The correlator runs nine passes of eight lags (lags -4 to 67) over the capture,
-each of ``CORR_LEN`` + 14 cycles. The fit and four rounds of a gain pass, a
-gain solution and an error pass follow, three for the trials and one for the
+each of ``CORR_LEN`` + 14 cycles. The fit and seven rounds of a gain pass, a
+gain solution and an error pass follow, six for the trials and one for the
 final delay. The done pulse of an accepted capture comes
 
-``COARSE_DELAY + 9 CAP_LEN + 9 CORR_LEN + 651``
+``COARSE_DELAY + 15 CAP_LEN + 9 CORR_LEN + 887``
 
-cycles after the start pulse, whether delta_f and v are fitted, clamped or
-zero. That is 184,987 cycles (2.53 ms) for a 16K capture with the reset
-settings and 295,579 cycles (4.04 ms) with ``CORR_LEN`` = 16384. A replay pass
+cycles after the start pulse, whether delta_f, v and w are fitted, clamped or
+zero. That is 283,527 cycles (3.88 ms) for a 16K capture with the reset
+settings and 394,119 cycles (5.39 ms) with ``CORR_LEN`` = 16384. A replay pass
 offers its first triple 17 cycles after the request and, with ready held high,
 delivers one triple a cycle. ``o_busy`` falls within four cycles of the last
 transfer.
@@ -1372,7 +1391,7 @@ free, capture done, regression done and solve done) is bounded by 2^23 - 1 =
 8,388,607 clock cycles (115 ms). The bound is twice the largest allowed
 wait, the regression, for which up to 4,000,000 cycles a round are allowed.
 The other waits are far shorter, since a 16K capture with alignment is done
-within about 197,000 cycles (section 2.8) and a solve within 50,000. The count
+within about 284,000 cycles (section 2.8) and a solve within 50,000. The count
 restarts with every step, so each problem is timed on its own.
 
 When a wait reaches the bound, the sequence ends as in section 5.6 with the

@@ -475,7 +475,7 @@ The closed-loop cases are kept in ``dv/tests/cases/loop/`` and run by
 selected. It builds the same testbench, compares the whole DAC stream with ``check_top.py`` and then runs
 ``check_adapt.py`` on the capture and bank dumps. After its settling time a
 round at a 16K capture takes about 3.9 million cycles, of which the
-alignment takes 184,987 and the three regression problems 3,641,122, so the
+alignment takes 283,527 and the three regression problems 3,641,122, so the
 cost of a case is set by its rounds. Every capture needs DAC transfers, so
 the stream of a long case must outlast its last capture. Each stream is sized
 to last 10% past the closing operations of its case when every bank switch

@@ -11,6 +11,7 @@ module tdv_align_fit
     input  logic                               i_start,
     input  fit_mode_e                          i_mode,
     input  logic signed   [               1:0] i_trial,
+    input  logic                               i_fine,
     input  logic          [         LAG_W-1:0] i_delay,
     input  logic          [        MAG2_W-1:0] i_mag2_before,
     input  logic          [        MAG2_W-1:0] i_mag2_peak,
@@ -57,22 +58,30 @@ module tdv_align_fit
   localparam int MERGE_W = FRAC_W + 1;
   localparam logic signed [FRAC_W-1:0] FRAC_MAX = FRAC_W'(32767);
   localparam logic signed [FRAC_W-1:0] FRAC_MIN = FRAC_W'(-32768);
+  localparam logic signed [FRAC_W-1:0] FINE_MAX = FRAC_W'(FINE_LIMIT);
+  localparam logic signed [FRAC_W-1:0] FINE_MIN = -FRAC_W'(FINE_LIMIT);
   localparam logic signed [POLY_W-1:0] POLY_ONE = POLY_W'(1) << H_FRAC;
+  localparam int ROUND_SHIFT = 2 * MANT_FRAC - FRAC_W;
+  localparam int FINE_ROUND_SHIFT = ROUND_SHIFT + FINE_RATIO_SHIFT;
+  localparam int ROUNDED_W = SHARED_PROD_W - ROUND_SHIFT;
+  localparam int DIFF_SHIFT_W = FIT_DEN_W + 1;
 
-  fit_step_e         step_r;
-  fit_mode_e         mode_r;
-  logic signed [1:0] trial_r;
-  logic              error_mode;
+  fit_step_e                 step_r;
+  fit_mode_e                 mode_r;
+  logic signed [TOTAL_W-1:0] trial_offset_r;
+  logic                      error_mode;
+  logic                      refine_mode;
 
-  assign error_mode = mode_r == FIT_MODE_ERROR;
+  assign error_mode  = mode_r inside {FIT_MODE_VERTEX, FIT_MODE_REFINE};
+  assign refine_mode = mode_r == FIT_MODE_REFINE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r  <= FIT_MODE_CORR;
-      trial_r <= '0;
+      mode_r         <= FIT_MODE_CORR;
+      trial_offset_r <= '0;
     end else if (i_start) begin
-      mode_r  <= i_mode;
-      trial_r <= i_trial;
+      mode_r         <= i_mode;
+      trial_offset_r <= TOTAL_W'(i_trial) <<< (i_fine ? FINE_TRIAL_SHIFT : TRIAL_SHIFT);
     end
   end
 
@@ -161,25 +170,41 @@ module tdv_align_fit
   // ---------------------------------------------------------------------------
   // Ratio diff / den
   // ---------------------------------------------------------------------------
-  // From the magnitudes, delta = (c - a) / (2 (2b - a - c)). From the trial
-  // errors at -1/2, 0 and +1/2, the vertex (a - c) / (4 (a + c - 2b)).
+  // From the magnitudes, delta_f = (c - a) / (2 (2b - a - c)). From the trial
+  // errors, the vertex (a - c) / (4 (a + c - 2b)) of the trials half a sample
+  // apart, and the same ratio over eight for the trials 1/16 apart. The second
+  // vertex reaches 1/8 with abs(diff) up to den, so its diff mantissa takes the
+  // sign bit above the 18-bit mantissa.
   logic signed [   FIT_DIFF_W-1:0] diff_r;
   logic signed [    FIT_DEN_W-1:0] den_r;
   logic        [         LZ_W-1:0] shift_r;
   logic                            fixed_r;
   logic        [RECIP_LATENCY-1:0] seed_pipe_r;
   logic        [       MANT_W-1:0] den_mant_r;
-  logic signed [       MANT_W-1:0] diff_mant_r;
+  logic signed [     SHARED_W-1:0] diff_mant_r;
   logic signed [       FRAC_W-1:0] ratio_r;
   logic signed [       FRAC_W-1:0] frac_r;
   logic signed [      MERGE_W-1:0] merged;
-  logic signed [    FIT_DEN_W-1:0] diff_twice;
-  logic        [    FIT_DEN_W-1:0] diff_abs_twice;
+  logic        [    FIT_DEN_W-1:0] diff_abs;
+  logic                            ratio_limited;
+  logic signed [       FRAC_W-1:0] limit_high;
+  logic signed [       FRAC_W-1:0] limit_low;
+  logic signed [    ROUNDED_W-1:0] rounded;
 
   always_comb begin
-    diff_twice     = FIT_DEN_W'(diff_r) <<< 1;
-    diff_abs_twice = $unsigned(diff_twice[FIT_DEN_W-1] ? -diff_twice : diff_twice);
-    merged         = MERGE_W'(frac_r) + MERGE_W'(ratio_r);
+    diff_abs = $unsigned(diff_r[FIT_DIFF_W-1] ? -FIT_DEN_W'(diff_r) : FIT_DEN_W'(diff_r));
+    ratio_limited = refine_mode ?
+        diff_abs >= $unsigned(den_r) : (diff_abs << 1) >= $unsigned(den_r);
+    limit_high = refine_mode ? FINE_MAX : FRAC_MAX;
+    limit_low = refine_mode ? FINE_MIN : FRAC_MIN;
+    if (refine_mode) begin
+      rounded = ROUNDED_W'((i_products.p0 + (SHARED_PROD_W'(1) <<< (FINE_ROUND_SHIFT - 1))) >>>
+                           FINE_ROUND_SHIFT);
+    end else begin
+      rounded = ROUNDED_W'((i_products.p0 + (SHARED_PROD_W'(1) <<< (ROUND_SHIFT - 1))) >>>
+                           ROUND_SHIFT);
+    end
+    merged = MERGE_W'(frac_r) + MERGE_W'(ratio_r);
   end
 
   assign o_recip_start = (step_r == FIT_SEED) && !fixed_r;
@@ -201,8 +226,7 @@ module tdv_align_fit
   logic signed [           H_W-1:0] coef_r                   [FARROW_TAPS];
 
   always_comb begin
-    total = $signed(TOTAL_W'(i_delay) << FRAC_W) + TOTAL_W'(frac_r) +
-        (TOTAL_W'(trial_r) <<< TRIAL_SHIFT);
+    total = $signed(TOTAL_W'(i_delay) << FRAC_W) + TOTAL_W'(frac_r) + trial_offset_r;
     mu_ext = $signed(POLY_W'(mu_r));
     square_ext = $signed(POLY_W'(i_products.p0 >>> MU_W));
   end
@@ -217,7 +241,7 @@ module tdv_align_fit
     o_ops = '0;
     case (step_r)
       FIT_RECIP: begin
-        o_ops.a0 = SHARED_W'(diff_mant_r);
+        o_ops.a0 = diff_mant_r;
         o_ops.b0 = $signed(SHARED_W'(i_recip));
       end
       FIT_TOTAL: begin
@@ -325,20 +349,28 @@ module tdv_align_fit
       end
       FIT_CHECK: begin
         shift_r <= leading_zeros($unsigned(64'(den_r)) << (64 - FIT_DEN_W));
-        fixed_r <= den_r <= 0 || diff_abs_twice >= $unsigned(den_r);
+        fixed_r <= den_r <= 0 || ratio_limited;
         if (den_r <= 0) begin
           ratio_r <= '0;
-        end else if (diff_abs_twice >= $unsigned(den_r)) begin
-          ratio_r <= diff_r[FIT_DIFF_W-1] ? FRAC_MIN : FRAC_MAX;
+        end else if (ratio_limited) begin
+          ratio_r <= diff_r[FIT_DIFF_W-1] ? limit_low : limit_high;
         end
       end
       FIT_SHIFT: begin
         den_mant_r  <= MANT_W'($unsigned(den_r << shift_r) >> (FIT_DEN_W - MANT_W));
-        diff_mant_r <= MANT_W'((FIT_DEN_W'(diff_r) <<< shift_r) >>> (FIT_DEN_W - MANT_W));
+        diff_mant_r <= SHARED_W'((DIFF_SHIFT_W'(diff_r) <<< shift_r) >>> (FIT_DEN_W - MANT_W));
       end
+      // The truncated mantissas can put the rounded ratio one step past its
+      // limit, so it is saturated.
       FIT_ROUND: begin
         if (!fixed_r) begin
-          ratio_r <= FRAC_W'((i_products.p0 + (SHARED_PROD_W'(1) <<< (MANT_W - 1))) >>> MANT_W);
+          if (rounded > ROUNDED_W'(limit_high)) begin
+            ratio_r <= limit_high;
+          end else if (rounded < ROUNDED_W'(limit_low)) begin
+            ratio_r <= limit_low;
+          end else begin
+            ratio_r <= FRAC_W'(rounded);
+          end
         end
       end
       FIT_MERGE: begin
@@ -403,9 +435,18 @@ module tdv_align_fit
       done_r |-> offset_r >= -1 && offset_r <= SHIFT_OFFSET_W'(NUM_LAGS - 1));
   a_trial_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_trial != 2'b10);
-  a_error_mode_trial :
+  a_vertex_trial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start && i_mode == FIT_MODE_ERROR |-> i_trial == '0);
+      i_start && i_mode == FIT_MODE_VERTEX |-> i_trial == -2'sd1 && i_fine);
+  a_refine_trial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_mode == FIT_MODE_REFINE |-> i_trial == '0);
+  a_corr_coarse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_mode == FIT_MODE_CORR |-> !i_fine);
+  a_ratio_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r == FIT_MERGE |-> ratio_r >= limit_low && ratio_r <= limit_high);
   a_recip_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       o_recip_start |-> ##RECIP_LATENCY i_recip_valid);

@@ -64,11 +64,15 @@ package tdv_align_pkg;
   // ---------------------------------------------------------------------------
   // Delay refinement
   // ---------------------------------------------------------------------------
-  // Trials at the fitted delay minus, at and plus half a sample, then the
-  // final delay. A trial offset is a multiple of 2^TRIAL_SHIFT in mu units.
+  // Three trials half a sample apart around delta_f, three trials 1/16
+  // sample apart around delta_1, then the final delay. A trial offset is a
+  // multiple of 2^TRIAL_SHIFT or 2^FINE_TRIAL_SHIFT in mu units.
   localparam int TRIALS = 3;
   localparam int TRIAL_IDX_W = 2;
   localparam int TRIAL_SHIFT = MU_W - 1;
+  localparam int FINE_TRIAL_SHIFT = MU_W - 4;
+  localparam int FINE_RATIO_SHIFT = 3;  // w = v / 8 for the same three errors
+  localparam int FINE_LIMIT = 1 << (FRAC_W - FINE_RATIO_SHIFT);  // 1/8
   localparam int ERR_PAD_W = MAG2_W - EP_W;  // E placed at the top of a square
 
   // ---------------------------------------------------------------------------
@@ -129,12 +133,13 @@ package tdv_align_pkg;
     ALIGN_REPLAY     = 3'd7
   } align_state_e;
 
-  // Delay from the correlation, vertex of the trial errors, or coefficients
-  // only for a new trial offset
+  // Delay from the correlation, first or second vertex of the trial errors,
+  // or coefficients only for a new trial offset
   typedef enum logic [1:0] {
-    FIT_MODE_CORR  = 2'd0,
-    FIT_MODE_ERROR = 2'd1,
-    FIT_MODE_COEF  = 2'd2
+    FIT_MODE_CORR   = 2'd0,
+    FIT_MODE_VERTEX = 2'd1,
+    FIT_MODE_COEF   = 2'd2,
+    FIT_MODE_REFINE = 2'd3
   } fit_mode_e;
 
   typedef logic signed [H_W-1:0] farrow_coef_t[FARROW_TAPS];

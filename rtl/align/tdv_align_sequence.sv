@@ -28,6 +28,7 @@ module tdv_align_sequence
     output logic                               o_fit_start,
     output fit_mode_e                          o_fit_mode,
     output logic signed     [             1:0] o_fit_trial,
+    output logic                               o_fit_fine,
     output logic            [        EP_W-1:0] o_err_minus,
     output logic            [        EP_W-1:0] o_err_zero,
     output logic            [        EP_W-1:0] o_err_plus,
@@ -67,13 +68,16 @@ module tdv_align_sequence
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  // Three trials at the fitted delay minus, at and plus half a sample each
-  // take a gain pass, a gain solution and an error pass. The vertex of their
-  // errors gives the final delay, which takes the same three steps.
+  // Three trials at delta_f minus, at and plus half a sample each take a gain
+  // pass, a gain solution and an error pass. The vertex of their errors gives
+  // delta_1, and three trials at delta_1 minus, at and plus 1/16 sample take
+  // the same steps. Their vertex gives the final delay, which takes them once
+  // more.
   align_state_e                   state_r;
   logic         [  CAP_LEN_W-1:0] cap_len_r;
   logic         [  CAP_LEN_W-1:0] corr_len_r;
   logic                           accepted_r;
+  logic                           refine_r;
   logic         [TRIAL_IDX_W-1:0] trial_r;
   logic         [       EP_W-1:0] trial_err_r   [TRIALS];
   logic                           abort;
@@ -82,6 +86,7 @@ module tdv_align_sequence
   logic                           capture_end;
   logic                           error_end;
   logic                           final_trial;
+  logic                           last_trial;
 
   // An abort in the cycle of a start wins, and an abort while idle does nothing.
   assign abort = i_abort && (state_r != ALIGN_IDLE);
@@ -90,7 +95,8 @@ module tdv_align_sequence
       accepted_r && !i_abort;
   assign capture_end = (state_r == ALIGN_CAPTURE) && i_capture_done;
   assign error_end = (state_r == ALIGN_ERROR_PASS) && i_stream_done;
-  assign final_trial = trial_r == TRIAL_IDX_W'(TRIALS);
+  assign final_trial = refine_r && trial_r == TRIAL_IDX_W'(TRIALS);
+  assign last_trial = trial_r == TRIAL_IDX_W'(TRIALS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,11 +141,18 @@ module tdv_align_sequence
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      trial_r <= '0;
+      refine_r <= 1'b0;
+      trial_r  <= '0;
     end else if (capture_start) begin
-      trial_r <= '0;
+      refine_r <= 1'b0;
+      trial_r  <= '0;
     end else if (error_end && !final_trial) begin
-      trial_r <= trial_r + TRIAL_IDX_W'(1);
+      if (!refine_r && last_trial) begin
+        refine_r <= 1'b1;
+        trial_r  <= '0;
+      end else begin
+        trial_r <= trial_r + TRIAL_IDX_W'(1);
+      end
     end
   end
 
@@ -162,23 +175,29 @@ module tdv_align_sequence
   // ---------------------------------------------------------------------------
   // Step starts
   // ---------------------------------------------------------------------------
-  // Trial 0 fits the delay, trials 1 and 2 move it, and the last step fits
-  // the vertex of the three errors.
+  // The correlation fit places the first trial, the next two only move it,
+  // and each vertex places the trial or delay that follows it.
   always_comb begin
     o_fit_start = 1'b0;
     o_fit_mode  = FIT_MODE_CORR;
     o_fit_trial = -2'sd1;
+    o_fit_fine  = 1'b0;
     if (state_r == ALIGN_CORRELATE && i_corr_done) begin
       o_fit_start = 1'b1;
     end
     if (error_end && !final_trial) begin
       o_fit_start = 1'b1;
-      if (trial_r == TRIAL_IDX_W'(TRIALS - 1)) begin
-        o_fit_mode  = FIT_MODE_ERROR;
+      o_fit_fine  = 1'b1;
+      if (last_trial && !refine_r) begin
+        o_fit_mode  = FIT_MODE_VERTEX;
+        o_fit_trial = -2'sd1;
+      end else if (last_trial) begin
+        o_fit_mode  = FIT_MODE_REFINE;
         o_fit_trial = 2'sd0;
       end else begin
         o_fit_mode  = FIT_MODE_COEF;
         o_fit_trial = (trial_r == '0) ? 2'sd0 : 2'sd1;
+        o_fit_fine  = refine_r;
       end
     end
   end
@@ -258,7 +277,8 @@ module tdv_align_sequence
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_trial_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(trial_r) <= TRIALS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(trial_r) < TRIALS || (refine_r && int'(trial_r) == TRIALS));
   a_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(capture_start && replay_start));
   a_abort_to_idle :

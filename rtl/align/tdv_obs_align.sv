@@ -48,6 +48,7 @@ module tdv_obs_align
   logic                            fit_start;
   fit_mode_e                       fit_mode;
   logic signed  [             1:0] fit_trial;
+  logic                            fit_fine;
   logic         [        EP_W-1:0] err_minus;
   logic         [        EP_W-1:0] err_zero;
   logic         [        EP_W-1:0] err_plus;
@@ -88,6 +89,7 @@ module tdv_obs_align
       .o_fit_start    (fit_start),
       .o_fit_mode     (fit_mode),
       .o_fit_trial    (fit_trial),
+      .o_fit_fine     (fit_fine),
       .o_err_minus    (err_minus),
       .o_err_zero     (err_zero),
       .o_err_plus     (err_plus),
@@ -195,6 +197,7 @@ module tdv_obs_align
       .i_fit_start   (fit_start),
       .i_fit_mode    (fit_mode),
       .i_fit_trial   (fit_trial),
+      .i_fit_fine    (fit_fine),
       .i_delay       (delay),
       .i_mag2_before (mag2_before),
       .i_mag2_peak   (mag2_peak),

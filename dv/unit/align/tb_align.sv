@@ -10,7 +10,7 @@ module tb_align;
   localparam int MAX_ROWS = 16384 + 65536 + 256;
   localparam int Y_WORDS = CAP_MAX + Y_EXTRA;
   localparam longint WATCHDOG_CYCLES = 20_000_000;
-  localparam int DONE_TIMEOUT = 400_000;
+  localparam int DONE_TIMEOUT = 450_000;
   localparam real DELTA_BOUND = 1.0 / 1024.0;
   localparam real BEST_BOUND = 0.003;
   localparam real NO_BEST = 9.0;
@@ -21,7 +21,8 @@ module tb_align;
   localparam real E_POWER = 1.0 / 4194304.0;
   localparam int REPLAY_FIRST = 17;
   localparam int REJECT_CYCLES = 72;
-  localparam int ALIGN_CYCLES = 651;
+  localparam int ALIGN_CAP_PASSES = 15;
+  localparam int ALIGN_CYCLES = 887;
   localparam int REPLAY_TAIL_MAX = 4;
   localparam int ABORT_IDLE_MAX = 16;
   localparam int ABORT_QUIET = 3000;
@@ -529,8 +530,8 @@ module tb_align;
     // The done pulse is seen in the cycle after the edge that counted it.
     expected_cycles = case_coarse[index] + case_cap[index] + REJECT_CYCLES;
     if (exp_cause[index] == 0) begin
-      expected_cycles = case_coarse[index] + 9 * case_cap[index] + 9 * case_corr[index] +
-          ALIGN_CYCLES;
+      expected_cycles = case_coarse[index] + ALIGN_CAP_PASSES * case_cap[index] +
+          CORR_PASSES * case_corr[index] + ALIGN_CYCLES;
     end
     $display("INFO %s: done %0d cycles after the start", case_name[index], cycles);
     if (cycles != expected_cycles)
