@@ -10,7 +10,8 @@ Reads a ``capture_<tag>.txt`` file written by the testbench, computes the
 integer delay, fractional delay, complex gain, error and power sums and the
 clip count in double precision, and compares them with the registers read in
 the same dump. The fractional delay is also held against the delay that
-minimizes the capture's error, found by a fine search.
+minimizes the capture's error, found on a grid of 0.002 samples over the whole
+delta range and refined to 5e-5.
 """
 
 import sys
@@ -31,6 +32,8 @@ DELTA_MIN = -0.5
 DELTA_MAX = 0.5 - 2.0 ** -DELTA_FRAC
 GAIN_FRAC = 14
 TRIAL_STEP = 0.5
+FINE_STEP = 1.0 / 16.0
+FINE_LIMIT = 1.0 / 8.0
 DIFF_MIN = -(1 << 16)
 DIFF_MAX = (1 << 16) - 1
 CODE_MIN = -32768
@@ -46,18 +49,21 @@ CAP_STATUS_BANK_SHIFT = 8
 CAP_STATUS_CLIP_SHIFT = 16
 CAP_STATUS_CLIP_MASK = 0x7FFF
 
-# Bounds of the accuracy table, and the bound on delta against the delay of
-# least error
+# Bounds of the accuracy table. The bound on delta against the delay of least
+# error holds where E/P there is BEST_DELAY_NMSE_DB or lower and delta_f lies
+# within BEST_DELAY_REACH of it.
 DELTA_BOUND = 2.0 ** -10
 GAIN_BOUND = 2.0 ** -12
 ERR_RELATIVE = 0.02
 ERR_POWER = 2.0 ** -22
 BEST_DELAY_BOUND = 0.003
-BEST_DELAY_NMSE_DB = -20.0  # the bound holds where E/P at the best delay is this or lower
+BEST_DELAY_NMSE_DB = -20.0
+BEST_DELAY_REACH = 0.5
 
-# Fine search for the delay of least error: a grid, then golden sections
-SEARCH_GRID = 1.0 / 32.0
-SEARCH_STEPS = 40
+# Search for the delay of least error: a grid over the whole delta range,
+# then golden sections down to the stated width
+SEARCH_GRID = 0.002
+SEARCH_WIDTH = 5e-5
 
 
 def signed(value, width):
@@ -190,27 +196,74 @@ def error_at(capture, total):
     return gain, z, float(np.sum(diff_i ** 2 + diff_q ** 2))
 
 
-def quantize_delta(delta):
+def quantize_delta(delta, low=DELTA_MIN, high=DELTA_MAX):
+    """Rounded to nearest at 2^-16, then limited."""
     delta = np.round(delta * float(1 << DELTA_FRAC)) / float(1 << DELTA_FRAC)
-    return float(min(max(delta, DELTA_MIN), DELTA_MAX))
+    return float(min(max(delta, low), high))
+
+
+def vertex(minus, zero, plus, step):
+    """Offset of the vertex of the parabola through errors at -step, 0 and +step.
+
+    Zero when the curvature is not positive, so a flat or concave error
+    leaves the delay where it is.
+    """
+    curvature = minus + plus - 2.0 * zero
+    if curvature <= 0.0:
+        return 0.0
+    return step * (minus - plus) / (2.0 * curvature)
+
+
+def refine_delta(error_of, d0, fitted):
+    """The two vertex refinements of delta_f on the capture's own error.
+
+    error_of(D) is E at the total delay D. Each offset is rounded to 2^-16
+    and limited before it is added, and each sum is limited to the delta range.
+    """
+    coarse = [error_of(d0 + fitted + step) for step in (-TRIAL_STEP, 0.0, TRIAL_STEP)]
+    first = quantize_delta(fitted + quantize_delta(vertex(*coarse, TRIAL_STEP)))
+
+    fine = [error_of(d0 + first + step) for step in (-FINE_STEP, 0.0, FINE_STEP)]
+    second = quantize_delta(vertex(*fine, FINE_STEP), -FINE_LIMIT, FINE_LIMIT)
+    return {
+        "first": first,
+        "delta": quantize_delta(first + second),
+        "coarse": coarse,
+        "fine": fine,
+    }
+
+
+def golden_minimum(function, low, high, width):
+    """Minimum of a unimodal function on [low, high], to a bracket of width."""
+    ratio = (np.sqrt(5.0) - 1.0) / 2.0
+    left = high - ratio * (high - low)
+    right = low + ratio * (high - low)
+    value_left, value_right = function(left), function(right)
+    while high - low > width:
+        if value_left < value_right:
+            high, right, value_right = right, left, value_left
+            left = high - ratio * (high - low)
+            value_left = function(left)
+        else:
+            low, left, value_left = left, right, value_right
+            right = low + ratio * (high - low)
+            value_right = function(right)
+    return 0.5 * (low + high)
 
 
 def best_delta(capture, d0):
-    """Fractional delay of least E within the delta range, by fine search."""
-    grid = np.append(np.arange(DELTA_MIN, DELTA_MAX, SEARCH_GRID), DELTA_MAX)
+    """Fractional delay of least E within the delta range.
+
+    Every grid point is evaluated, so a second local minimum cannot hide the
+    least one, and the bracket around the best point is then narrowed.
+    """
+    count = int(np.floor((DELTA_MAX - DELTA_MIN) / SEARCH_GRID)) + 1
+    grid = np.append(DELTA_MIN + SEARCH_GRID * np.arange(count), DELTA_MAX)
     errors = [error_at(capture, d0 + delta)[2] for delta in grid]
     index = int(np.argmin(errors))
     low = grid[max(index - 1, 0)]
     high = grid[min(index + 1, len(grid) - 1)]
-    ratio = (np.sqrt(5.0) - 1.0) / 2.0
-    for _ in range(SEARCH_STEPS):
-        left = high - ratio * (high - low)
-        right = low + ratio * (high - low)
-        if error_at(capture, d0 + left)[2] < error_at(capture, d0 + right)[2]:
-            high = right
-        else:
-            low = left
-    return 0.5 * (low + high)
+    return golden_minimum(lambda delta: error_at(capture, d0 + delta)[2], low, high, SEARCH_WIDTH)
 
 
 def best_nmse_db(error, power_sum):
@@ -238,12 +291,9 @@ def align(capture, corr_len, clip_limit, search=True):
     denominator = a - 2.0 * b + c
     fitted = quantize_delta((a - c) / (2.0 * denominator) if denominator < 0.0 else 0.0)
 
-    # Trials at -1/2, 0 and +1/2 from the fit, then the vertex of their errors
-    trial = [error_at(capture, d0 + fitted + step)[2] for step in (-TRIAL_STEP, 0.0, TRIAL_STEP)]
-    curvature = trial[0] + trial[2] - 2.0 * trial[1]
-    vertex = (trial[0] - trial[2]) / (4.0 * curvature) if curvature > 0.0 else 0.0
-    vertex = min(max(vertex, DELTA_MIN), DELTA_MAX)
-    delta = quantize_delta(fitted + vertex)
+    # Trials half a sample apart, then 1/16 apart around the first vertex
+    refined = refine_delta(lambda total: error_at(capture, total)[2], d0, fitted)
+    delta = refined["delta"]
     total = d0 + delta
 
     # Gain, normalized observation, error and power at the final delay
@@ -256,6 +306,7 @@ def align(capture, corr_len, clip_limit, search=True):
     return {
         "d0": d0,
         "fitted": fitted,
+        "first": refined["first"],
         "delta": delta,
         "best": best,
         "best_nmse_db": best_nmse_db(best_error, power_sum),
@@ -307,6 +358,14 @@ def saturate_gain(gain):
     return complex(min(max(gain.real, low), high), min(max(gain.imag, low), high))
 
 
+def best_bound_applies(reference):
+    """True where the bound against the delay of least error is given."""
+    if reference.get("best") is None:
+        return False
+    return reference["best_nmse_db"] <= BEST_DELAY_NMSE_DB and \
+        abs(reference["fitted"] - reference["best"]) <= BEST_DELAY_REACH
+
+
 def cause_text(causes):
     names = [name for bit, name in enumerate(CAUSE_NAMES) if causes >> bit & 1]
     return "+".join(names) if names else "none"
@@ -320,8 +379,7 @@ def compare_results(reference, observed):
     if "delta" in observed and abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
         errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
                       f"within 2^-10")
-    if "delta" in observed and reference.get("best") is not None and \
-            reference["best_nmse_db"] <= BEST_DELAY_NMSE_DB and \
+    if "delta" in observed and best_bound_applies(reference) and \
             abs(observed["delta"] - reference["best"]) > BEST_DELAY_BOUND:
         errors.append(f"delta {observed['delta']:+.6f}, the delay of least error is "
                       f"{reference['best']:+.6f}, bound {BEST_DELAY_BOUND}")

@@ -27,6 +27,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import tdv_align_model as align_model  # noqa: E402
 import tdv_model as tm  # noqa: E402
 
 # =============================================================================
@@ -425,14 +426,11 @@ def align(capture, corr_len):
     d0 = int(np.argmax(power))
     a, b, c = np.abs(truncated[d0:d0 + 3])
     denominator = 2.0 * (a - 2.0 * b + c)
-    delta = (a - c) / denominator if denominator < 0 else 0.0
-    delta = min(max(round(delta * 65536.0) / 65536.0, -0.5), 0.5 - 2.0 ** -16)
+    fitted = align_model.quantize_delta((a - c) / denominator if denominator < 0 else 0.0)
 
-    # Vertex of the errors at -1/2, 0 and +1/2 from the fitted delay (2.3)
-    trial = [_resampled_error(capture, d0 + delta + step)[2] for step in (-0.5, 0.0, 0.5)]
-    curvature = trial[0] + trial[2] - 2.0 * trial[1]
-    vertex = (trial[0] - trial[2]) / (4.0 * curvature) if curvature > 0 else 0.0
-    delta = min(max(delta + min(max(vertex, -0.5), 0.5 - 2.0 ** -16), -0.5), 0.5 - 2.0 ** -16)
+    # Vertex refinements on the capture's own error (2.3)
+    delta = align_model.refine_delta(lambda total: _resampled_error(capture, total)[2],
+                                     d0, fitted)["delta"]
 
     yr, gain, _ = _resampled_error(capture, d0 + delta)
     z = yr / gain

@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+import tdv_align_model as align
 import tdv_model as model
 import tdv_regress_model as regress
 
@@ -387,6 +388,80 @@ def test_regress_knot_records_scalar():
                 assert record.mant_i[slot] == model.sat(model.rnd(value_i, shifts[knot]), 16)
                 assert record.mant_q[slot] == model.sat(model.rnd(value_q, shifts[knot]), 16)
                 assert record.unknown[slot] == result.knots.index(knot)
+
+
+# =============================================================================
+# Alignment
+# =============================================================================
+
+def test_align_vertex():
+    # The vertex of (t - t0)^2 sampled at -s, 0 and s is t0
+    for step in (0.5, 1.0 / 16.0):
+        for target in (-0.3, 0.0, 0.01, 0.2):
+            points = [(offset - target) ** 2 + 3.0 for offset in (-step, 0.0, step)]
+            assert abs(align.vertex(*points, step) - target) < 1e-12, (step, target)
+    assert align.vertex(1.0, 1.0, 1.0, 0.5) == 0.0
+    assert align.vertex(1.0, 2.0, 1.0, 0.5) == 0.0
+
+
+def test_align_refine_rules():
+    # Trials on a parabola land on its minimum, held to 16 fraction bits
+    d0 = 7
+    for target in (-0.41, -0.12, 0.0, 0.3337, 0.49):
+        refined = align.refine_delta(lambda total: (total - d0 - target) ** 2, d0, 0.0)
+        assert refined["delta"] == align.quantize_delta(target), (target, refined)
+
+    # Second offset saturates at exactly 1/8 when |F- - F+| >= 4 (F- + F+ - 2 F0)
+    def table(first, fine):
+        def error_of(total):
+            offset = total - d0 - first
+            for step, value in zip((-1.0 / 16.0, 0.0, 1.0 / 16.0), fine):
+                if abs(offset - step) < 1e-9:
+                    return value
+            return {-0.5: 5.0, 0.0: 1.0, 0.5: 5.0}[round(total - d0 - 0.125, 9)]
+        return error_of
+
+    for fine, expected in (((8.0, 3.0, 0.0), 0.125), ((0.0, 3.0, 8.0), -0.125),
+                           ((7.0, 3.0, 0.0), 0.125), ((8.1, 3.0, 0.0), 8.1 / 67.2),
+                           ((1.0, 1.0, 1.0), 0.0), ((1.0, 2.0, 1.0), 0.0)):
+        refined = align.refine_delta(table(0.125, fine), d0, 0.125)
+        assert refined["first"] == 0.125
+        assert abs(refined["delta"] - (0.125 + expected)) <= 2.0 ** -17, (fine, refined)
+
+    # Both sums saturate at the ends of the delta range
+    refined = align.refine_delta(lambda total: (total - d0 - 0.9) ** 2, d0, 0.45)
+    assert refined["delta"] == align.DELTA_MAX
+
+
+def test_align_least_error_bound():
+    # A capture whose error is uneven in the delay: a band-limited stream
+    # through an asymmetric filter and AM/PM, observation noise at -55 dB.
+    # Every delay of the sweep meets the conditions of the 0.003 bound.
+    rng = np.random.default_rng(5)
+    length, cap_len = 4096, 256
+    spectrum = np.fft.fft(rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    spectrum[np.abs(np.fft.fftfreq(length)) > 0.05] = 0.0
+    stream = np.fft.ifft(spectrum)
+    stream *= 0.15 / np.sqrt(np.mean(np.abs(stream) ** 2))
+    codes = np.round(stream.real * 32768) + 1j * np.round(stream.imag * 32768)
+    shaped = np.convolve(codes / 32768, [1.0, 0.09 - 0.05j, -0.03 + 0.02j])[:length]
+    shaped = shaped * (1.0 - 0.2 * np.abs(shaped) ** 2) * np.exp(0.6j * np.abs(shaped) ** 2)
+    freq = np.fft.fftfreq(length)
+    for index in range(8):
+        delay = 12.0 + index / 8.0 + 0.03
+        delayed = np.fft.ifft(np.fft.fft(shaped) * np.exp(-2j * np.pi * freq * delay))
+        noise = 0.15 * 10 ** (-55 / 20) / np.sqrt(2) * (rng.standard_normal(length)
+                                                        + 1j * rng.standard_normal(length))
+        observed = np.round((delayed + noise) * 32768 * 0.9)
+        capture = align.Capture(length=cap_len)
+        start = 1000
+        capture.x = codes[start:start + cap_len]
+        capture.u = codes[start:start + cap_len]
+        capture.y = observed[start + 8 - align.Y_LEAD:start + 8 - align.Y_LEAD + cap_len + align.Y_EXTRA]
+        result = align.align(capture, 128, 0)
+        assert align.best_bound_applies(result), (delay, result["fitted"], result["best"])
+        assert abs(result["delta"] - result["best"]) <= align.BEST_DELAY_BOUND, \
+            (delay, result["delta"], result["best"])
 
 
 # =============================================================================

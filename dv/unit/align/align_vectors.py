@@ -23,7 +23,7 @@ cases.txt holds one line per case:
   exp_clip d0 delta g_i g_q err pwr best
 
 with delta, g and best as reals and the rest integers. best is the delay of
-least error, or 9 where the case does not check it. z_<id>.txt holds the
+least error, or 9 where the case does not check it or the bound is not given. z_<id>.txt holds the
 expected z(n) in units of 2^-15, I and Q, one line per n.
 """
 
@@ -209,7 +209,7 @@ def reference(case, stim):
                               search=case.get("amplifier", False))
     result.update(d0=model["d0"], delta=model["delta"], g=model["gain"], err=model["err"],
                   pwr=model["pwr"], z=model["z"])
-    if model["best"] is not None:
+    if align_model.best_bound_applies(model):
         result["best"] = model["best"]
     return result
 
