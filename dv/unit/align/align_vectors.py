@@ -12,8 +12,7 @@ stream at eight times oversampling through the testbench amplifier's
 Wiener-Hammerstein equations. The short OFDM cases drive 1K symbols at eight
 times oversampling through a bank close to identity, with a small second tap
 in each filter, and the same amplifier. The delta of both groups is also held
-against the delay of least error, wherever delta_f lies within half a sample
-of it and E/P there is -20 dB or lower.
+against the delay of least error where the specification gives that bound.
 
 Row r of a stimulus file is driven in the cycle r after the capture start
 pulse, so x(0) and u(0) are on row 4 and y_c(k) is on row 4 + COARSE_DELAY + k.
@@ -26,8 +25,8 @@ cases.txt holds one line per case:
   exp_clip d0 delta g_i g_q err pwr best
 
 with delta, g and best as reals and the rest integers. best is the delay of
-least error, or 9 where the case does not check it. z_<id>.txt holds the
-expected z(n) in units of 2^-15, I and Q, one line per n.
+least error, or 9 where the case does not check it or the bound is not given.
+z_<id>.txt holds the expected z(n) in units of 2^-15, I and Q, one line per n.
 """
 
 import os
@@ -63,8 +62,6 @@ SYMBOL_LEN = 8192
 SYMBOL_CARRIERS = 432
 BANK_TAP_PART = 1.0 / 16.0
 SHORT_DELAYS = 16
-BEST_HALF_SPAN = 0.5
-BEST_NMSE_DB = -20.0
 
 
 # -----------------------------------------------------------------------------
@@ -243,8 +240,7 @@ def reference(case, stim):
                               search=case.get("amplifier", False))
     result.update(d0=model["d0"], delta=model["delta"], g=model["gain"], err=model["err"],
                   pwr=model["pwr"], z=model["z"])
-    if model["best"] is not None and abs(model["fitted"] - model["best"]) <= BEST_HALF_SPAN and \
-            model["best_nmse_db"] <= BEST_NMSE_DB:
+    if align_model.best_bound_applies(model):
         result["best"] = model["best"]
     return result
 
