@@ -572,18 +572,20 @@ module tb_align;
     if (done_pulses != pulses_before) fail($sformatf("%s: done pulse after the abort", name));
   endtask
 
-  // Abort a capture of case index some cycles into a step. With restart set, a
-  // new capture of the same case starts in the first cycle after busy falls
-  // and is checked in full. Otherwise the unit must stay quiet, and the case
-  // then runs again from the start.
+  // Abort a capture of case index some cycles into a step, of the first or
+  // the second refinement. With restart set, a new capture of the same case
+  // starts in the first cycle after busy falls and is checked in full.
+  // Otherwise the unit must stay quiet, and the case then runs again from the
+  // start.
   task automatic abort_capture(input string name, input int index, input align_state_e state,
-                               input int delay, input bit restart);
+                               input bit refined, input int delay, input bit restart);
     int pulses_before;
     first_errors = errors;
     load_stimulus(index);
     unwritten_reads = 0;
     start_capture(index);
-    while (u_dut.u_sequence.state_r != state) @(negedge clk);
+    while (u_dut.u_sequence.state_r != state || u_dut.u_sequence.refine_r != refined)
+      @(negedge clk);
     repeat (delay) @(negedge clk);
     pulses_before = done_pulses;
     abort = 1'b1;
@@ -722,12 +724,14 @@ module tb_align;
     end
 
     // Aborts in each step of a capture and in a replay pass
-    abort_capture("abort_capture_window", 3, ALIGN_CAPTURE, 900, 1'b0);
-    abort_capture("abort_correlator", 3, ALIGN_CORRELATE, 1500, 1'b1);
-    abort_capture("abort_fit", 24, ALIGN_FIT, 20, 1'b1);
-    abort_capture("abort_gain_pass", 24, ALIGN_GAIN_PASS, 700, 1'b0);
-    abort_capture("abort_gain_solve", 3, ALIGN_GAIN_SOLVE, 12, 1'b1);
-    abort_capture("abort_error_pass", 24, ALIGN_ERROR_PASS, 1000, 1'b1);
+    abort_capture("abort_capture_window", 3, ALIGN_CAPTURE, 1'b0, 900, 1'b0);
+    abort_capture("abort_correlator", 3, ALIGN_CORRELATE, 1'b0, 1500, 1'b1);
+    abort_capture("abort_fit", 24, ALIGN_FIT, 1'b0, 20, 1'b1);
+    abort_capture("abort_gain_pass", 24, ALIGN_GAIN_PASS, 1'b0, 700, 1'b0);
+    abort_capture("abort_gain_solve", 3, ALIGN_GAIN_SOLVE, 1'b0, 12, 1'b1);
+    abort_capture("abort_error_pass", 24, ALIGN_ERROR_PASS, 1'b0, 1000, 1'b1);
+    abort_capture("abort_vertex_fit", 24, ALIGN_FIT, 1'b1, 20, 1'b1);
+    abort_capture("abort_refine_error_pass", 24, ALIGN_ERROR_PASS, 1'b1, 300, 1'b0);
     abort_replay("abort_replay", 24);
 
     // An abort while idle does nothing, and an abort wins over a start
