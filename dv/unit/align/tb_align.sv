@@ -6,11 +6,11 @@ module tb_align;
   import tdv_adapt_pkg::*;
   import tdv_align_pkg::*;
 
-  localparam int MAX_CASES = 48;
+  localparam int MAX_CASES = 96;
   localparam int MAX_ROWS = 16384 + 65536 + 256;
   localparam int Y_WORDS = CAP_MAX + Y_EXTRA;
   localparam longint WATCHDOG_CYCLES = 20_000_000;
-  localparam int DONE_TIMEOUT = 400_000;
+  localparam int DONE_TIMEOUT = 450_000;
   localparam real DELTA_BOUND = 1.0 / 1024.0;
   localparam real BEST_BOUND = 0.003;
   localparam real NO_BEST = 9.0;
@@ -21,7 +21,8 @@ module tb_align;
   localparam real E_POWER = 1.0 / 4194304.0;
   localparam int REPLAY_FIRST = 17;
   localparam int REJECT_CYCLES = 72;
-  localparam int ALIGN_CYCLES = 651;
+  localparam int ALIGN_CAP_PASSES = 15;
+  localparam int ALIGN_CYCLES = 887;
   localparam int REPLAY_TAIL_MAX = 4;
   localparam int ABORT_IDLE_MAX = 16;
   localparam int ABORT_QUIET = 3000;
@@ -529,8 +530,8 @@ module tb_align;
     // The done pulse is seen in the cycle after the edge that counted it.
     expected_cycles = case_coarse[index] + case_cap[index] + REJECT_CYCLES;
     if (exp_cause[index] == 0) begin
-      expected_cycles = case_coarse[index] + 9 * case_cap[index] + 9 * case_corr[index] +
-          ALIGN_CYCLES;
+      expected_cycles = case_coarse[index] + ALIGN_CAP_PASSES * case_cap[index] +
+          CORR_PASSES * case_corr[index] + ALIGN_CYCLES;
     end
     $display("INFO %s: done %0d cycles after the start", case_name[index], cycles);
     if (cycles != expected_cycles)
@@ -571,18 +572,20 @@ module tb_align;
     if (done_pulses != pulses_before) fail($sformatf("%s: done pulse after the abort", name));
   endtask
 
-  // Abort a capture of case index some cycles into a step. With restart set, a
-  // new capture of the same case starts in the first cycle after busy falls
-  // and is checked in full. Otherwise the unit must stay quiet, and the case
-  // then runs again from the start.
+  // Abort a capture of case index some cycles into a step, of the first or
+  // the second refinement. With restart set, a new capture of the same case
+  // starts in the first cycle after busy falls and is checked in full.
+  // Otherwise the unit must stay quiet, and the case then runs again from the
+  // start.
   task automatic abort_capture(input string name, input int index, input align_state_e state,
-                               input int delay, input bit restart);
+                               input bit refined, input int delay, input bit restart);
     int pulses_before;
     first_errors = errors;
     load_stimulus(index);
     unwritten_reads = 0;
     start_capture(index);
-    while (u_dut.u_sequence.state_r != state) @(negedge clk);
+    while (u_dut.u_sequence.state_r != state || u_dut.u_sequence.refine_r != refined)
+      @(negedge clk);
     repeat (delay) @(negedge clk);
     pulses_before = done_pulses;
     abort = 1'b1;
@@ -721,12 +724,14 @@ module tb_align;
     end
 
     // Aborts in each step of a capture and in a replay pass
-    abort_capture("abort_capture_window", 3, ALIGN_CAPTURE, 900, 1'b0);
-    abort_capture("abort_correlator", 3, ALIGN_CORRELATE, 1500, 1'b1);
-    abort_capture("abort_fit", 24, ALIGN_FIT, 20, 1'b1);
-    abort_capture("abort_gain_pass", 24, ALIGN_GAIN_PASS, 700, 1'b0);
-    abort_capture("abort_gain_solve", 3, ALIGN_GAIN_SOLVE, 12, 1'b1);
-    abort_capture("abort_error_pass", 24, ALIGN_ERROR_PASS, 1000, 1'b1);
+    abort_capture("abort_capture_window", 3, ALIGN_CAPTURE, 1'b0, 900, 1'b0);
+    abort_capture("abort_correlator", 3, ALIGN_CORRELATE, 1'b0, 1500, 1'b1);
+    abort_capture("abort_fit", 24, ALIGN_FIT, 1'b0, 20, 1'b1);
+    abort_capture("abort_gain_pass", 24, ALIGN_GAIN_PASS, 1'b0, 700, 1'b0);
+    abort_capture("abort_gain_solve", 3, ALIGN_GAIN_SOLVE, 1'b0, 12, 1'b1);
+    abort_capture("abort_error_pass", 24, ALIGN_ERROR_PASS, 1'b0, 1000, 1'b1);
+    abort_capture("abort_vertex_fit", 24, ALIGN_FIT, 1'b1, 20, 1'b1);
+    abort_capture("abort_refine_error_pass", 24, ALIGN_ERROR_PASS, 1'b1, 300, 1'b0);
     abort_replay("abort_replay", 24);
 
     // An abort while idle does nothing, and an abort wins over a start
