@@ -105,11 +105,13 @@ CAPTURE_SEARCH = 64
 TAP_LATENCY = 0
 TAP_LATENCY_SEARCH = 256
 
-# Cycles from the start pulse to the done pulse: COARSE_DELAY + 9 CAP_LEN +
-# 9 CORR_LEN + 651, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
+# Cycles from the start pulse to the done pulse: COARSE_DELAY + 15 CAP_LEN +
+# 9 CORR_LEN + 887, and COARSE_DELAY + CAP_LEN + 72 for a rejection. The
 # status bit is allowed a few cycles more to reach a STATUS read, because the
 # specification does not state that path.
-ALIGN_TIME_BASE = 651
+ALIGN_TIME_PAIRS = 15
+ALIGN_TIME_CORR = 9
+ALIGN_TIME_BASE = 887
 REJECT_TIME_BASE = 72
 STATUS_VISIBLE = 8
 
@@ -1034,7 +1036,8 @@ class AdaptChecks:
         """The STATUS wait that saw the capture end, against the specification's cycle count."""
         pulse = c0 - CAPTURE_LEAD
         if accepted:
-            length = coarse + 9 * capture.length + 9 * corr_len + ALIGN_TIME_BASE
+            length = (coarse + ALIGN_TIME_PAIRS * capture.length + ALIGN_TIME_CORR * corr_len
+                      + ALIGN_TIME_BASE)
         else:
             length = coarse + capture.length + REJECT_TIME_BASE
         seen = [entry for entry in self.events["status"]
