@@ -263,6 +263,15 @@ the model.
      - five captures of 2048 pairs each, ``COARSE_DELAY`` stepped so that d0
        runs from 0 to 62, amplifier delays with fractions 0.25, 0.5 and 0.75,
        gains from 0.6 to 1.3 and phases from -120 to 170 degrees
+   * - ``capture_least_error``
+     - 32 software captures each of 64 pairs with ``CORR_LEN`` 64, 256 pairs
+       with 128 and 512 pairs with 111, in frozen mode with a bank near
+       identity whose second filter taps are 1/16 in each part, on 1K QPSK
+       symbols over 27/32 of the carriers at 0.15 rms, with the amplifier
+       delay stepped across one sample between captures, so that delta is
+       held to the delay of least error where the amplifier's distortion
+       shapes the error. Each capture starts on a fixed cycle, so the
+       captured samples do not depend on the alignment time
    * - ``capture_obs_gap``
      - observation gaps before, inside and after a capture and on its last
        observed sample
@@ -404,7 +413,10 @@ The capture cases read the results and both capture memories back and compare
 them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
 specification in double precision on the words read. d0, P, the clip count,
 the causes and the bank are compared exactly, and delta, G and E within the
-bounds of section 2.6 of that specification. The checker also places each capture in the recorded
+bounds of section 2.6 of that specification. The delay of least error is found
+on a grid of 0.002 samples over the whole range of delta and refined to
+5 10^-5 by golden sections, and delta is held within 0.003 samples of it where
+that section gives the bound. The checker also places each capture in the recorded
 streams. u must be a run of consecutive DAC samples, x the model's DPD input
 for the same samples, u(0) the DAC sample of cycle c0, and y_c(k) the
 observation word of cycle c0 + ``COARSE_DELAY`` + k. The expected causes are

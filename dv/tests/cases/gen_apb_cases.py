@@ -78,6 +78,9 @@ RESET_VALUES = {
 SLOTS = 24
 BANK_WORDS = 97
 
+# DAC cycles of one 1K symbol with guard code 4, eight per input sample
+SYMBOL_CYCLES_1K = 8 * (1024 + 128)
+
 # Writable registers: a legal value other than the reset value, with bits
 # set outside the defined fields, and the value read back. The adaptation
 # registers whose width the tables leave open get values of at most 15 bits.
@@ -443,7 +446,60 @@ def capture_read_adapt_case():
     }
 
 
+def coef_word(value):
+    """A bank coefficient, 18-bit signed with 16 fraction bits."""
+    return round(value * (1 << 16)) & 0x3_FFFF
+
+
+def capture_least_error_case(per_length=32):
+    """Software captures of three lengths with the amplifier delay swept across a sample."""
+    # Each capture starts on its own cycle, so the captured samples do not
+    # depend on how long the alignment before it took
+    beat = 2048
+    h_in_1 = complex(-0.0625, 0.0625)
+    h_out_1 = complex(-0.0625, 0.0625)
+    ops = [{"at_beat": 0, "op": "bank", "bank": 1, "coef": "identity", "expect_err": 0},
+           write("BANK1[2]", coef_word(h_in_1.real)), write("BANK1[3]", coef_word(h_in_1.imag)),
+           write("BANK1[82]", coef_word(h_out_1.real)), write("BANK1[83]", coef_word(h_out_1.imag)),
+           write("CTRL", 0x0000_0001), write("DPD_SWITCH", 0x0000_0001), write("COARSE_DELAY", 4)]
+    cycle = 30000
+    groups = (
+        # pairs, CORR_LEN, cycles apart, first delay
+        (64,  64,  6000,  9.0 + 0.17 / per_length),
+        (256, 128, 13000, 9.0 + 0.41 / per_length),
+        (512, 111, 22000, 9.5 + 0.73 / per_length),
+    )
+    for cap_len, corr_len, spacing, first_delay in groups:
+        ops += [write("CAP_LEN", cap_len, beat), write("CORR_LEN", corr_len, beat)]
+        for step in range(per_length):
+            delay = first_delay + step / per_length
+            ops += [{"at_beat": beat, "at_cycle": cycle, "op": "amplifier", "delay": round(delay, 6)},
+                    {"at_beat": beat, "op": "idle", "cycles": 64},
+                    write("ADAPT_CTRL", 0x0000_0004, beat),
+                    {"at_beat": beat, "op": "wait_status", "mask": ["CAPTURE_DONE", "CAPTURE_REJECT"],
+                     "timeout": 100000, "poll": 50},
+                    {"at_beat": beat, "op": "dump_capture", "tag": f"p{cap_len}_{step:02d}"}]
+            cycle += spacing
+    symbols = cycle // SYMBOL_CYCLES_1K + 4
+    return {
+        "description": "Software captures in frozen mode of a bank near identity with second taps of "
+                       "1/16 in each part, on 1K QPSK symbols over 27/32 of the carriers at 0.15 rms, "
+                       f"{per_length} each of 64 pairs with CORR_LEN 64, 256 with 128 and 512 with 111, "
+                       "the amplifier delay stepped across one sample between captures, each capture "
+                       "read back and its fractional delay held to the delay of least error",
+        "seed": 305,
+        "run_after_last": 20000,
+        "amplifier": {"delay": 9.0, "gain": 0.8, "phase_deg": 25.0, "noise_db": -55.0,
+                      "reference_rms": 0.12},
+        "observation": {"record": True},
+        "symbols": [{"size": 0, "guard": 4, "content": {"type": "ofdm", "occupied": 0.84375, "rms": 0.15,
+                                                         "qam": 4}, "repeat": symbols}],
+        "apb": ops,
+    }
+
+
 CASES = {
+    "capture_least_error": capture_least_error_case,
     "reg_reset_values": reset_values_case,
     "reg_access_errors": access_errors_case,
     "reg_kernel_readback": kernel_readback_case,
