@@ -254,8 +254,9 @@ def golden_minimum(function, low, high, width):
 def best_delta(capture, d0):
     """Fractional delay of least E within the delta range.
 
-    Every grid point is evaluated, so a second local minimum cannot hide the
-    least one, and the bracket around the best point is then narrowed.
+    Every grid point is evaluated, so the search settles in the basin of the
+    least error and not of a nearer local minimum, and the bracket around the
+    best point is then narrowed.
     """
     count = int(np.floor((DELTA_MAX - DELTA_MIN) / SEARCH_GRID)) + 1
     grid = np.append(DELTA_MIN + SEARCH_GRID * np.arange(count), DELTA_MAX)
