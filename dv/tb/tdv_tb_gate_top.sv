@@ -26,7 +26,7 @@ module tdv_tb_gate_top;
   localparam logic [11:0] REG_CAP_X = 12'h264;
   localparam logic [11:0] REG_CAP_Y = 12'h26C;
   localparam int KDATA_WRITE_WAITS = 8;
-  localparam int KDATA_READ_WAITS = 2100;
+  localparam int KDATA_READ_WAITS = 15;
   localparam int CAP_READ_WAITS = 3;
   localparam int MAX_WAITS = 4096;
 

@@ -43,7 +43,7 @@ package tdv_tb_pkg;
 
   // Wait-state limits of the kernel port
   localparam int KDATA_WRITE_WAITS = 8;
-  localparam int KDATA_READ_WAITS = 2100;
+  localparam int KDATA_READ_WAITS = 15;
 
   // Reset values of the fields the testbench tracks
   localparam logic [2:0] FRAME_SIZE_RESET = 3'd3;
