@@ -8,7 +8,10 @@ Turtledove-DFE Design Review
 The plan was read against the requirements by reviewers with no part in it.
 They worked concrete cases through the plan step by step and recomputed its
 budgets. A second reading added the adaptation cases of section 3. Every
-finding below was fixed in the specification before the RTL was written.
+finding of sections 2 to 4 was fixed in the specification before the RTL was
+written. The findings of section 5 came from a reading of the built design and
+its sign-off settings against the requirements, and each was fixed in the RTL,
+the specification or the layout constraints.
 
 2 Transmit Path and Solver Findings
 ===================================
@@ -239,3 +242,80 @@ plan was reviewed in the same way. The findings are listed below.
        gaps that reach every gap from 2 to 8) and ``knots_window16`` (16
        distinct trained knots in every record), and the input-filter cases,
        in which every word recurs after one cycle, all bit-exact.
+
+5 Built-Design Findings
+=======================
+
+The findings on the built design and its sign-off settings are listed below
+with the test or run that covers each fix.
+
+.. list-table:: Built-design findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R13
+     - Bypass mode, a periodic multitone from 0.012 to 0.414 of the input
+       rate. The half-band stages were designed for a band of 0.21, so the
+       gain falls by 1.69 dB at 0.414 and the stage-1 image stands only
+       14.1 dB below the tone.
+     - high
+     - New half-band stages (40, 10 and 6 odd-phase taps) whose cascade
+       meets 0.01 dB of ripple and 85 dB of image attenuation up to 0.425 of
+       the input rate, at one input sample in eight cycles.
+     - Top case ``interp_band_multitone`` (gain and images of 20 tones
+       measured on the DAC stream), the multitone check of ``unit_interp``
+       and ``check_filters``.
+   * - R14
+     - Frozen mode, short software captures of OFDM through a
+       Wiener-Hammerstein amplifier whose error is not an even function of
+       the delay. One three-trial vertex half a sample wide lands up to
+       0.013 samples from the delay of least error.
+     - medium
+     - A second refinement of three trials 1/16 sample apart around the first
+       vertex (adaptation specification, section 2.3).
+     - Top case ``capture_least_error`` (96 captures of 64, 256 and 512
+       pairs), the short OFDM captures of ``unit_align``, and the closed-loop
+       cases ``loop_margin`` and ``loop_knot_gap``.
+   * - R15
+     - A write of 0x0001_0000 to ``KADDR``. The upper bits were dropped and
+       the write completed without ``PSLVERR``.
+     - low
+     - The range of a register of one field is checked on the whole written
+       word, for ``KADDR`` as for the adaptation registers.
+     - ``unit_regs`` case ``word_ranges`` and top case
+       ``reg_access_errors``.
+   * - R16
+     - A flip-flop driving a unit output through one buffer holds its data
+       0.147 ns after the edge at the fast corner, while every receiving unit
+       assumes 0.5 ns, and no unit was asked to hold its outputs.
+     - high
+     - Every output has a minimum delay of -0.5 ns, so it holds for the
+       0.5 ns that the inputs assume, and the hold uncertainty of R17 covers
+       the skew between the clock trees of two units.
+     - ``make pnr`` of each unit or part under the constraints of the
+       architecture specification, section 11.1.
+   * - R17
+     - Hold was signed off with no clock uncertainty, though the layout
+       settings give 0.3 ns. Most routed parts ended with 0.14 to 0.24 ns of
+       hold slack.
+     - high
+     - A hold uncertainty of 0.3 ns, with the hold repairs' buffer cap raised
+       so that register files and shift chains can meet it.
+     - ``make pnr`` of each unit or part, as for R16.
+   * - R18
+     - A ``KDATA`` write that finds the kernel write queue full during a TR
+       sweep at 32K waits for the end of the sweep, up to 2,050 cycles, and
+       stalls the APB.
+     - medium
+     - Each kernel bank reads a row once for its two samples and holds the
+       second, so every bank is free in one sweep cycle of two for the write
+       queue and register reads. A write waits at most 8 cycles and a read at
+       most 15.
+     - ``unit_tr`` mid-sweep case (64 writes during a 32K sweep), top cases
+       ``tr_kernel_load_32k_sweep``, ``tr_review_kernel_reload_8k`` and
+       ``reg_kernel_readback``, each with the wait bounds checked.
