@@ -1139,7 +1139,7 @@ The settings are listed in the table below.
    * - Corners
      - slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
    * - Hold repair
-     - 0.2 ns above the uncertainty (``HOLD_SLACK_MARGIN``), with up to 60 %
+     - 0.35 ns above the uncertainty (``HOLD_SLACK_MARGIN``), with up to 60 %
        of the instances in buffers (``HOLD_BUFFER_PERCENT``)
    * - Core utilization
      - 40 %, placement density 0.6, unless the module's own settings say

@@ -60,7 +60,7 @@ export CORNERS           = slow fast
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.6
-export HOLD_SLACK_MARGIN ?= 0.2
+export HOLD_SLACK_MARGIN ?= 0.35
 export CORE_MARGIN       ?= 20
 export MACRO_PLACE_HALO  ?= 20 20
 export TNS_END_PERCENT   = 100
