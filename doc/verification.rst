@@ -52,6 +52,12 @@ below with the make target that runs them.
        against L_INTERP, and on a multitone to 0.425 of the symbol sample rate
        the ripple and image attenuation limits of the cascade
      - ``make test``
+   * - ``unit_interp_short``
+     - The same testbench and model on a test-only coefficient table of
+       shorter stages (T = 10, 6 and 6), bit-exact and with the latency that
+       the stage formula of the datapath specification, section 3.1, gives
+       for that table
+     - ``make test``
    * - ``unit_regs``
      - Reset values, access types, every PSLVERR case, wait states, locks,
        events, counters and interrupt, and every phase value in

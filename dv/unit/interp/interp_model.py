@@ -5,14 +5,17 @@
 """Write a random input stream and the expected interpolator output.
 
 The model follows the datapath specification, sections 3.1 and 3.2, with its
-own copy of the coefficient table. Markers are carried as the index of the
-input sample they started on, so the limiter settings of every output sample
-can be looked up from the marker that opened its segment.
+own copy of the coefficient table, or with the table of a test-only package
+given by --table. Markers are carried as the index of the input sample they
+started on, so the limiter settings of every output sample can be looked up
+from the marker that opened its segment.
 
 Runs a and b are random segments. Run c is a periodic multitone over the
 signal band with the limiter bypassed, for the spectral checks of
-check_multitone.py. The folder also gets L_INTERP from the architecture
-specification, which the testbench compares with the measured latency.
+check_multitone.py. The folder also gets the latency that the testbench
+compares with the measured one: L_INTERP of the architecture specification,
+which must equal the stage latencies of section 3.1 plus the limiter, or for a
+test-only table the sum that section gives for its stages.
 """
 
 import argparse
@@ -38,6 +41,7 @@ BYPASS_RESET = 0
 FULL_SCALE = 1 << 15
 NO_MARKER = -1
 INPUT_PERIOD = 8
+LIMITER_LATENCY = 46
 ARCH_DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "architecture.rst"
 
 # Multitone: tones on a grid of one period, both sides of zero, to the band edge
@@ -111,8 +115,8 @@ def limiter(samples, markers, clip_of, bypass_of):
     return out
 
 
-def interpolate(samples, markers, clip_of, bypass_of):
-    for half in HALF_BANDS:
+def interpolate(samples, markers, clip_of, bypass_of, halves):
+    for half in halves:
         samples, markers = half_band(samples, markers, half)
     return limiter(samples, markers, clip_of, bypass_of), markers
 
@@ -205,14 +209,41 @@ def multitone(flush):
     return samples, markers, clip_of, bypass_of
 
 
+# -----------------------------------------------------------------------------
+# Table and latency
+# -----------------------------------------------------------------------------
+def read_table(path):
+    """Half-band g_0 to g_(T/2-1) of each stage from a coefficient package."""
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    halves = []
+    for stage in (1, 2, 3):
+        taps = int(re.search(rf"HB{stage}_TAPS\s*=\s*(\d+)", text).group(1))
+        body = re.search(rf"HB{stage}_COEF\s*=\s*'\{{([^}}]*)\}}", text).group(1)
+        values = [int(value) for value in body.replace(" ", "").replace("\n", "").split(",")]
+        halves.append(values[: taps // 2])
+    return halves
+
+
+def interp_latency(halves):
+    """Enabled cycles from an input sample to its direct image at the limiter
+    output: D P + R + P/2 + 4 for each stage, then the limiter."""
+    total = LIMITER_LATENCY
+    for stage, half in enumerate(halves):
+        period = INPUT_PERIOD >> stage
+        mults = -(-len(half) // period)
+        rounds = -(-len(half) // mults)
+        total += (len(half) - 1) * period + rounds + period // 2 + 4
+    return total
+
+
 def spec_latency():
     """L_INTERP from the architecture specification, None if not given."""
     match = re.search(r"\*\s+-\s+L_INTERP\s*\n\s+-\s+(\d+)\s*\n", ARCH_DOC.read_text())
     return int(match.group(1)) if match else None
 
 
-def write_run(directory, name, samples, markers, clip_of, bypass_of):
-    out, out_markers = interpolate(samples, markers, clip_of, bypass_of)
+def write_run(directory, name, halves, samples, markers, clip_of, bypass_of):
+    out, out_markers = interpolate(samples, markers, clip_of, bypass_of, halves)
     with open(directory / f"stim_{name}.txt", "w") as handle:
         handle.write(f"{samples.shape[0]}\n")
         for m in range(samples.shape[0]):
@@ -231,22 +262,31 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--samples", type=int, default=2500)
     parser.add_argument("--out", type=pathlib.Path, required=True)
+    parser.add_argument("--table", type=pathlib.Path,
+                        help="test-only coefficient package in place of table 3.1")
     args = parser.parse_args()
 
     expected_window = [round(FULL_SCALE * 0.5 * (1 + math.cos(math.pi * k / 8)))
                        for k in range(WINDOW_RADIUS + 1)]
     assert expected_window == WINDOW, expected_window
 
-    latency = spec_latency()
-    if latency is None:
-        raise SystemExit(f"no L_INTERP in {ARCH_DOC.name}")
+    if args.table:
+        halves = read_table(args.table)
+        latency = interp_latency(halves)
+    else:
+        halves = HALF_BANDS
+        latency = spec_latency()
+        if latency is None:
+            raise SystemExit(f"no L_INTERP in {ARCH_DOC.name}")
+        if latency != interp_latency(halves):
+            raise SystemExit(f"L_INTERP {latency} is not the stage sum {interp_latency(halves)}")
     hold = -(-latency // INPUT_PERIOD) + 1
 
     args.out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     for name in ("a", "b"):
-        write_run(args.out, name, *stimulus(rng, args.samples, flush=64, hold=hold))
-    write_run(args.out, "c", *multitone(flush=64))
+        write_run(args.out, name, halves, *stimulus(rng, args.samples, flush=64, hold=hold))
+    write_run(args.out, "c", halves, *multitone(flush=64))
     (args.out / "out_c.txt").unlink(missing_ok=True)
     with open(args.out / "tones.txt", "w") as handle:
         handle.write(f"{TONE_PERIOD} {TONE_PERIODS}\n")

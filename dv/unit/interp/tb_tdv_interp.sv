@@ -274,6 +274,7 @@ module tb_tdv_interp;
 
   initial begin
     string dir;
+    string label;
     string suffix;
     int    seed;
     int    stop_at;
@@ -292,7 +293,8 @@ module tb_tdv_interp;
     lim_bypass = 1'b0;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    suffix = $sformatf("_seed%0d", seed);
+    if (!$value$plusargs("label=%s", label)) label = "";
+    suffix = $sformatf("%s_seed%0d", label, seed);
     void'($urandom(seed));
     load({dir, "/stim_a.txt"}, {dir, "/exp_a.txt"}, vec_a);
     load({dir, "/stim_b.txt"}, {dir, "/exp_b.txt"}, vec_b);

@@ -23,10 +23,12 @@ testbench only, on six parallel jobs unless `MUTANT_JOBS` says otherwise. The
 run checks the table first and fails on a line that does not parse as a row,
 on a unit or test that does not exist and on more than two waivers. The
 Result column holds the outcome of the last run of each row. Rows M02 to M53
-were last run together (574 s of wall time), and rows M54 to M58 on their own
-(`MUTANT_IDS="M54 M55 M56 M57 M58" dv/mutants/run_mutants.sh tr common`). A
-killed row prints `PASS`, and a survivor prints `FAIL` unless this table
-records its waiver. A run that only ends at the wall-clock limit is not a
+were first run together (574 s of wall time), and rows M54 to M58 on their own
+(`MUTANT_IDS="M54 M55 M56 M57 M58" dv/mutants/run_mutants.sh tr common`).
+The later runs are given below, and the last of them ran every row of the
+interpolator, the registers, TR and the alignment together. A killed row
+prints `PASS`, and a survivor prints `FAIL` unless this table records its
+waiver. A run that only ends at the wall-clock limit is not a
 kill, but a stop by the testbench's own cycle watchdog is.
 
 Rows M01, M06, M13 and M22 left the table because they do not build. Each one
@@ -106,12 +108,12 @@ The mutants are listed in the following table.
 | Id | Unit | Line | Class | Operator | Old text | New text | Test | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | M02 | guard | rtl/guard/tdv_guard_fetch.sv:86 | control | invert condition | `if (i_start) begin` | `if (!(i_start)) begin` | dv/unit/guard/run.sh | killed by assertion `a_read_in_drain` |
-| M03 | interp | rtl/interp/tdv_hb_stage.sv:147 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` |
+| M03 | interp | rtl/interp/tdv_hb_stage.sv:147 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (14,768 of 19,808 outputs differ) |
 | M04 | dpd | rtl/dpd/tdv_dpd_side.sv:70 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/dpd/run.sh | killed by assertion `a_bypass_output` |
-| M05 | regs | rtl/regs/tdv_regs.sv:332 | control | stuck bit | `error_r     <= error_nxt;` | `error_r     <= (error_nxt) \| 1'b1;` | dv/unit/regs/run.sh | killed by `reset_values` |
+| M05 | regs | rtl/regs/tdv_regs.sv:332 | control | stuck bit | `error_r     <= error_nxt;` | `error_r     <= (error_nxt) \| 1'b1;` | dv/unit/regs/run.sh | killed by `reset_values` (unexpected PSLVERR on the bank 0 read at 0x400) |
 | M07 | intake | rtl/intake/tdv_intake_buffers.sv:217 | control | stuck bit | `evt_symbol_in_r <= i_leave;` | `evt_symbol_in_r <= (i_leave) \| 1'b1;` | dv/unit/intake/run.sh | killed by the symbol event count |
 | M08 | guard | rtl/guard/tdv_guard.sv:310 | control | stuck bit | `assign o_evt_size_change = slot_cycle && size_change_evt_r;` | `assign o_evt_size_change = (slot_cycle && size_change_evt_r) \| 1'b1;` | dv/unit/guard/run.sh | killed by assertion `a_size_change_marker` |
-| M09 | interp | rtl/interp/tdv_hb_stage.sv:178 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` |
+| M09 | interp | rtl/interp/tdv_hb_stage.sv:178 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (14,668 of 19,808 outputs differ) |
 | M10 | dpd | rtl/dpd/tdv_dpd_switch.sv:103 | control | stuck bit | `assign o_switch_timeout    = expired;` | `assign o_switch_timeout    = (expired) \| 1'b1;` | dv/unit/dpd/run.sh | killed by assertion `a_timeout_pulse` |
 | M11 | regs | rtl/regs/tdv_regs.sv:563 | control | stuck bit | `assign o_coef_rd_en = coef_rd_issue;` | `assign o_coef_rd_en = (coef_rd_issue) \| 1'b1;` | dv/unit/regs/run.sh | killed by assertion `a_coef_read_one_wait` |
 | M12 | common | rtl/common/tdv_ram_1p.sv:81 | control | swap & and \| | `mem[i_addr] <= (mem[i_addr] & ~i_wmask) \| (i_wdata & i_wmask);` | `mem[i_addr] <= (mem[i_addr] & ~i_wmask) & (i_wdata & i_wmask);` | dv/unit/intake/run.sh | killed by the stored word check |
@@ -119,14 +121,14 @@ The mutants are listed in the following table.
 | M15 | interp | rtl/interp/tdv_hb_stage.sv:204 | control | stuck bit | `marker_r   <= 1'b0;` | `marker_r   <= 1'b1;` | dv/unit/interp/run.sh | killed by assertion `a_marker_on_direct_image` |
 | M16 | intake | rtl/intake/tdv_intake.sv:201 | datapath | constant off by one | `wr_banks_nxt = ROW_BANKS'(1'b1) << sample_index[ROW_LSB-1:LANE_W];` | `wr_banks_nxt = ROW_BANKS'(1'b1) << sample_index[ROW_LSB-2:LANE_W];` | dv/unit/intake/run.sh | killed by the stored word check |
 | M17 | guard | rtl/guard/tdv_guard.sv:222 | datapath | stuck bit | `sym_on_nxt    = 1'b0;` | `sym_on_nxt    = 1'b1;` | dv/unit/guard/run.sh | killed by assertion `a_word_ready` |
-| M18 | interp | rtl/interp/tdv_interp.sv:38 | datapath | constant off by one | `rounds = (half + mults - 1) / mults;` | `rounds = (half + mults - 0) / mults;` | dv/unit/interp/run.sh | killed by assertion `a_marker_latency` |
+| M18 | interp | rtl/interp/tdv_interp.sv:38 | datapath | constant off by one | `rounds = (half + mults - 1) / mults;` | `rounds = (half + mults - 0) / mults;` | dv/unit/interp/run.sh | killed by assertion `a_marker_latency` in `interp_sim_short_seed11`, the build on the test-only table of shorter stages |
 | M19 | dpd | rtl/dpd/tdv_dpd_side.sv:80 | datapath | stuck bit | `assign o_sample     = sample_r;` | `assign o_sample     = (sample_r) \| 1'b1;` | dv/unit/dpd/run.sh | killed by assertion `a_bypass_output` |
-| M20 | regs | rtl/regs/tdv_regs.sv:482 | datapath | stuck bit | `read_value[FRAME_GUARD_LSB+:GUARD_CODE_W] = frame_r.guard;` | `read_value[FRAME_GUARD_LSB+:GUARD_CODE_W] = (frame_r.guard) \| 1'b1;` | dv/unit/regs/run.sh | killed by `reset_values` |
+| M20 | regs | rtl/regs/tdv_regs.sv:482 | datapath | stuck bit | `read_value[FRAME_GUARD_LSB+:GUARD_CODE_W] = frame_r.guard;` | `read_value[FRAME_GUARD_LSB+:GUARD_CODE_W] = (frame_r.guard) \| 1'b1;` | dv/unit/regs/run.sh | killed by `reset_values` (FRAME reads 0x53 for 0x43) |
 | M21 | common | rtl/common/tdv_div.sv:39 | datapath | swap + and - | `assign rem_r[0] = REM_W'(i_dividend[DIVIDEND_W-1:QUOTIENT_W]);` | `assign rem_r[0] = REM_W'(i_dividend[DIVIDEND_W+1:QUOTIENT_W]);` | dv/unit/interp/run.sh | waived: equivalent, eqy proves `tdv_div` at the limiter widths (31, 16, 15) equal to the original because the cast to `REM_W` drops the two added bits |
 | M23 | guard | rtl/guard/tdv_guard_fetch.sv:89 | datapath | stuck bit | `prefix_nxt   = 1'b1;` | `prefix_nxt   = 1'b0;` | dv/unit/guard/run.sh | killed by assertion `a_word_ready` |
 | M24 | interp | rtl/interp/tdv_limiter.sv:291 | datapath | swap + and - | `bound_bypass_r <= tag_r[OUT_AT-1].bypass;` | `bound_bypass_r <= tag_r[OUT_AT+1].bypass;` | dv/unit/interp/run.sh | killed by assertion `a_output_bound` |
 | M25 | dpd | rtl/dpd/tdv_dpd_bank.sv:104 | datapath | swap + and - | `assign o_banks[b].knot[k].q = $signed(word_r[b][BANK_KNOT_BASE+2*k+1]);` | `assign o_banks[b].knot[k].q = $signed(word_r[b][BANK_KNOT_BASE+2*k-1]);` | dv/unit/dpd/run.sh | killed by `bitexact_data` |
-| M26 | regs | rtl/regs/tdv_regs.sv:292 | datapath | swap == and != | `assign coef_rd_issue = start && !i_apb_pwrite && sel == SEL_BANK;` | `assign coef_rd_issue = start && !i_apb_pwrite && sel != SEL_BANK;` | dv/unit/regs/run.sh | killed by `reset_values` |
+| M26 | regs | rtl/regs/tdv_regs.sv:292 | datapath | swap == and != | `assign coef_rd_issue = start && !i_apb_pwrite && sel == SEL_BANK;` | `assign coef_rd_issue = start && !i_apb_pwrite && sel != SEL_BANK;` | dv/unit/regs/run.sh | killed by `reset_values` (ID reads 0x00010000) |
 | M27 | common | rtl/common/tdv_div.sv:63 | datapath | swap > and >= | `take         = shifted >= {1'b0, divisor_r[stage]};` | `take         = shifted > {1'b0, divisor_r[stage]};` | dv/unit/interp/run.sh | killed by assertion `a_remainder_below_divisor` |
 | M28 | intake | rtl/intake/tdv_intake.sv:188 | datapath | stuck bit | `bad_code       = 1'b0;` | `bad_code       = 1'b1;` | dv/unit/intake/run.sh | killed by the invalid code event count |
 | M29 | guard | rtl/guard/tdv_guard.sv:231 | datapath | stuck bit | `prefix_r      <= 1'b0;` | `prefix_r      <= 1'b1;` | dv/unit/guard/run.sh | waived: equivalent from reset, because `prefix_r` is read only while `sym_on_r` is set and every take loads it with 1. eqy fails only on the `prefix_r` partition, and Yosys `equiv_induct` proves the module with `sym_on_r && prefix_r` as a matched point |
@@ -134,7 +136,7 @@ The mutants are listed in the following table.
 | M31 | intake | rtl/intake/tdv_intake.sv:274 | control | stuck bit | `tready_r     <= 1'b0;` | `tready_r     <= 1'b1;` | dv/unit/intake/run.sh | killed by the ready check after reset |
 | M32 | guard | rtl/guard/tdv_guard.sv:329 | control | swap & and \| | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) & SLOT_MASK;` | `assign earliest_start = (timestamp_r + SLOT_ROUND + SLOT_TIME) \| SLOT_MASK;` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M33 | interp | rtl/interp/tdv_limiter.sv:171 | control | invert condition | `end else if (i_enable) begin` | `end else if (!(i_enable)) begin` | dv/unit/interp/run.sh | killed by assertion `a_window_covers_centre` |
-| M35 | tr | rtl/tr/tdv_tr_step.sv:360 | control | swap && and \|\| | `if ((state_r == ST_SWEEP) && i_peak_valid) begin` | `if ((state_r == ST_SWEEP) \|\| i_peak_valid) begin` | dv/unit/tr/run.sh | killed by the pass count check |
+| M35 | tr | rtl/tr/tdv_tr_step.sv:360 | control | swap && and \|\| | `if ((state_r == ST_SWEEP) && i_peak_valid) begin` | `if ((state_r == ST_SWEEP) \|\| i_peak_valid) begin` | dv/unit/tr/run.sh | killed by the pass count check (`case 0 PASSES`, 12 for 7) |
 | M36 | tr | rtl/tr/tdv_tr_sweep.sv:79 | control | swap == and != | `assign sweep_last = pair_r == last_pair_r;` | `assign sweep_last = pair_r != last_pair_r;` | dv/unit/tr/run.sh | killed by assertion `a_pass_spacing` |
 | M37 | tr | rtl/tr/tdv_tr_sweep.sv:191 | control | stuck bit | `assign o_fetch_valid  = fetch_valid_r;` | `assign o_fetch_valid  = (fetch_valid_r) \| 1'b1;` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
 | M38 | tr | rtl/tr/tdv_tr_peak.sv:165 | datapath | swap > and >= | `assign upper_beats_peak = level3[1].power > peak_r.power;` | `assign upper_beats_peak = level3[1].power >= peak_r.power;` | dv/unit/tr/run.sh | killed by the bit-exact symbol check |
@@ -146,13 +148,13 @@ The mutants are listed in the following table.
 | M44 | align | rtl/align/tdv_align_stream_ctrl.sv:215 | datapath | stuck bit | `popped_r     <= 1'b0;` | `popped_r     <= 1'b1;` | dv/unit/align/run.sh | killed by assertion `a_replay_valid_busy` |
 | M49 | solver | rtl/solver/tdv_solver_ctrl.sv:242 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/solver/run.sh | killed by assertion `a_idle_in_reset` |
 | M51 | solver | rtl/solver/tdv_solver_ctrl.sv:165 | datapath | swap == and != | `single_zero = (row_r == '0);` | `single_zero = (row_r != '0);` | dv/unit/solver/run.sh | killed by `sweep_000` |
-| M52 | align | rtl/align/tdv_align_error.sv:128 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (delta, through the trial gains) |
+| M52 | align | rtl/align/tdv_align_error.sv:128 | datapath | swap + and - | `num_q_r <= num_q_r + NUM_ACC_W'(sum_q_r);` | `num_q_r <= num_q_r - NUM_ACC_W'(sum_q_r);` | dv/unit/align/run.sh | killed by `d0_0_full` (delta -0.197 for 0.100, through the trial gains) |
 | M53 | solver | rtl/solver/tdv_solver_ctrl.sv:466 | datapath | swap + and - | `amount = (EXP_W + 1)'(high) - (EXP_W + 1)'(low);` | `amount = (EXP_W + 1)'(high) + (EXP_W + 1)'(low);` | dv/unit/solver/run.sh | killed by `sweep_000` |
 | M54 | tr | rtl/tr/tdv_tr_step.sv:99 | control | swap == and != | `assign reduce_waiting = reduce_state == BUF_WAIT_TR;` | `assign reduce_waiting = reduce_state != BUF_WAIT_TR;` | dv/unit/tr/run.sh | killed by the exit reason check (`case 0 EXIT`) |
 | M55 | tr | rtl/tr/tdv_tr_step.sv:100 | datapath | stuck bit | `assign tr_wanted      = reduce_desc.tr_en && reduce_desc.kernel_valid;` | `assign tr_wanted      = (reduce_desc.tr_en && reduce_desc.kernel_valid) \| 1'b1;` | dv/unit/tr/run.sh | killed by the take check (`tr_take without a wanted WAIT_TR buffer`) |
 | M56 | common | rtl/common/tdv_pkg.sv:110 | control | constant off by one | `GUARD_19_256: num = GUARD_NUM_W'(19);` | `GUARD_19_256: num = GUARD_NUM_W'(18);` | dv/unit/guard/run.sh | killed by the TR deadline check |
 | M57 | common | rtl/common/tdv_ram_1p.sv:96 | datapath | swap & and \| | `rd_r <= i_en & ~i_wr;` | `rd_r <= i_en \| ~i_wr;` | dv/unit/tr/run.sh | killed by the RAM wrapper check after a read in reset |
-| M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by the peak-after statistic check |
+| M58 | tr | rtl/tr/tdv_tr_kernel_store.sv:98 | control | invert condition | `if (queue_push) begin` | `if (!(queue_push)) begin` | dv/unit/tr/run.sh | killed by assertion `a_write_progress` of the kernel store |
 | M60 | adapt | rtl/adapt/tdv_adapt_round.sv:162 | control | invert condition | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | dv/unit/adapt/run.sh | killed by the settling check (capture 4 cycles after switch-done) |
 | M61 | top | rtl/top/tdv_top.sv:394 | control | stuck bit | `assign capture_valid = dac_transfer;` | `assign capture_valid = (dac_transfer) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by `capture_dac_stall` (stall cause missed) |
 | M62 | top | rtl/top/tdv_top.sv:383 | datapath | stuck bit | `assign dac_transfer = o_dac_tvalid && i_dac_tready;` | `assign dac_transfer = (o_dac_tvalid && i_dac_tready) \| 1'b1;` | dv/tests/run_top_mutant.sh | killed by assertion `a_tap_pair_on_transfer` in `basic_1k_sideband` |
@@ -161,9 +163,9 @@ The mutants are listed in the following table.
 | M65 | regs | rtl/regs/tdv_regs.sv:691 | datapath | stuck bit | `assign o_sw_coef_wr_bank = bank_select;` | `assign o_sw_coef_wr_bank = (bank_select) \| 1'b1;` | dv/unit/regs/run.sh | killed by the software write strobe check (bank 1 named, bank 0 written) |
 | M66 | intake | rtl/intake/tdv_intake_peak.sv:149 | control | stuck bit | `assign o_done  = done_r;` | `assign o_done  = (done_r) \| 1'b1;` | dv/unit/intake/run.sh | killed by assertion `a_peak_in_order` |
 | M67 | interp | rtl/interp/tdv_limiter.sv:245 | control | swap + and - | `out_marker_r <= tag_r[OUT_AT-1].marker;` | `out_marker_r <= tag_r[OUT_AT+1].marker;` | dv/unit/interp/run.sh | killed by assertion `a_marker_latency` |
-| M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (13,731 of 19,808 outputs differ) |
+| M68 | interp | rtl/interp/tdv_hb_stage.sv:116 | control | swap + and - | `if (token_r[PRE_AT+tap/MULTS]) begin` | `if (token_r[PRE_AT-tap/MULTS]) begin` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (14,557 of 19,808 outputs differ) |
 | M69 | interp | rtl/interp/tdv_limiter.sv:138 | datapath | swap > and >= | `assign limited  = root > clip_r[ROOT_AT];` | `assign limited  = root >= clip_r[ROOT_AT];` | dv/unit/interp/run.sh | killed by assertion `a_operands_in_range` in the limiter's divider |
-| M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,761 of 19,808 outputs differ) |
+| M70 | interp | rtl/interp/tdv_limiter.sv:240 | datapath | swap + and - | `out_sample_r <= tag_r[OUT_AT-1].sample;` | `out_sample_r <= tag_r[OUT_AT+1].sample;` | dv/unit/interp/run.sh | killed by `interp_reset_mid_traffic_seed11` (4,673 of 19,808 outputs differ) |
 | M72 | regress | rtl/regress/tdv_regress_round.sv:64 | datapath | swap + and - | `sum_q_r <= SUM_W'(i_value_q) + half;` | `sum_q_r <= SUM_W'(i_value_q) - half;` | dv/unit/regress/run.sh | killed by `knots_16k` (loads differ from the model, 0.189 of the bound) |
 | M73 | regress | rtl/regress/tdv_regress_filter.sv:111 | datapath | stuck bit | `primary[i] = 1'b1;` | `primary[i] = 1'b0;` | dv/unit/regress/run.sh | killed by `knots_16k` (error 4,096 times the bound) |
 | M74 | common | rtl/common/tdv_ram_2p.sv:116 | datapath | stuck bit | `rd_r <= i_rd_en;` | `rd_r <= (i_rd_en) \| 1'b1;` | dv/unit/regress/run.sh | killed by the two-port RAM wrapper check after a read in reset |
@@ -179,11 +181,11 @@ whose line is unchanged since the draw and that are killed or not yet run, as
 
 | Unit | Rows | Killed | Waived | Current |
 | --- | --- | --- | --- | --- |
-| intake | 4 | 4 | 0 | 2 |
+| intake | 5 | 5 | 0 | 3 |
 | TR pass engine and kernel store | 5 | 5 | 0 | 5 |
 | TR step control | 4 | 4 | 0 | 4 |
 | guard | 7 | 6 | 1 | 6 |
-| interp | 7 | 7 | 0 | 2 |
+| interp | 11 | 11 | 0 | 6 |
 | dpd | 4 | 4 | 0 | 4 |
 | regs | 6 | 6 | 0 | 4 |
 | common | 6 | 5 | 1 | 5 |
@@ -295,3 +297,22 @@ of wall time) and `MUTANT_JOBS=2 dv/mutants/run_mutants.sh top` (3 killed,
 The predistorter's sideband pipeline and output register moved from
 `tdv_dpd.sv` into `tdv_dpd_side.sv`, and rows M04 and M19 follow their lines
 there with the same text.
+
+After the half-band table of longer stages, the second fractional-delay
+refinement of the alignment, the kernel store that reads each row once and
+the whole-word `KADDR` range check were merged, every row of those four units
+was still current (`draw_mutants.py --fill 3 --units interp regs tr align
+--dry-run` drew none). Their 29 rows were then run together with
+`MUTANT_JOBS=2 dv/mutants/run_mutants.sh interp regs tr align`, and all 29
+were killed (1,141 s of wall time on two jobs).
+
+M18 changes only the rounds from which `tdv_interp` sizes the marker pipeline
+of its latency assertion. With the generated table the changed expression
+gives the same rounds for every stage (23 / 3, 7 / 2 and 5 / 2 in integer
+division, or 7, 3 and 2), so there the mutant is the unchanged design. The
+interpolator test therefore builds its testbench a second time on a test-only
+table of shorter stages (`dv/unit/interp/tdv_hb_coef_short_pkg.sv`, T = 10, 6
+and 6), compiled in place of the generated package. The model takes the same
+table and gives the latency that the stage formula of the datapath
+specification yields for it (119 cycles). On that table the changed expression
+adds a round to stages 1 and 2, and `a_marker_latency` fails.
