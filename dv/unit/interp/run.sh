@@ -10,7 +10,7 @@ export TMPDIR=/tmp
 build=build/unit_interp
 seeds=${SEEDS:-"11 12"}
 short_seed=${SHORT_SEED:-11}
-short_table=dv/unit/interp/tdv_hb_coef_short_pkg.sv
+short_table=dv/tests/cases/tdv_hb_coef_short_pkg.sv
 mkdir -p "$build"
 status=0
 

@@ -311,7 +311,7 @@ of its latency assertion. With the generated table the changed expression
 gives the same rounds for every stage (23 / 3, 7 / 2 and 5 / 2 in integer
 division, or 7, 3 and 2), so there the mutant is the unchanged design. The
 interpolator test therefore builds its testbench a second time on a test-only
-table of shorter stages (`dv/unit/interp/tdv_hb_coef_short_pkg.sv`, T = 10, 6
+table of shorter stages (`dv/tests/cases/tdv_hb_coef_short_pkg.sv`, T = 10, 6
 and 6), compiled in place of the generated package. The model takes the same
 table and gives the latency that the stage formula of the datapath
 specification yields for it (119 cycles). On that table the changed expression
