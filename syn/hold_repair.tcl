@@ -85,7 +85,7 @@ proc repair_timing_helper {args} {
   }
   set data  [macro_hold_data_pins $cells]
   set insts [llength [[ord::get_db_block] getInsts]]
-  set cap   [expr {$cap + int(ceil(400.0 * [llength $data] / $insts))}]
+  set cap   [expr {min(100, $cap + int(ceil(400.0 * [llength $data] / $insts)))}]
 
   puts [format "Macro hold margin %.3f ns on %d clock pins of %d macros, %d timed inputs, buffer cap %d %%" \
     $margin [llength $clocks] [llength $cells] [llength $data] $cap]
