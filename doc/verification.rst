@@ -80,8 +80,8 @@ below with the make target that runs them.
        against ``scipy.signal.lfilter``
      - ``make test``
    * - ``unit_align``
-     - Capture and alignment against a double-precision evaluation of the
-       specification's equations: full 16K captures at d0 = 0 and 63, fractions
+     - Capture and alignment against the reference of the alignment accuracy
+       bounds: full 16K captures at d0 = 0 and 63, fractions
        across [0, 1), gain and phase, every rejection cause and the clip limit,
        correlation ties, replay under random back-pressure, reset in mid-capture,
        and the alignment flag raised for every accepted capture and for no
@@ -432,11 +432,26 @@ rule and pass on the top-level checks alone.
 
 The capture cases read the results and both capture memories back and compare
 them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
-specification in double precision on the words read. d0, P, the clip count,
-the causes and the bank are compared exactly, and delta, G and E within the
-bounds of section 2.6 of that specification. The delay of least error is found
-on a grid of 0.002 samples over the whole range of delta and refined to
-5 10^-5 by golden sections, and delta is held within 0.003 samples of it where
+specification on the words read. Its reference is the one that section 2.6 of
+that specification names: the equations in double precision, with h_k(mu), yr
+and z in the formats of section 2.7. The taps are formed from mu with 16
+fraction bits. The products of each formula of section 2.4 are taken left to
+right, starting from the negated first factor, and each is truncated to 16
+fraction bits, as is the final division by 6 or 2. yr and z are rounded to
+nearest, with ties upward, at 15 fraction bits and saturated to 18 bits, and z
+is divided by the unrounded gain. E is exact on the saturated differences.
+The unit test ``unit_align`` and the alignment check of ``check_adapt.py`` use
+the same reference.
+
+d0, P, the clip count, the causes and the bank are compared exactly. delta, G
+and E are held to the bounds of section 2.6 where the reference gain lies in
+the range of that section, and the delta bounds apply only where the E/P of
+the reference at its final delta is -20 dB or lower. A zero gain, for which G
+and every z(n) are zero by rule, is held to those exact values. A capture
+outside these conditions is printed with the bounds that it is not held to.
+The delay of least error is found without the roundings of section 2.7, on a
+grid of 0.002 samples over the whole range of delta, and refined to
+5 10^-5 by golden sections. delta is held within 0.003 samples of it where
 that section gives the bound. The checker also places each capture in the recorded
 streams. u must be a run of consecutive DAC samples, x the model's DPD input
 for the same samples, u(0) the DAC sample of cycle c0, and y_c(k) the

@@ -70,6 +70,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import check_closing  # noqa: E402
+import tdv_align_model as align_model  # noqa: E402
 import tdv_als_model as als  # noqa: E402
 import tdv_model as tm  # noqa: E402
 
@@ -99,9 +100,8 @@ EVAL_SEED = 7
 # Python amplifier against the testbench's, relative to the output rms
 AMP_COPY_DB = -120.0
 
-# Allowance for the register views of delta and G, half an LSB
+# Register views of G and delta
 GAIN_LSB = 2.0 ** -14
-FRAC_LSB = 2.0 ** -16
 
 
 # =============================================================================
@@ -538,30 +538,29 @@ class Checker:
         print(text)
 
     # -------------------------------------------------------------------------
-    # Alignment against section 2 in double precision
+    # Alignment against the reference of the accuracy bounds
     # -------------------------------------------------------------------------
     def check_alignment(self, tag):
         dump = self.capture(tag)
         if dump.causes:
             self.error(f"capture {tag} rejected (causes {dump.causes:#x})")
             return None
-        reference = als.align(dump.capture(), self.settings.corr_len)
-        err_ref = reference.err * 2.0 ** 30
-        pwr_ref = reference.pwr * 2.0 ** 30
-        gain_bound = 2.0 ** -12 * abs(reference.gain) + GAIN_LSB
-        if dump.delay != reference.delay:
-            self.error(f"capture {tag}: d0 {dump.delay}, expected {reference.delay}")
-        if abs(dump.frac - reference.frac) > 2.0 ** -10 + FRAC_LSB:
-            self.error(f"capture {tag}: delta {dump.frac:.6f}, expected {reference.frac:.6f}")
-        if abs(dump.gain - reference.gain) > gain_bound:
-            self.error(f"capture {tag}: G {dump.gain:.5f}, expected {reference.gain:.5f}")
-        if dump.pwr != round(pwr_ref):
-            self.error(f"capture {tag}: P {dump.pwr}, expected {round(pwr_ref)}")
-        if abs(dump.err - err_ref) > 0.02 * err_ref + 2.0 ** -22 * pwr_ref:
-            self.error(f"capture {tag}: E {dump.err}, expected {err_ref:.0f}")
-        self.note(f"ALIGN {tag}: d0 {dump.delay} ({reference.delay}), delta {dump.frac:+.5f} "
-                  f"({reference.frac:+.5f}), E/P {10 * math.log10(max(dump.err, 1) / dump.pwr):.2f}"
-                  f" dB ({reference.nmse_db:.2f} dB)")
+        floating = dump.capture()
+        capture = align_model.Capture(length=floating.length)
+        capture.x = np.round(floating.x * als.FULL_SCALE)
+        capture.u = np.round(floating.u * als.FULL_SCALE)
+        capture.y = np.round(floating.y * als.FULL_SCALE)
+        reference = align_model.align(capture, self.settings.corr_len, self.settings.clip_limit,
+                                      search=False)
+        observed = {"d0": dump.delay, "delta": dump.frac, "gain": dump.gain, "err": dump.err,
+                    "pwr": dump.pwr}
+        for line in align_model.compare_results(reference, observed):
+            self.error(f"capture {tag}: {line}")
+        scope = align_model.scope_text(reference)
+        self.note(f"ALIGN {tag}: d0 {dump.delay} ({reference['d0']}), delta {dump.frac:+.5f} "
+                  f"({reference['delta']:+.5f}), G {dump.gain:.5f} ({reference['gain']:.5f}), "
+                  f"E/P {10 * math.log10(max(dump.err, 1) / dump.pwr):.2f} dB "
+                  f"({reference['nmse_db']:.2f} dB){', ' + scope if scope else ''}")
         return reference
 
     # -------------------------------------------------------------------------

@@ -1171,6 +1171,7 @@ class AdaptChecks:
                     if observed.get(name) != last_accepted.get(name):
                         self.report.error(f"{label}: rejected capture changed {name.upper()} from the last "
                                           f"accepted capture")
+            scope = align_model.scope_text(reference) if accepted else ""
             self.report.note(f"{label}: {'accepted' if accepted else 'rejected ' + align_model.cause_text(causes or 0)}"
                              f", d0 {reference['d0']} ({observed.get('d0')}), delta {reference['delta']:+.5f} "
                              f"({observed.get('delta', float('nan')):+.5f}, least error "
@@ -1178,7 +1179,8 @@ class AdaptChecks:
                              f"G {reference['gain']:.5f} "
                              f"({observed.get('gain', complex('nan')):.5f}), E/P {reference['nmse_db']:.2f} dB, "
                              f"clips {reference['clip_count']}{x_note}"
-                             f"{', ' + ', '.join(timing) if timing else ''}")
+                             f"{', ' + ', '.join(timing) if timing else ''}"
+                             f"{', ' + scope if scope else ''}")
             self.report.metrics.append(f"capture {capture.tag} d0 {reference['d0']} delta "
                                        f"{reference['delta']:+.5f} nmse_db {reference['nmse_db']:.2f}")
 

@@ -8,10 +8,12 @@ Usage: tdv_align_model.py CAPTURE.txt
 
 Reads a ``capture_<tag>.txt`` file written by the testbench, computes the
 integer delay, fractional delay, complex gain, error and power sums and the
-clip count in double precision, and compares them with the registers read in
-the same dump. The fractional delay is also held against the delay that
-minimizes the capture's error, found on a grid of 0.002 samples over the whole
-delta range and refined to 5e-5.
+clip count, and compares them with the registers read in the same dump. The
+reference is the one that the accuracy bounds name: the equations in double
+precision, with the Farrow taps, yr and z held in their internal formats. The
+fractional delay is also held against the delay that minimizes the capture's
+error, found without those roundings on a grid of 0.002 samples over the
+whole delta range and refined to 5e-5.
 """
 
 import sys
@@ -36,6 +38,12 @@ FINE_STEP = 1.0 / 16.0
 FINE_LIMIT = 1.0 / 8.0
 DIFF_MIN = -(1 << 16)
 DIFF_MAX = (1 << 16) - 1
+TAP_FRAC = 16
+TAP_ONE = 1 << TAP_FRAC
+TAP_BITS = 18
+YR_BITS = 18
+SAMPLE_SHIFT = 16
+ZSAMPLE_BITS = 18
 CODE_MIN = -32768
 CODE_MAX = 32767
 
@@ -49,13 +57,19 @@ CAP_STATUS_BANK_SHIFT = 8
 CAP_STATUS_CLIP_SHIFT = 16
 CAP_STATUS_CLIP_MASK = 0x7FFF
 
-# Bounds of the accuracy table. The bound on delta against the delay of least
-# error holds where E/P there is BEST_DELAY_NMSE_DB or lower and delta_f lies
+# Bounds of the accuracy table and where they apply. Every bound needs a
+# reference gain in the stated range, and the delta bounds an E/P of
+# DELTA_NMSE_DB or lower at the final delta. The bound against the delay of
+# least error also needs E/P of BEST_DELAY_NMSE_DB or lower there and delta_f
 # within BEST_DELAY_REACH of it.
 DELTA_BOUND = 2.0 ** -10
 GAIN_BOUND = 2.0 ** -12
 ERR_RELATIVE = 0.02
 ERR_POWER = 2.0 ** -22
+GAIN_RANGE_LOW = 0.25
+GAIN_RANGE_HIGH = 2.0
+GAIN_PART_LIMIT = 2.0
+DELTA_NMSE_DB = -20.0
 BEST_DELAY_BOUND = 0.003
 BEST_DELAY_NMSE_DB = -20.0
 BEST_DELAY_REACH = 0.5
@@ -196,6 +210,75 @@ def error_at(capture, total):
     return gain, z, float(np.sum(diff_i ** 2 + diff_q ** 2))
 
 
+def saturate(values, width):
+    return np.clip(values, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def farrow_taps_fixed(mu_code):
+    """Taps h_-1 to h_2 in units of 2^-16, from mu in units of 2^-16.
+
+    The products are taken left to right as the formulas are written, with
+    the sign on the first factor, and each is truncated to 16 fraction bits.
+    The sixths and halves are truncated the same way.
+    """
+    mu = int(mu_code)
+    one = TAP_ONE
+
+    def product(first, second, third):
+        return ((first * second) >> TAP_FRAC) * third >> TAP_FRAC
+
+    taps = [
+        product(-mu, mu - one, mu - 2 * one) // 6,
+        product(mu + one, mu - one, mu - 2 * one) >> 1,
+        product(-(mu + one), mu, mu - 2 * one) >> 1,
+        product(mu + one, mu, mu - one) // 6,
+    ]
+    return [int(saturate(tap, TAP_BITS)) for tap in taps]
+
+
+def resample_fixed(capture, total):
+    """yr(n) as integers of 2^-15, rounded to nearest and saturated to 18 bits."""
+    m = int(np.floor(total))
+    mu_code = int(round((total - m) * TAP_ONE))
+    base = np.arange(capture.length) + m + Y_LEAD
+    y_i, y_q = integer_parts(capture.y)
+    sum_i = np.zeros(capture.length, dtype=np.int64)
+    sum_q = np.zeros(capture.length, dtype=np.int64)
+    for k, tap in zip(range(-1, 3), farrow_taps_fixed(mu_code)):
+        sum_i += tap * y_i[base + k]
+        sum_q += tap * y_q[base + k]
+    half = 1 << (SAMPLE_SHIFT - 1)
+    return (saturate((sum_i + half) >> SAMPLE_SHIFT, YR_BITS),
+            saturate((sum_q + half) >> SAMPLE_SHIFT, YR_BITS))
+
+
+def reference_error_at(capture, total):
+    """Gain, z and E at the total delay D, with yr and z in their own formats.
+
+    G is left in double precision. z is an integer of 2^-15, rounded to
+    nearest and saturated to 18 bits, and E is exact on the saturated
+    differences.
+    """
+    yr_i, yr_q = resample_fixed(capture, total)
+    x_i, x_q = integer_parts(capture.x)
+    cross_i = int(np.sum(yr_i * x_i + yr_q * x_q))
+    cross_q = int(np.sum(yr_q * x_i - yr_i * x_q))
+    power_sum = int(np.sum(x_i * x_i + x_q * x_q))
+    if cross_i == 0 and cross_q == 0:
+        gain = complex(0.0)
+        z_i = np.zeros(capture.length, dtype=np.int64)
+        z_q = np.zeros(capture.length, dtype=np.int64)
+    else:
+        gain = complex(cross_i, cross_q) / float(power_sum)
+        ratio = (yr_i + 1j * yr_q) / gain
+        z_i = saturate(np.floor(ratio.real + 0.5).astype(np.int64), ZSAMPLE_BITS)
+        z_q = saturate(np.floor(ratio.imag + 0.5).astype(np.int64), ZSAMPLE_BITS)
+    diff_i = np.clip(z_i - x_i, DIFF_MIN, DIFF_MAX)
+    diff_q = np.clip(z_q - x_q, DIFF_MIN, DIFF_MAX)
+    error = int(np.sum(diff_i * diff_i + diff_q * diff_q))
+    return gain, z_i + 1j * z_q, error
+
+
 def quantize_delta(delta, low=DELTA_MIN, high=DELTA_MAX):
     """Rounded to nearest at 2^-16, then limited."""
     delta = np.round(delta * float(1 << DELTA_FRAC)) / float(1 << DELTA_FRAC)
@@ -293,12 +376,12 @@ def align(capture, corr_len, clip_limit, search=True):
     fitted = quantize_delta((a - c) / (2.0 * denominator) if denominator < 0.0 else 0.0)
 
     # Trials half a sample apart, then 1/16 apart around the first vertex
-    refined = refine_delta(lambda total: error_at(capture, total)[2], d0, fitted)
+    refined = refine_delta(lambda total: reference_error_at(capture, total)[2], d0, fitted)
     delta = refined["delta"]
     total = d0 + delta
 
     # Gain, normalized observation, error and power at the final delay
-    gain, z, error = error_at(capture, total)
+    gain, z, error = reference_error_at(capture, total)
     x_i, x_q = integer_parts(x)
     power_sum = int(np.sum(x_i * x_i + x_q * x_q))
     clips = clip_count(y)
@@ -352,19 +435,41 @@ def decode(capture):
     return result
 
 
-def saturate_gain(gain):
-    """G as the register can hold it, each part saturated."""
-    high = (2 ** 15 - 1) / float(1 << GAIN_FRAC)
-    low = -(2 ** 15) / float(1 << GAIN_FRAC)
-    return complex(min(max(gain.real, low), high), min(max(gain.imag, low), high))
+def gain_in_range(gain):
+    return GAIN_RANGE_LOW <= abs(gain) <= GAIN_RANGE_HIGH and \
+        abs(gain.real) < GAIN_PART_LIMIT and abs(gain.imag) < GAIN_PART_LIMIT
+
+
+def bounds_apply(reference):
+    """True where the accuracy table holds.
+
+    A zero gain is taken with the range, because G and every z(n) are then
+    zero by rule and the bounds reduce to the exact values.
+    """
+    return reference["gain"] == 0 or gain_in_range(reference["gain"])
+
+
+def delta_bounds_apply(reference):
+    return bounds_apply(reference) and reference["nmse_db"] <= DELTA_NMSE_DB
 
 
 def best_bound_applies(reference):
     """True where the bound against the delay of least error is given."""
-    if reference.get("best") is None:
+    if reference.get("best") is None or not delta_bounds_apply(reference):
         return False
     return reference["best_nmse_db"] <= BEST_DELAY_NMSE_DB and \
         abs(reference["fitted"] - reference["best"]) <= BEST_DELAY_REACH
+
+
+def scope_text(reference):
+    """Bounds that the capture is not held to, and why."""
+    if not bounds_apply(reference):
+        return f"abs(G) {abs(reference['gain']):.4f} outside the range, no bounds on delta, G and E"
+    if not delta_bounds_apply(reference):
+        return f"E/P {reference['nmse_db']:.2f} dB above {DELTA_NMSE_DB:.0f} dB, no delta bounds"
+    if reference.get("best") is not None and not best_bound_applies(reference):
+        return "no bound against the delay of least error"
+    return ""
 
 
 def cause_text(causes):
@@ -377,7 +482,12 @@ def compare_results(reference, observed):
     errors = []
     if observed.get("d0") != reference["d0"]:
         errors.append(f"d0 {observed.get('d0')}, expected {reference['d0']}")
-    if "delta" in observed and abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
+    if observed.get("pwr") != reference["pwr"]:
+        errors.append(f"P {observed.get('pwr')}, expected {reference['pwr']}")
+    if not bounds_apply(reference):
+        return errors
+    if "delta" in observed and delta_bounds_apply(reference) and \
+            abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
         errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
                       f"within 2^-10")
     if "delta" in observed and best_bound_applies(reference) and \
@@ -385,18 +495,14 @@ def compare_results(reference, observed):
         errors.append(f"delta {observed['delta']:+.6f}, the delay of least error is "
                       f"{reference['best']:+.6f}, bound {BEST_DELAY_BOUND}")
     if "gain" in observed:
-        gain = saturate_gain(reference["gain"])
         bound = GAIN_BOUND * abs(reference["gain"])
-        if gain != reference["gain"]:
-            bound += 2.0 ** -(GAIN_FRAC + 1) * np.sqrt(2.0)
-        if abs(observed["gain"] - gain) > bound:
-            errors.append(f"G {observed['gain']:.5f}, expected {gain:.5f} within {bound:.2e}")
-    if observed.get("pwr") != reference["pwr"]:
-        errors.append(f"P {observed.get('pwr')}, expected {reference['pwr']}")
+        if abs(observed["gain"] - reference["gain"]) > bound:
+            errors.append(f"G {observed['gain']:.5f}, expected {reference['gain']:.5f} "
+                          f"within {bound:.2e}")
     if "err" in observed:
         bound = ERR_RELATIVE * reference["err"] + ERR_POWER * reference["pwr"]
         if abs(observed["err"] - reference["err"]) > bound:
-            errors.append(f"E {observed['err']}, expected {reference['err']:.0f} within {bound:.0f}")
+            errors.append(f"E {observed['err']}, expected {reference['err']} within {bound:.0f}")
     return errors
 
 
@@ -415,6 +521,9 @@ def main(argv):
           f"{reference['best']:+.6f}) G {reference['gain']:.5f} "
           f"E {reference['err']:.0f} P {reference['pwr']} NMSE {reference['nmse_db']:.2f} dB "
           f"clips {reference['clip_count']}")
+    scope = scope_text(reference)
+    if scope:
+        print(f"scope:     {scope}")
     print(f"observed:  {observed}")
     errors = compare_results(reference, observed)
     for line in errors:

@@ -466,6 +466,51 @@ def test_align_least_error_bound():
             (delay, result["delta"], result["best"])
 
 
+def test_align_reference_formats():
+    # Taps within one LSB of the exact polynomials at 16 fraction bits
+    for mu_code in range(0, 1 << 16, 97):
+        taps = np.array(align.farrow_taps_fixed(mu_code), dtype=np.float64)
+        exact = align.farrow_taps(mu_code / 65536.0) * 65536.0
+        assert np.max(np.abs(taps - exact)) < 1.0, mu_code
+    assert align.farrow_taps_fixed(0) == [0, 65536, 0, 0]
+    assert align.farrow_taps_fixed(32768) == [-4096, 36864, 36864, -4096]
+
+    # yr within the tap and output roundings of the exact resampling
+    rng = np.random.default_rng(11)
+    cap_len = 512
+    capture = align.Capture(length=cap_len)
+    codes = np.round(rng.uniform(-9000, 9000, (2, cap_len)))
+    capture.x = codes[0] + 1j * codes[1]
+    capture.u = capture.x.copy()
+    codes = np.round(rng.uniform(-32768, 32767, (2, cap_len + align.Y_EXTRA)))
+    capture.y = codes[0] + 1j * codes[1]
+    for total in (5.0, 5.25, 17.5 + 2.0 ** -16, 40.99998474121094):
+        yr_i, yr_q = align.resample_fixed(capture, total)
+        exact = align.resample(capture, total)
+        assert np.max(np.abs(yr_i - exact.real)) <= 2.5 and np.max(np.abs(yr_q - exact.imag)) <= 2.5
+
+    # z rounded and saturated to 18 bits, E on the saturated differences
+    quiet = np.round(capture.y.real / 4096.0) + 1j * np.round(capture.y.imag / 4096.0)
+    weak = align.Capture(length=cap_len, x=capture.x, u=capture.u, y=quiet)
+    gain, z, error = align.reference_error_at(weak, 9.5)
+    exact = align.resample(weak, 9.5) / gain
+    assert np.all(z.real >= -131072) and np.all(z.real <= 131071)
+    assert np.count_nonzero(np.abs(exact.real) > 131072) > 0
+    assert np.all(np.abs(z.real - np.clip(exact.real, -131072, 131071)) <= 0.5 + 2.5 / abs(gain))
+    diff_i = np.clip(z.real - weak.x.real, -65536, 65535)
+    diff_q = np.clip(z.imag - weak.x.imag, -65536, 65535)
+    assert error == int(np.sum(diff_i ** 2 + diff_q ** 2))
+
+    # Zero rule, and the gain range of the bounds
+    silent = align.Capture(length=cap_len, x=np.zeros(cap_len, dtype=np.complex128),
+                           u=capture.u, y=capture.y)
+    gain, z, error = align.reference_error_at(silent, 9.5)
+    assert gain == 0 and not np.any(z) and error == 0
+    for value, inside in ((0.2499, False), (0.25, True), (1.4 + 1.4j, True), (2.0, False),
+                          (1.9 - 0.7j, False), (0.0, False)):
+        assert align.gain_in_range(complex(value)) == inside, value
+
+
 # =============================================================================
 # Runner
 # =============================================================================

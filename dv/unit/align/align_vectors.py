@@ -5,9 +5,10 @@
 """Write the stimulus and the expected results of the alignment unit test.
 
 The expected results evaluate the equations of the adaptation specification,
-section 2, in double precision on the same captured samples, through the
-alignment reference model. Only the integer delay, the bank, the causes, the
-clip count and P are exact integers. The delay sweep cases drive an OFDM-like
+section 2, on the same captured samples through the alignment reference
+model, in double precision with the Farrow taps, yr and z in their internal
+formats. Only the integer delay, the bank, the causes, the clip count and P
+are exact integers. The delay sweep cases drive an OFDM-like
 stream at eight times oversampling through the testbench amplifier's
 Wiener-Hammerstein equations. The short OFDM cases drive 1K symbols at eight
 times oversampling through a bank close to identity, with a small second tap
@@ -22,10 +23,12 @@ bit 2 observation valid) and the observation sample.
 cases.txt holds one line per case:
 
   id name cap_len corr_len coarse clip_limit rows exp_cause exp_bank
-  exp_clip d0 delta g_i g_q err pwr best
+  exp_clip d0 delta g_i g_q err pwr best scope
 
 with delta, g and best as reals and the rest integers. best is the delay of
 least error, or 9 where the case does not check it or the bound is not given.
+scope bit 0 is set where the delta bound against the reference applies and
+bit 1 where the G, z and E bounds apply.
 z_<id>.txt holds the expected z(n) in units of 2^-15, I and Q, one line per n.
 """
 
@@ -46,6 +49,8 @@ CAUSE_STALL = 2
 CAUSE_CLIP = 4
 CAUSE_BANK = 8
 NO_BEST = 9.0
+SCOPE_DELTA = 1
+SCOPE_GAIN = 2
 
 # Testbench amplifier defaults: 3-tap filters, Rapp curve, AM/PM, gain, phase
 AMP_IN_TAPS = np.array([1.0, 0.08 - 0.04j, -0.02 + 0.015j])
@@ -233,13 +238,17 @@ def reference(case, stim):
     if stim["bank"][LEAD + cap_len - 1] != bank:
         cause |= CAUSE_BANK
     result = {"cause": cause, "bank": bank, "clip": clip_count, "d0": 0, "delta": 0.0,
-              "g": 0j, "err": 0.0, "pwr": 0, "z": None, "best": NO_BEST}
+              "g": 0j, "err": 0.0, "pwr": 0, "z": None, "best": NO_BEST, "scope": 0}
     if cause:
         return result
     model = align_model.align(capture, case["corr_len"], case["clip_limit"],
                               search=case.get("amplifier", False))
     result.update(d0=model["d0"], delta=model["delta"], g=model["gain"], err=model["err"],
                   pwr=model["pwr"], z=model["z"])
+    if align_model.bounds_apply(model):
+        result["scope"] |= SCOPE_GAIN
+    if align_model.delta_bounds_apply(model):
+        result["scope"] |= SCOPE_DELTA
     if align_model.best_bound_applies(model):
         result["best"] = model["best"]
     return result
@@ -337,10 +346,11 @@ def main():
             f"{index} {case['name']} {case['cap_len']} {case['corr_len']} {case['coarse']} "
             f"{case['clip_limit']} {rows} {ref['cause']} {ref['bank']} {ref['clip']} "
             f"{ref['d0']} {ref['delta']:.9f} {ref['g'].real:.9f} {ref['g'].imag:.9f} "
-            f"{ref['err']:.3f} {ref['pwr']} {ref['best']:.9f}")
+            f"{ref['err']:.3f} {ref['pwr']} {ref['best']:.9f} {ref['scope']}")
         print(f"case {index} {case['name']}: cause {ref['cause']} d0 {ref['d0']} "
               f"delta {ref['delta']:.5f} best {ref['best']:.5f} |G| {abs(ref['g']):.4f} "
-              f"E/P {10 * np.log10(max(ref['err'], 1e-30) / max(ref['pwr'], 1)):.1f} dB")
+              f"E/P {10 * np.log10(max(ref['err'], 1e-30) / max(ref['pwr'], 1)):.1f} dB "
+              f"scope {ref['scope']}")
     with open(os.path.join(out, "cases.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     return 0

@@ -14,6 +14,8 @@ module tb_align;
   localparam real DELTA_BOUND = 1.0 / 1024.0;
   localparam real BEST_BOUND = 0.003;
   localparam real NO_BEST = 9.0;
+  localparam int SCOPE_DELTA = 1;
+  localparam int SCOPE_GAIN = 2;
   localparam real GAIN_SCALE = real'(1 << GAIN_FRAC);
   localparam real GAIN_BOUND = 1.0 / 4096.0;
   localparam real Z_BOUND = 1.0 / 1048576.0;
@@ -121,6 +123,7 @@ module tb_align;
   real           exp_err      [MAX_CASES];
   longint        exp_pwr      [MAX_CASES];
   real           exp_best     [MAX_CASES];
+  int            exp_scope    [MAX_CASES];
 
   logic   [31:0] row_x        [ MAX_ROWS];
   logic   [31:0] row_u        [ MAX_ROWS];
@@ -154,7 +157,7 @@ module tb_align;
       int index;
       count = $fscanf(
           handle,
-          "%d %s %d %d %d %d %d %d %d %d %d %f %f %f %f %d %f\n",
+          "%d %s %d %d %d %d %d %d %d %d %d %f %f %f %f %d %f %d\n",
           index,
           case_name[case_count],
           case_cap[case_count],
@@ -171,9 +174,10 @@ module tb_align;
           exp_g_q[case_count],
           exp_err[case_count],
           exp_pwr[case_count],
-          exp_best[case_count]
+          exp_best[case_count],
+          exp_scope[case_count]
       );
-      if (count == 17) case_count++;
+      if (count == 18) case_count++;
     end
     $fclose(handle);
   endtask
@@ -375,20 +379,26 @@ module tb_align;
       fail($sformatf("%s: d0 %0d, expected %0d", name, result.delay, exp_d0[index]));
     if (longint'(result.pwr) != exp_pwr[index])
       fail($sformatf("%s: P %0d, expected %0d", name, result.pwr, exp_pwr[index]));
-    if ((delta - exp_delta[index]) > DELTA_BOUND || (exp_delta[index] - delta) > DELTA_BOUND)
+    if ((exp_scope[index] & SCOPE_DELTA) != 0 &&
+        ((delta - exp_delta[index]) > DELTA_BOUND || (exp_delta[index] - delta) > DELTA_BOUND))
       fail($sformatf("%s: delta %f, expected %f", name, delta, exp_delta[index]));
     if (exp_best[index] < NO_BEST &&
         ((delta - exp_best[index]) > BEST_BOUND || (exp_best[index] - delta) > BEST_BOUND))
       fail($sformatf("%s: delta %f, least error at %f", name, delta, exp_best[index]));
-    if (g_err > GAIN_BOUND * g_abs)
+    if ((exp_scope[index] & SCOPE_GAIN) != 0 && g_err > GAIN_BOUND * g_abs)
       fail($sformatf(
            "%s: G (%f, %f), expected (%f, %f)", name, g_i, g_q, exp_g_i[index], exp_g_q[index]));
-    if (e_err > E_RELATIVE * exp_err[index] + E_POWER * real'(exp_pwr[index]))
+    if ((exp_scope[index] & SCOPE_GAIN) != 0 &&
+        e_err > E_RELATIVE * exp_err[index] + E_POWER * real'(exp_pwr[index]))
       fail($sformatf("%s: E %0d, expected %f", name, result.err, exp_err[index]));
     $display(
         "INFO %s: d0 %0d delta %f (ref %f, least error %f) G (%f, %f) err %0d (ref %.1f) P %0d",
         name, result.delay, delta, exp_delta[index], exp_best[index], g_i, g_q, result.err,
         exp_err[index], result.pwr);
+    if ((exp_scope[index] & SCOPE_DELTA) == 0)
+      $display("INFO %s: E/P above -20 dB or gain out of range, no delta bound", name);
+    if ((exp_scope[index] & SCOPE_GAIN) == 0)
+      $display("INFO %s: gain out of range, no G, z or E bound", name);
   endtask
 
   task automatic run_replay(input int index, input int ready_percent);
@@ -435,7 +445,7 @@ module tb_align;
     if (bad_fields != 0)
       fail($sformatf("%s: replay x, u or flags wrong on %0d triples", case_name[index], bad_fields
            ));
-    if (error_sum > Z_BOUND * ref_sum)
+    if ((exp_scope[index] & SCOPE_GAIN) != 0 && error_sum > Z_BOUND * ref_sum)
       fail($sformatf(
            "%s: z error %e of the reference power, bound %e",
            case_name[index],
