@@ -249,8 +249,14 @@ relative error.
    * - delta
      - delta_1 + w, saturated to 16 fraction bits
    * - h_k(mu)
-     - signed, 16 fraction bits in 18 bits, from mu with 16 fraction bits,
-       truncated at each product
+     - signed, 16 fraction bits in 18 bits, from mu with 16 fraction bits.
+       mu^2 is truncated to 16 fraction bits, and the factors mu^2 - mu,
+       1 - mu^2 and 2 mu - mu^2 are formed from it exactly. h_0 and h_1 are
+       the products (1 - mu^2)(2 - mu) and (2 mu - mu^2)(1 + mu), halved and
+       truncated. h_-1 and h_2 are the products (mu^2 - mu)(2 - mu) and
+       (mu^2 - mu)(1 + mu), truncated, then multiplied by 43,691 / 2^18 and
+       truncated again. Every truncation is to 16 fraction bits and toward
+       minus infinity
    * - yr(n)
      - signed, 15 fraction bits in 18 bits, rounded to nearest and saturated
    * - G numerator
