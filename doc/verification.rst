@@ -435,11 +435,11 @@ them with ``tdv_align_model.py``, which evaluates section 2 of the adaptation
 specification on the words read. Its reference is the one that section 2.6 of
 that specification names: the equations in double precision, with h_k(mu), yr
 and z in the formats of section 2.7. The taps are formed from mu with 16
-fraction bits. The products of each formula of section 2.4 are taken left to
-right, starting from the negated first factor, and each is truncated to 16
-fraction bits, as is the final division by 6 or 2. yr and z are rounded to
-nearest, with ties upward, at 15 fraction bits and saturated to 18 bits, and z
-is divided by the unrounded gain. E is exact on the saturated differences.
+fraction bits in the order and with the truncations that section 2.7 gives,
+and lie within 1.5 LSB of the cubic Lagrange polynomials for h_-1 and h_2 and
+within 1 LSB for h_0 and h_1. yr and z are rounded to nearest, with ties
+upward, at 15 fraction bits and saturated to 18 bits, and z is divided by the
+unrounded gain. E is exact on the saturated differences.
 The unit test ``unit_align`` and the alignment check of ``check_adapt.py`` use
 the same reference.
 

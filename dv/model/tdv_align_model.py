@@ -41,6 +41,8 @@ DIFF_MAX = (1 << 16) - 1
 TAP_FRAC = 16
 TAP_ONE = 1 << TAP_FRAC
 TAP_BITS = 18
+SIXTH = 43691
+SIXTH_SHIFT = 18
 YR_BITS = 18
 SAMPLE_SHIFT = 16
 ZSAMPLE_BITS = 18
@@ -217,21 +219,27 @@ def saturate(values, width):
 def farrow_taps_fixed(mu_code):
     """Taps h_-1 to h_2 in units of 2^-16, from mu in units of 2^-16.
 
-    The products are taken left to right as the formulas are written, with
-    the sign on the first factor, and each is truncated to 16 fraction bits.
-    The sixths and halves are truncated the same way.
+    mu^2 is truncated to 16 fraction bits and the three factors are exact
+    from it. The inner taps are halved products, and the outer taps take
+    43,691 / 2^18 for the sixth. Every truncation is toward minus infinity.
     """
     mu = int(mu_code)
     one = TAP_ONE
 
-    def product(first, second, third):
-        return ((first * second) >> TAP_FRAC) * third >> TAP_FRAC
+    # Factors
+    square = (mu * mu) >> TAP_FRAC
+    square_less_mu = square - mu
+    one_less_square = one - square
+    twice_mu_less_square = 2 * mu - square
+    two_less_mu = 2 * one - mu
+    one_plus_mu = one + mu
 
+    # Products
     taps = [
-        product(-mu, mu - one, mu - 2 * one) // 6,
-        product(mu + one, mu - one, mu - 2 * one) >> 1,
-        product(-(mu + one), mu, mu - 2 * one) >> 1,
-        product(mu + one, mu, mu - one) // 6,
+        (((square_less_mu * two_less_mu) >> TAP_FRAC) * SIXTH) >> SIXTH_SHIFT,
+        (one_less_square * two_less_mu) >> (TAP_FRAC + 1),
+        (twice_mu_less_square * one_plus_mu) >> (TAP_FRAC + 1),
+        (((square_less_mu * one_plus_mu) >> TAP_FRAC) * SIXTH) >> SIXTH_SHIFT,
     ]
     return [int(saturate(tap, TAP_BITS)) for tap in taps]
 
