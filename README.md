@@ -174,7 +174,9 @@ RTL of this build unless the row says otherwise.
 | Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.21 dB apart on the final RTL | within 1.5 dB |
 | Adjacent-channel power against bypass, same windows | `make adapt-figures` | 8.02 dB lower, bound 8.02 dB, on the final RTL | at least 20 dB lower |
 | The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.32 dB, +0.05 dB, 25.14 dB lower (bound 45.14 dB) on the final RTL | as above |
-| Fractional-delay error against the delay of least capture error, 16 delays across a sample (unit test) | `make test` | 0.00037 samples | 0.003 samples |
+| Fractional-delay error against the delay of least capture error, 16 delays across a sample and 48 short OFDM captures of 64 to 512 pairs (unit test) | `make test` | 0.00015 samples | 0.003 samples |
+| Same error on 96 software captures of 64, 256 and 512 pairs through the testbench amplifier, 89 of them inside the bound's conditions (`capture_least_error`) | `make test` | 0.00024 samples, and delta within 0.63 x 2^-10 of the reference of adaptation specification section 2.6 | 0.003 samples, 2^-10 |
+| Alignment time of a 16K capture with the reset settings (unit test) | `make test` | 283,527 cycles | exactly `COARSE_DELAY` + 15 `CAP_LEN` + 9 `CORR_LEN` + 887 (adaptation specification, section 2.8) |
 | Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit 3b4b7bd | 0.003 samples |
 | E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit 3b4b7bd, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
@@ -192,7 +194,9 @@ RTL of this build unless the row says otherwise.
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
 | CI wall time, clean clone with an empty home folder | `.ci/run` (`make ci`) | 1,515 s on commit 5826574 (the run on a clean machine after the previous build), 227 passed and 1 failed: a coverage exclusion still named the FIR saturation line in the file it had left, since fixed; the last complete pass was 1,695 s on commit 40e60aa | 30 minutes |
 | Half-band passband ripple, cascade, up to 0.425 of the input rate | `make test` | 0.00055 dB p-p | 0.01 dB or less |
+| Gain flatness and images of 20 tones from 0.012 to 0.414 of the input rate, measured on the DAC stream (`interp_band_multitone`) | `make test` | 0.00054 dB, images 93.3 dB down | 0.01 dB, 85 dB |
 | Half-band image attenuation, cascade, up to 0.425 of the input rate | `make test` | 93.4 dB | 85 dB or more |
+| `KDATA` wait states, writes and reads in mid-sweep at 32K (TR unit test, `tr_kernel_load_32k_sweep`) | `make test` | write 3 worst, read 13 worst in the unit test, no write wait at the top level | write 8, read 15 |
 
 The CI wall time above is from the run of commit 40e60aa on a clean machine,
 with every check passing. On this build `.ci/run` was started on a clean clone
