@@ -267,19 +267,21 @@ from the synthesis and placement reports in one build folder.
 | --- | --- | --- | --- | --- |
 | `tdv_intake` | 48,452 (48 macros) | not placed on this RTL; 83,041 before its read-data registers | -1.983 ns at its ports before its read-data registers | `make place DESIGN=tdv_intake` |
 | `tdv_tr_engine` | 228,656 with modules kept (16 macros) | 209,157, placed whole from commit 06e1d79 | -3.108 ns, from kernel bank 8's macro to its read register across 5.4 ns of repeated wire; every path between the parts meets the clock | `make place DESIGN=tdv_tr_engine` with `SYNTH_HIERARCHICAL=1` |
-| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,148, 12,601, 73,980, 10,297 (request registers kept per bank) | 8,276, 17,544, 43,248, 18,465 (kernel store placed before the kept registers) | +3.428, +6.848, +2.851, +1.475 ns | `make place DESIGN=<part>` |
+| parts: one of 16 lanes `tdv_tr_slot`, `tdv_tr_sweep`, `tdv_tr_peak`, `tdv_tr_kernel_store` | 8,148, 12,601, 73,980, 10,881 (request registers kept per bank) | 8,276, 17,544, 43,248, 17,673 | +3.428, +6.848, +2.851, +2.205 ns | `make place DESIGN=<part>` |
 | `tdv_tr_step` | 13,861; 17,021 routed | | +1.985 ns routed, hold +0.175 ns | `make pnr` |
 | `tdv_guard` | 8,539; 10,561 routed | | +0.744 ns routed, hold +0.192 ns | `make pnr` |
-| `tdv_interp` | 52,313 with modules kept | 51,509 | +2.020 ns | `make place DESIGN=tdv_interp` |
+| `tdv_interp` | 52,313 with modules kept, on the earlier half-band table | not placed whole on this RTL | | `make synth DESIGN=tdv_interp` |
+| parts: `tdv_hb_stage` with `HB_STAGE` 1, 2 and 3 | | 24,088, 11,200, 8,463 | +3.597, +5.122, +5.119 ns | `make place DESIGN=tdv_hb_stage HB_STAGE=<s>` |
 | `tdv_dpd` | 234,497 with modules kept; 333,408 flat on earlier RTL | not placed whole | | `make synth DESIGN=tdv_dpd` |
 | parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
-| `tdv_obs_align` | 166,951 with modules kept (13 macros) | not placed | +4.040 ns before placement with modules kept, on macro read paths, on earlier RTL | `make synth DESIGN=tdv_obs_align` with `SYNTH_HIERARCHICAL=1` |
+| `tdv_obs_align` | 166,951 with modules kept (13 macros), on earlier RTL | not placed | +4.040 ns before placement with modules kept, on macro read paths, on earlier RTL | `make synth DESIGN=tdv_obs_align` with `SYNTH_HIERARCHICAL=1` |
+| parts changed by the second delay refinement: `tdv_align_sequence`, `tdv_align_solve` | | 2,637, 26,754 | +3.912, +2.248 ns | `make place DESIGN=<part>` |
 | `tdv_regress` (6 two-port macros of 1024x32, 3 of 256x32) | 140,429 with modules kept; 229,590 flat on earlier RTL (121,212 of them buffers) | not placed on this RTL | -6.956 ns flat before placement on an unbuffered register of 596 loads, +4.751 ns with modules kept, both on earlier RTL | `make synth DESIGN=tdv_regress` |
 | `tdv_solver` | 109,393 with modules kept (4 macros); 201,856 flat on earlier RTL | 114,883 on earlier RTL | +1.745 ns on earlier RTL; -2.306 ns flat before placement on this RTL | `make place DESIGN=tdv_solver` |
 | `tdv_solver_ctrl`, with its gather, pivot check and commit | 37,939 | not placed | +3.777 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
 | parts: `tdv_solver_gather`, `tdv_solver_pivot`, `tdv_solver_commit` | 5,788, 4,256, 2,037 | not placed | +4.891, +5.850, +6.390 ns before placement | `make synth DESIGN=<part>` |
 | `tdv_adapt` | 54,359 with modules kept | 73,344 | +1.503 ns | `make place DESIGN=tdv_adapt` |
-| `tdv_regs` | 7,964 | 10,663 routed | +0.387 ns routed, hold +0.192 ns | `make pnr` |
+| `tdv_regs` | 7,964 on earlier RTL | 10,072 | +0.245 ns | `make place DESIGN=tdv_regs` |
 
 The parts that cover each unit for layout, with their placed and routed
 figures on this build's RTL, are given under Layout. The first figure of
@@ -418,19 +420,32 @@ spacing and shorts, and did not converge in the time they had. With them
 every part routed in the last two builds converged in four to eight
 iterations, but for the kernel store with its 16 macros, which took fourteen.
 
-Parts with SRAM macros can set `MACRO_HOLD_MARGIN` (ns) in their
-`syn/designs/<module>.mk`. `syn/macro_hold.tcl` then places that value as a
-hold uncertainty on the clock pins of the macros for the duration of each
-timing repair after the clock tree and after global route, so the repair
-adds the extra delay on the paths into the macro inputs alone. The
-uncertainty is removed when each repair ends, so no stage writes it into its
-SDC and the final report gives the plain hold slack. With the setting, the
-buffer cap of the repair is raised by four buffers for every timed macro
-input. The parts with macros that still wait for a layout
-(`tdv_align_store`, `tdv_regress_lane`, `tdv_regress_filter`,
-`tdv_intake_store_slice` and `tdv_tr_kernel_store`) set 0.8 ns, above the
-common `HOLD_SLACK_MARGIN` of 0.2 ns, and none of them has been laid out with
-it yet.
+The constraints give a clock uncertainty of 0.3 ns for setup and for hold,
+and every output has a minimum delay of -0.5 ns, so it holds for the 0.5 ns
+that every input assumes (architecture specification, section 11.1). The
+hold repairs after the clock tree and after global route aim 0.35 ns above
+that (`HOLD_SLACK_MARGIN`) and may add buffers up to 60% of the instances
+(`syn/hold_repair.tcl`). A part with SRAM macros can set `MACRO_HOLD_MARGIN`
+(ns), which replaces the clock's hold uncertainty on the macro clock pins
+while each repair runs, so the extra delay lands on the paths into the macro
+inputs alone. `tdv_align_store`, `tdv_regress_lane`, `tdv_regress_filter`,
+`tdv_intake_store_slice` and `tdv_tr_kernel_store` set 0.8 ns.
+
+The layouts made under these constraints are listed in the table below, as
+`make pnr-report` prints them (setup and hold at both corners, DRC count,
+cells). The first three were run with a repair margin of 0.1 ns and missed
+hold on output and register paths, which lost 0.12 to 0.21 ns between the
+repair's estimate after global route and the routed report, so the margin is
+now 0.35 ns.
+
+LAYOUT_TABLE_PENDING
+
+Every other layout figure below was made under the earlier constraints, with
+no hold uncertainty and an output minimum delay of +0.5 ns, which asked no
+unit to hold its outputs. Those figures stand for setup, routing and DRC
+only. None of those modules is signed off for hold until it is laid out
+again, and the RTL of the interpolator stages, the kernel store, the
+registers and the alignment's sequence and fit parts has changed since.
 
 The routed modules are listed in the table below, as `make pnr-report` prints
 them. Setup is given at the slow corner and hold at the fast corner, and power
