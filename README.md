@@ -177,8 +177,8 @@ RTL of this build unless the row says otherwise.
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample and 48 short OFDM captures of 64 to 512 pairs (unit test) | `make test` | 0.00015 samples | 0.003 samples |
 | Same error on 96 software captures of 64, 256 and 512 pairs through the testbench amplifier, 89 of them inside the bound's conditions (`capture_least_error`) | `make test` | 0.00024 samples, and delta within 0.63 x 2^-10 of the reference of adaptation specification section 2.6 | 0.003 samples, 2^-10 |
 | Alignment time of a 16K capture with the reset settings (unit test) | `make test` | 283,527 cycles | exactly `COARSE_DELAY` + 15 `CAP_LEN` + 9 `CORR_LEN` + 887 (adaptation specification, section 2.8) |
-| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit 3b4b7bd | 0.003 samples |
-| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.37 dB standard deviation on commit 3b4b7bd, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
+| Same error on 16 captures of one frozen bank at the top level (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 0.0001 samples on commit 7852a1b | 0.003 samples |
+| E/P scatter of one frozen bank over 16 captures, and the rollback margin's reset value (`loop_scatter`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_scatter` | 4.15 dB standard deviation on commit 7852a1b, `NMSE_MARGIN` reset 0xA000 (13.22 dB) | margin above three times the scatter |
 | Sequencer exit after STOP or a mode change, every sequencer state (unit test) | `make test` | 11 cycles worst | 32 cycles |
 | STOP at the top level found by `ADAPT_STATUS` in mid-regression of each problem and in mid-solve, six stops (`adapt_stop_phases`) | `make test` | `BUSY` zero 2 cycles after each STOP, both banks unchanged, next round clean and DAC stream bit-exact | 32 cycles |
 | Solver relative error against SciPy, 240 matrices up to condition 1e4 | `make solver-figures` | 2^-26.9 | 2^-18 or better |
@@ -234,11 +234,11 @@ longest case (47.8 million DAC samples).
 | --- | --- | --- | --- | --- | --- |
 | `loop_8rounds` | `make adapt-figures` | 3b4b7bd | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | 13.5% | 6,015 s |
 | `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 3b4b7bd | pass, with all three figures and the DAC stream compared to the end | 20.2% | 6,078 s |
-| `loop_limiter_r2` | same runner | 3b4b7bd | pass, final E/P -52.50 dB, 21 knots trained | 30.1% | 1,939 s |
-| `loop_rollback_32k` | same runner | 3b4b7bd | pass, final E/P -45.03 dB | 75.8% | 3,008 s |
-| `loop_scatter` | same runner | 3b4b7bd | pass, E/P standard deviation 4.37 dB, delay offset -0.0001 samples | 76.9% | 2,532 s |
-| `loop_margin` | same runner | 3b4b7bd | known failing on the alignment bound of one noisy capture (+0.29726 against +0.30662); the margin rule itself holds (+6.97 dB kept, +26.41 dB rolled back) | 60.9% | 536 s |
-| `loop_knot_gap` | same runner | 3b4b7bd | known failing on the fractional delay of the round and check captures (0.004 and 0.016 samples); the knot checks pass (9 knots trained, highest 18) | 16.5% | 658 s |
+| `loop_limiter_r2` | same runner | 7852a1b | pass, final E/P -55.71 dB, 21 knots trained | 25.6% | 6,310 s |
+| `loop_rollback_32k` | same runner | 7852a1b | pass, final E/P -45.02 dB | 67.1% | 5,837 s |
+| `loop_scatter` | same runner | 7852a1b | pass, E/P standard deviation 4.15 dB, delay offset +0.0001 samples | 43.0% | 4,293 s |
+| `loop_margin` | same runner | 7852a1b | pass: round-2 capture at +0.30734 against a delay of least error of +0.30739, margin rule holds (+6.50 dB kept, +25.96 dB rolled back) | 57.3% | 1,370 s |
+| `loop_knot_gap` | same runner | 7852a1b | pass: round capture +0.16125 against +0.16129, 10 knots trained, highest 18, sparse knots held | 10.2% | 1,581 s |
 | `loop_a3_cubic` | same runner | 3b4b7bd | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | 15.2% | 6,052 s |
 | `loop_a3_backoff` | same runner | 3b4b7bd | pass at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) | 18.5% | 6,061 s |
 
