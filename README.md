@@ -32,23 +32,17 @@ input and output filters around a 32-knot complex gain curve) before the DAC.
 This build is not yet a release. Every feature below is built and tested at
 the top level, and no data corruption or hang is known. What a release still
 needs is a routed layout of every unit, whole or in parts, with setup and hold
-met at both corners. Every unit is now cut into parts, and every part is placed
-under about 50,000 cells with setup met.
-Guard insertion, TR step control, the interpolator, the solver, the registers
-(from slightly older RTL) and the top's own logic are covered by routed parts,
-and the interpolator and the solver are also laid out whole over their routed
-parts. Every part of the TR pass engine reached the final stage on earlier
-RTL, but its kernel store missed hold by 0.401 ns, and the lane and sweep
-changed in this build. The intake store slice was routed only from the RTL
-before its role registers, where it missed setup and hold. The other units
-have some of their parts routed and the rest placed, waiting for a layout,
-and the alignment, regression, predistorter and TR engine are configured for
-layout over their parts but not laid out (see Layout). The whole-block
-netlist of commit cb4b06c is mapped, meets setup before placement and leaves
-reset from X with every control output known; the sequencer's new cut and the
-TR sweep's sample register came after it. No whole-block netlist has finished
-a top-level case, though every unit's netlist passed one with the rest of the
-block in RTL (`make gate-top`, on the RTL before those two changes). The
+met at both corners under the present constraints. These now hold a hold
+uncertainty of 0.3 ns and a minimum delay of -0.5 ns on every output, so
+every layout made before them is signed off for setup, routing and DRC only.
+Under the present constraints the three half-band stages are routed with
+setup and hold met at both corners, and the kernel store, guard insertion,
+TR step control, solver store and registers have been laid out (see Layout
+for their figures and misses). Every other part, and the assemblies of the
+interpolator and the solver over their parts, must be laid out again. The
+whole-block netlist of commit cb4b06c is mapped, meets setup before placement
+and leaves reset from X with every control output known; the RTL has changed
+since, and no whole-block netlist has finished a top-level case. The
 regression misses its area target. These, the other missed targets and the
 skipped checks are listed under known issues with their reasons.
 
