@@ -609,18 +609,17 @@ and feature not yet built, with its reason.
 | --- | --- |
 | Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 8.02 dB against 20 dB by the windowed procedure. The DPD input itself holds -47.85 dB of adjacent power over the windows after the last round, from symbol boundaries and limiter events, so no bank can lower the output by more than 8.02 dB on these windows; inside the symbols the gain is 40.73 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.14 dB |
 | Adjacent-channel figure on the cubic amplifier at full scale (`loop_a3_cubic`, known failing) | 1.72 dB against 20 dB, with a bound of 1.87 dB set by the DPD input's own adjacent power. The DPD output saturates at the DAC full scale, because inverting the amplifier needs an output above full scale wherever the input exceeds 0.85 of it. On the same captures the floating-point ALS bank follows the RTL bank to 0.01 dB with the saturation, and gives -55.0 to -56.3 dB from round 6 on without it. The case's `NMSE_MARGIN` of 0x80 rolls back rounds 3 and 6 and the final check rolls back round 8. The windowed NMSE (-44.57 dB), the floating-point figure and the final capture (-46.45 dB) pass. At 0.75 of the drive (`loop_a3_backoff`) the loop reaches -68.06 dB |
-| Alignment bound on noisy or tone captures (`loop_margin`, `loop_knot_gap`, known failing) | the fractional delay equals the model's, but on the round-2 capture of `loop_margin` (4096 pairs, noise -36.4 dB) it lies 0.0094 samples from the delay of least error (+0.29726 against +0.30662), and on `loop_knot_gap`'s tone captures 0.004 and 0.016, against the 0.003 bound that the adaptation specification derives for -55 dB noise on OFDM. In `loop_margin` the margin rule itself holds: +6.97 dB is kept and +26.41 dB is rolled back. Both cases gave these figures again on commit cb4b06c |
-| Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured 4.37 dB scatter of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
+| Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured scatter (4.15 dB on this RTL, 4.37 dB when the value was set) of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
-| Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` routed with no DRC violation and setup met, but its final report gives hold -0.401 ns at the slow corner and -0.184 ns at the fast corner (total -29.709 ns and -3.339 ns) on paths from the bank registers into the macros' data and address pins, whose hold time is 1.01 ns at the slow corner. Hold repair after global route, with the flow's 0.2 ns margin, added 19 buffers, and detailed route moved these paths by about 0.6 ns against that estimate. The intake store slice, on the RTL before its role registers, routed with no DRC violation but misses hold in the same way (-0.402 ns slow, -0.135 ns fast, register to macro data pin) and setup by 1.019 ns at the slow corner on `i_buf_state` through the role decode and write multiplexers, a path that placed at +0.474 ns. Each bank now registers the next-state role bits of the buffer manager, and the slice places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`), but it has not been routed again. The hold repair aimed at the macro inputs (`MACRO_HOLD_MARGIN`, above) is set for both parts; the kernel store has not been laid out with it, and the slice's layout with it had not finished when this build was recorded. The TR engine is not assembled over its parts, so the bank-to-lane wires have no placed figure on this RTL; the engine placed whole at -3.108 ns on earlier RTL (commit 06e1d79) |
-| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine (0.5 cycles a second while TR and the DSP run), bit-exact to the model and cycle-identical to the RTL up to there, and was stopped by its time limit. `gate_tr_frozen` needs several hours more. On the final RTL (commit cb4b06c) `make synth DESIGN=tdv_top` mapped and timed the whole block (1,066,345 cells, +1.693 ns before placement), and `make gate DESIGN=tdv_top GATE_BLOCK=reset` on that netlist leaves reset with every control output known. Each unit's netlist passes a top-level case with the rest of the block in RTL (`make gate-top`, see Implementation), which leaves the wires between unit netlists unexercised |
-| Layout of the other units | Routed with setup and hold met at both corners on this RTL: `tdv_align_solve`, `tdv_align_peak`, `tdv_regress_post`, `tdv_tr_peak`, `tdv_dpd_side`, `tdv_dpd_fir_sum` and `tdv_dpd_fir_group` (both filters), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_align_farrow`, `tdv_align_error`, and the interpolator and solver over their parts; `tdv_adapt_control`, `tdv_tr_slot` and `tdv_tr_sweep` were routed from the RTL before this build's changes to them. Guard insertion, TR step control, the interpolator, the solver, the registers and the top's own logic are fully covered. The intake assembly, both sequencer parts of the new cut, the alignment's stream read control and the regression's lane, filter, bounds and control parts have no finished layout. `tdv_align_store` reached its final stage with setup missed by 0.461 ns on a macro read path (see Layout). When this build was recorded, the layouts of `tdv_tr_kernel_store` with the macro hold margin (detailed route) and `tdv_intake_store_slice` with its role registers and the macro hold margin (detailed route after antenna repair) were running, with no final figures. Three layouts at a time beside the long simulations, the whole-block synthesis and CI took about 1 h 40 min (`tdv_align_peak`, 13,710 cells) to more than 3 h 30 min (`tdv_align_store`) each |
-| Units not assembled over their routed parts | the interpolator and the solver are laid out over their routed parts; the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer, alignment, regression, predistorter and TR engine have their assembly configured (`syn/designs/<unit>.mk` over the shared `syn/designs/part_assembly.mk`) and were run through floorplan, power grid and global placement over stand-in views of unrouted parts, with no wire parasitics in the part models. Worst setup between parts after that placement: alignment +1.784 ns (`i_abort` through the sequence part into the store), regression +2.963 ns, predistorter +1.973 ns (every group to sum to registering part path above +6.3 ns), TR engine -6.113 ns on the sample wires from the sweep to the far lanes, -0.469 ns once the library's transition limit was set on every net (now in the constraints of every unit over parts). The TR sweep now registers its gathered samples, which moves the lane's first sample register and keeps the pass timing; no placement over parts has run since. A short global route of the regression over stand-ins left 149,395 overflow after two iterations, mostly wires to the second lane over the first, and the full global route was not run to the end, so its routability is open. The shared include, the transition limit and the black-box script that now finds parts below wiring-only modules and maps parts laid out once per parameter value by path have not been run in the solver's and interpolator's assemblies. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
+| Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` was laid out once under the present constraints (`make pnr`, commit 46258b1): every net routed with no DRC violation, but setup -1.456 ns at the slow corner and hold -0.231 ns slow and -0.141 ns fast (TNS -19.394 ns). The setup miss runs from `i_rd_base` into the sweep row registers through ten hold delay cells that the hold repair put on that input, whose 0.5 ns minimum delay is measured at the ideal clock port while the store's clock tree over its 6.8 mm die reaches the registers later. The hold misses are on register paths into the macros' data pins, whose hold time is 1.01 ns at the slow corner. No second layout was run in this build. The fix is a model of the clock latency at the store's inputs (or a store cut so that its registers sit near one clock root) rather than more repair. The intake store slice, on the RTL before its role registers, routed with no DRC violation but missed hold (-0.402 ns slow, -0.135 ns fast) and setup by 1.019 ns at the slow corner under the earlier constraints; its present RTL places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`) and has not been routed again |
+| Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine and was stopped by its time limit. The last whole-block netlist (commit cb4b06c) leaves reset with every control output known, but the interpolator, alignment, kernel store and registers have changed since, and neither `make synth DESIGN=tdv_top` nor `make gate-top` was run on this build's RTL. The unit netlists of `make gate-top` in the Implementation section are from earlier RTL |
+| Layout under the present constraints | The constraints now hold a hold uncertainty of 0.3 ns and an output minimum delay of -0.5 ns. Routed under them with setup and hold met at both corners: the three half-band stages. LAYOUT_STATUS_PENDING Every other part was laid out, if at all, under the earlier constraints, which asked no output to hold and had no hold uncertainty, so none of them is signed off for hold. The intake assembly, both sequencer parts, the alignment's store and stream read control and the regression's lane, filter, bounds and control parts have no finished layout under any constraints. Each of the six changes of this build was made once in the constraints, and no unit was given a second attempt where the first missed |
+| Units not assembled over their routed parts | the interpolator and the solver were laid out over their routed parts under the earlier constraints, and the interpolator's parts have changed since (stage 1 now places 24,088 cells, and `syn/interp_floorplan.tcl` spaces the parts for the new dies without a run); the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer, alignment, regression, predistorter and TR engine have their assembly configured (`syn/designs/<unit>.mk` over the shared `syn/designs/part_assembly.mk`) and were run through floorplan, power grid and global placement over stand-in views of unrouted parts, with no wire parasitics in the part models. Worst setup between parts after that placement: alignment +1.784 ns (`i_abort` through the sequence part into the store), regression +2.963 ns, predistorter +1.973 ns (every group to sum to registering part path above +6.3 ns), TR engine -6.113 ns on the sample wires from the sweep to the far lanes, -0.469 ns once the library's transition limit was set on every net (now in the constraints of every unit over parts). The TR sweep now registers its gathered samples, which moves the lane's first sample register and keeps the pass timing; no placement over parts has run since. A short global route of the regression over stand-ins left 149,395 overflow after two iterations, mostly wires to the second lane over the first, and the full global route was not run to the end, so its routability is open. The shared include, the transition limit and the black-box script that now finds parts below wiring-only modules and maps parts laid out once per parameter value by path have not been run in the solver's and interpolator's assemblies. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Sequencer cut not proved equivalent | the sequencer's new cut (two plane parts, the update engine in the control part) passes the sequencer unit test, the 21 adaptation and capture top-level cases, `loop_rollback_1k`, its mutant rows and both formal tasks, but `make equiv DESIGN=tdv_adapt EQUIV_BASE=2ffd5ba` is undecided and so fails: the one-step proof leaves 1,797 points open (the working set, the writer's word and two engine registers), the bounded run from reset found no difference in 10 cycles, and a 6-step induction gave no result in 35 minutes. Read against the old store, one input combination differs: a pair write masked to one plane in the same cycle as a knot extension of that pair extends the unmasked plane in the new cut and leaves it in the old. The engine's mode order appears to keep the two from meeting, but that has not been proved. All nine long closed-loop cases give the same figures on the new cut as on the old. On main against itself the check passes in 26 s, and it caught two of three planted test bugs with a trace (the third, an extra register on a round event, stayed undecided) |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
 | Tie cells of the symbol store | the flow's tie repair gives every constant pin its own tie cell: in the store 10,216 on the unused asynchronous reset pins of its flip-flops (every flip-flop of the cell library has one) and, before the change below, 9,984 on the macros' constant mask, delay and test pins (208 a macro). Sharing them would need the flow's repair replaced. The RAM wrappers now connect the test address, data and mask inputs (`A_BIST_ADDR`, `A_BIST_DIN`, `A_BIST_BM`, and the B port's on two-port macros), which the macro ignores while `A_BIST_EN` is low, to the functional nets beside them. The store ties its write mask to all ones, so the test mask keeps its ties, and the placed slice has 134 ties on each macro (`make place DESIGN=tdv_intake_store_slice`), 74 fewer than the 208 above, or 3,552 fewer in the 48 store macros. The ties of the other stores were not counted |
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
-| CI run of this build | `.ci/run` on a fresh clone of commit 0361d12 (the RTL and tests of the final main; later commits change only the README and the known-failing list's reason texts) with an empty home folder, on a machine shared with three layouts, nine long simulations and the whole-block synthesis (load average 17 to 40), closed with 230 passed, 4 failed in 5,833 s, 5,747 s of it in the mutant table. Every lint, elaboration, formal, model, filter, TR review, unit and top-level step passed. As in the previous build, the mutant table's baseline run of the sequencer unit test wrote an empty log, so its three rows (M41, M42, M60) were not run; rerun by hand in the baseline's copy after CI ended, the same test passed every check in 149 s, so the baseline most likely hit the runner's 1,800 s wall-clock limit on the loaded machine. The three rows were killed on the new cut by `dv/mutants/run_mutants.sh adapt` outside CI. No CI run on an idle machine has been made of this build; the last one, of commit ee42a56, gave 233 passed, 0 failed in 18 min 35 s |
+CI_ROW_PENDING
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
