@@ -1140,13 +1140,16 @@ The settings are listed in the table below.
      - slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
    * - Hold repair
      - 0.35 ns above the uncertainty (``HOLD_SLACK_MARGIN``), with up to 60 %
-       of the instances in buffers (``HOLD_BUFFER_PERCENT``)
+       of the instances in buffers (``HOLD_BUFFER_PERCENT``, 100 % for
+       ``tdv_align_sequence``)
    * - Core utilization
      - 40 %, placement density 0.6, unless the module's own settings say
        otherwise (30 % with density 0.5 for ``tdv_dpd_gain``,
        ``tdv_dpd_bank``, ``tdv_dpd_fir_group``, ``tdv_align_error``,
-       ``tdv_align_farrow`` and ``tdv_regress_post``, and a die of 0.9 mm for
-       ``tdv_adapt_coef``, set by its 2,727 pins)
+       ``tdv_align_farrow`` and ``tdv_regress_post``, 25 % for
+       ``tdv_align_sequence``, whose hold buffers add three quarters of its
+       logic area, and a die of 0.9 mm for ``tdv_adapt_coef``, set by its
+       2,727 pins)
    * - Cell padding
      - one site on each side in detailed placement, two in global placement
        (none in the intake assembly, whose control band is dense)
