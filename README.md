@@ -164,10 +164,10 @@ RTL of this build unless the row says otherwise.
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
-| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -68.59 dB (window spread 1.71 dB) on the final RTL (commit 3b4b7bd) | -40 dB or lower |
-| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | +0.21 dB apart on the final RTL | within 1.5 dB |
-| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 8.02 dB lower, bound 8.02 dB, on the final RTL | at least 20 dB lower |
-| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.32 dB, +0.05 dB, 25.14 dB lower (bound 45.14 dB) on the final RTL | as above |
+| Closed-loop output NMSE after eight rounds, noise -55 dB, mean of four 16K windows (`loop_8rounds`) | `make adapt-figures` | -48.81 dB (window spread 9.76 dB) on the final RTL (commit 72f2dc7) | -40 dB or lower |
+| Same figure for the floating-point ALS bank on the same captures and windows | `make adapt-figures` | -0.00 dB apart on the final RTL | within 1.5 dB |
+| Adjacent-channel power against bypass, same windows | `make adapt-figures` | 3.89 dB lower, bound 4.20 dB, on the final RTL | at least 20 dB lower |
+| The three figures on a periodic stimulus without symbol steps (`loop_aclr_periodic`) | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | -59.23 dB, +0.02 dB, 26.46 dB lower (bound 44.82 dB) on the final RTL | as above |
 | Fractional-delay error against the delay of least capture error, 16 delays across a sample and 48 short OFDM captures of 64 to 512 pairs (unit test) | `make test` | 0.00015 samples | 0.003 samples |
 | Same error on 96 software captures of 64, 256 and 512 pairs through the testbench amplifier, 89 of them inside the bound's conditions (`capture_least_error`) | `make test` | 0.00024 samples, and delta within 0.63 x 2^-10 of the reference of adaptation specification section 2.6 | 0.003 samples, 2^-10 |
 | Alignment time of a 16K capture with the reset settings (unit test) | `make test` | 283,527 cycles | exactly `COARSE_DELAY` + 15 `CAP_LEN` + 9 `CORR_LEN` + 887 (adaptation specification, section 2.8) |
@@ -214,27 +214,25 @@ measured on the same windows through the fixed-point DPD model and the
 amplifier copy. The adjacent-channel bound is the bypass output's adjacent
 power over the DPD input's own, which no bank can exceed.
 
-All nine long cases ran on the final RTL (commit 3b4b7bd, with the
-sequencer's new cut and the TR sweep's sample register) from one build, six
-at a time at nice 5 beside three layouts, CI and the whole-block synthesis,
-with the closing-operation check and every DAC sample equal to the model.
-Every figure is the same as on the RTL before those changes (commits cb4b06c
-and ecd9d28). Wall times are of the simulation alone. The stream margin is
-the part of the stream left after the closing operations, as the loop
-checker prints it. On earlier runs `check_top.py` peaked at 2.34 GB on the
-longest case (47.8 million DAC samples).
+All nine long cases ran on the final RTL (commits 72f2dc7 and 7852a1b, whose
+RTL is the same) in two groups of four and five, beside three layouts and
+CI, with the closing-operation check and every DAC sample equal to the
+model. The first group was judged by the checker before its alignment
+reference took the section 2.7 roundings. Wall times are of the simulation
+alone. The stream margin is the part of the stream left after the closing
+operations, as the loop checker prints it.
 
 | Case | Command | Commit | Result | Stream margin | Wall time |
 | --- | --- | --- | --- | --- | --- |
-| `loop_8rounds` | `make adapt-figures` | 3b4b7bd | NMSE and floating-point figures pass, adjacent-channel figure fails (known failing), final check E/P -49.64 dB | 13.5% | 6,015 s |
-| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 3b4b7bd | pass, with all three figures and the DAC stream compared to the end | 20.2% | 6,078 s |
+| `loop_8rounds` | `make adapt-figures` | 72f2dc7 | NMSE (-48.81 dB) and floating-point (-0.00 dB) figures pass, adjacent-channel figure fails (known failing, 3.89 dB, bound 4.20 dB), final check E/P -52.76 dB; the stream margin fell below 10%, so the case now plays 677 symbols, not yet run | 6.6% | 11,223 s |
+| `loop_aclr_periodic` | `LOOP_LONG=1 dv/tests/run_loop.sh loop_aclr_periodic` | 72f2dc7 | pass, with all three figures and the DAC stream compared to the end | 13.8% | 11,274 s |
 | `loop_limiter_r2` | same runner | 7852a1b | pass, final E/P -55.71 dB, 21 knots trained | 25.6% | 6,310 s |
 | `loop_rollback_32k` | same runner | 7852a1b | pass, final E/P -45.02 dB | 67.1% | 5,837 s |
 | `loop_scatter` | same runner | 7852a1b | pass, E/P standard deviation 4.15 dB, delay offset +0.0001 samples | 43.0% | 4,293 s |
 | `loop_margin` | same runner | 7852a1b | pass: round-2 capture at +0.30734 against a delay of least error of +0.30739, margin rule holds (+6.50 dB kept, +25.96 dB rolled back) | 57.3% | 1,370 s |
 | `loop_knot_gap` | same runner | 7852a1b | pass: round capture +0.16125 against +0.16129, 10 knots trained, highest 18, sparse knots held | 10.2% | 1,581 s |
-| `loop_a3_cubic` | same runner | 3b4b7bd | known failing on the adjacent-channel figure only: windowed NMSE -44.57 dB, floating-point +0.00 dB and final capture E/P -46.45 dB pass, adjacent-channel power 1.72 dB lower against a bound of 1.87 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6) | 15.2% | 6,052 s |
-| `loop_a3_backoff` | same runner | 3b4b7bd | pass at 647 symbols: NMSE -68.06 dB, floating-point +0.14 dB, final check E/P -56.47 dB, eight rounds without rollback; adjacent-channel figure printed, not judged (0.95 dB, bound 0.96 dB) | 18.5% | 6,061 s |
+| `loop_a3_cubic` | same runner | 72f2dc7 | known failing on the adjacent-channel figure: windowed NMSE -43.22 dB, floating-point +0.00 dB and final capture E/P -46.74 dB pass, adjacent-channel power 6.52 dB lower against a bound of 7.94 dB; the DPD output saturates at the DAC full scale (verification plan, section 2.6); the stream margin fell below 10%, so the case now plays 677 symbols, not yet run | 7.3% | 11,233 s |
+| `loop_a3_backoff` | same runner | 72f2dc7 | pass: NMSE -67.96 dB, floating-point +0.38 dB, final check E/P -56.11 dB; adjacent-channel figure printed, not judged (0.74 dB, bound 0.75 dB) | 14.5% | 11,258 s |
 
 The short closed-loop cases of `make test` passed with the check on commit
 5e7f930, the RTL before the intake change, with stream margins of 46.7%
@@ -607,8 +605,8 @@ and feature not yet built, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 8.02 dB against 20 dB by the windowed procedure. The DPD input itself holds -47.85 dB of adjacent power over the windows after the last round, from symbol boundaries and limiter events, so no bank can lower the output by more than 8.02 dB on these windows; inside the symbols the gain is 40.73 dB. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 25.14 dB |
-| Adjacent-channel figure on the cubic amplifier at full scale (`loop_a3_cubic`, known failing) | 1.72 dB against 20 dB, with a bound of 1.87 dB set by the DPD input's own adjacent power. The DPD output saturates at the DAC full scale, because inverting the amplifier needs an output above full scale wherever the input exceeds 0.85 of it. On the same captures the floating-point ALS bank follows the RTL bank to 0.01 dB with the saturation, and gives -55.0 to -56.3 dB from round 6 on without it. The case's `NMSE_MARGIN` of 0x80 rolls back rounds 3 and 6 and the final check rolls back round 8. The windowed NMSE (-44.57 dB), the floating-point figure and the final capture (-46.45 dB) pass. At 0.75 of the drive (`loop_a3_backoff`) the loop reaches -68.06 dB |
+| Adjacent-channel target missed on OFDM (`loop_8rounds`, known failing) | 3.89 dB against 20 dB by the windowed procedure. The DPD input itself holds -41.77 dB of adjacent power over the windows after the last round, from symbol boundaries and limiter events, so no bank can lower the output by more than 4.20 dB on these windows; inside the symbols the gain is 12.47 dB. With the interpolator's band widened to 0.425 of the input rate, the eight-round NMSE on these windows went from -68.59 dB (window spread 1.71 dB) to -48.81 dB (spread 9.76 dB) and the bound from 8.02 dB to 4.20 dB. The floating-point ALS bank on the same captures gives the same NMSE to 0.01 dB, so the RTL follows the model, but the cause of the larger spread between windows was not analysed in this build. On a periodic stimulus without symbol steps (`loop_aclr_periodic`) the figure is 26.46 dB |
+| Adjacent-channel figure on the cubic amplifier at full scale (`loop_a3_cubic`, known failing) | 6.52 dB against 20 dB, with a bound of 7.94 dB set by the DPD input's own adjacent power. The DPD output saturates at the DAC full scale, because inverting the amplifier needs an output above full scale wherever the input exceeds 0.85 of it. The windowed NMSE (-43.22 dB), the floating-point figure (+0.00 dB) and the final capture (-46.74 dB) pass. At 0.75 of the drive (`loop_a3_backoff`) the loop reaches -67.96 dB |
 | Rollback margin is wide | the reset `NMSE_MARGIN` of 13.22 dB follows the measured scatter (4.15 dB on this RTL, 4.37 dB when the value was set) of one capture's E/P, which three captures holding a limiter event dominate (3.33 dB without them), so only a bank much worse than the last is rolled back at the reset value |
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` was laid out once under the present constraints (`make pnr`, commit 46258b1): every net routed with no DRC violation, but setup -1.456 ns at the slow corner and hold -0.231 ns slow and -0.141 ns fast (TNS -19.394 ns). The setup miss runs from `i_rd_base` into the sweep row registers through ten hold delay cells that the hold repair put on that input, whose 0.5 ns minimum delay is measured at the ideal clock port while the store's clock tree over its 6.8 mm die reaches the registers later. The hold misses are on register paths into the macros' data pins, whose hold time is 1.01 ns at the slow corner. No second layout was run in this build. The fix is a model of the clock latency at the store's inputs (or a store cut so that its registers sit near one clock root) rather than more repair. The intake store slice, on the RTL before its role registers, routed with no DRC violation but missed hold (-0.402 ns slow, -0.135 ns fast) and setup by 1.019 ns at the slow corner under the earlier constraints; its present RTL places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`) and has not been routed again |
