@@ -297,8 +297,11 @@ with the test or run that covers each fix.
      - Every output has a minimum delay of -0.5 ns, so it holds for the
        0.5 ns that the inputs assume, and the hold uncertainty of R17 covers
        the skew between the clock trees of two units.
-     - ``make pnr`` of each unit or part under the constraints of the
-       architecture specification, section 11.1.
+     - ``make pnr`` under the constraints of the architecture
+       specification, section 11.1: the three half-band stages and the
+       alignment sequence meet setup and hold at both corners. The other
+       parts are not yet laid out under these constraints, and the kernel
+       store misses (known issues of the README).
    * - R17
      - Hold was signed off with no clock uncertainty, though the layout
        settings give 0.3 ns. Most routed parts ended with 0.14 to 0.24 ns of
@@ -306,7 +309,7 @@ with the test or run that covers each fix.
      - high
      - A hold uncertainty of 0.3 ns, with the hold repairs' buffer cap raised
        so that register files and shift chains can meet it.
-     - ``make pnr`` of each unit or part, as for R16.
+     - ``make pnr``, as for R16.
    * - R18
      - A ``KDATA`` write that finds the kernel write queue full during a TR
        sweep at 32K waits for the end of the sweep, up to 2,050 cycles, and
