@@ -301,7 +301,7 @@ with the test or run that covers each fix.
        specification, section 11.1: the three half-band stages and the
        alignment sequence meet setup and hold at both corners. The other
        parts are not yet laid out under these constraints, and the kernel
-       store misses (known issues of the README).
+       store misses (listed among the known issues).
    * - R17
      - Hold was signed off with no clock uncertainty, though the layout
        settings give 0.3 ns. Most routed parts ended with 0.14 to 0.24 ns of
