@@ -159,8 +159,8 @@ RTL of this build unless the row says otherwise.
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
-| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready and adaptive mode | `make test` | 55 of 55, and the six short closed-loop cases, on commit 4840f5c; the suite now holds 60 cases, the five added in this build in the next row | bit-exact |
-| Register map, APB error responses, kernel and capture readback during adaptation, interrupt, every ordered pair of FFT sizes (`reg_reset_values`, `reg_access_errors`, `reg_kernel_readback`, `capture_read_adapt`, `size_change_pairs`) | `make test` | 5 of 5 on commit 7487d7e, every DAC sample and read compared | pass |
+| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready, adaptive mode and the six short closed-loop cases | `make test` | 69 of 69 on commit 4a5db09 (`.ci/run`) | bit-exact |
+| Register map, APB error responses, kernel and capture readback during adaptation, interrupt, every ordered pair of FFT sizes (`reg_reset_values`, `reg_access_errors`, `reg_kernel_readback`, `capture_read_adapt`, `size_change_pairs`) | `make test` | 5 of 5 on commit 4a5db09, every DAC sample and read compared | pass |
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
@@ -181,31 +181,16 @@ RTL of this build unless the row says otherwise.
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.580 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` | 3,641,122 | 4,000,000 or fewer |
 | Regression multipliers, each with a registered output | adaptation specification, section 3.8 | 22 | 64 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,791 of 5,824) on commit 4840f5c | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 97.5% (2,039 of 2,092) on commit 4840f5c | 90% |
-| Test-plan cover points hit | `make coverage` | 68 of 68 on commit 4840f5c | all |
-| Mutants killed or proved equivalent | `make mutants` | 63 rows, 61 killed, 2 waived, on commit 875bb79 | all, at most two waived |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,907 of 5,940) on commit 4a5db09 | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 97.5% (2,073 of 2,127) on commit 4a5db09 | 90% |
+| Test-plan cover points hit | `make coverage` | 68 of 68 on commit 4a5db09 | all |
+| Mutants killed or proved equivalent | `make mutants` | 63 rows on commit 4a5db09: 58 killed and 2 waived; M41, M42 and M60 not run there (see known issues), killed on the same sequencer RTL in the previous build | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
-| CI wall time, clean clone with an empty home folder | `.ci/run` (`make ci`) | 1,515 s on commit 5826574 (the run on a clean machine after the previous build), 227 passed and 1 failed: a coverage exclusion still named the FIR saturation line in the file it had left, since fixed; the last complete pass was 1,695 s on commit 40e60aa | 30 minutes |
+| CI wall time, clean clone with an empty home folder | `.ci/run` (`make ci`) | 4,079 s on commit 4a5db09 beside three layouts and nine long simulations (load average 10 to 39), 238 passed and 4 failed (the sequencer's mutant baseline, see known issues); the last run on an idle machine, of the previous build, took 1,813 s | 30 minutes |
 | Half-band passband ripple, cascade, up to 0.425 of the input rate | `make test` | 0.00055 dB p-p | 0.01 dB or less |
 | Gain flatness and images of 20 tones from 0.012 to 0.414 of the input rate, measured on the DAC stream (`interp_band_multitone`) | `make test` | 0.00054 dB, images 93.3 dB down | 0.01 dB, 85 dB |
 | Half-band image attenuation, cascade, up to 0.425 of the input rate | `make test` | 93.4 dB | 85 dB or more |
 | `KDATA` wait states, writes and reads in mid-sweep at 32K (TR unit test, `tr_kernel_load_32k_sweep`) | `make test` | write 3 worst, read 13 worst in the unit test, no write wait at the top level | write 8, read 15 |
-
-The CI wall time above is from the run of commit 40e60aa on a clean machine,
-with every check passing. On this build `.ci/run` was started on a clean clone
-of commit 6649d48 with an empty home folder, beside three layouts and three
-long closed-loop simulations (load average above 30). Lint, elaboration, the
-model and filter checks and the SVA runs passed. The SymbiYosys tasks ran past
-their 120 s wall-time limit under that load and failed, so the limit is now
-900 s (`dv/formal/run.sh`), and the six tasks then passed on commit bfac406
-beside the same load in 7 to 89 s each. The unit and top-level runs and the
-mutants were still running when this build was recorded, so this build has no
-complete local CI count and no CI time of its own; the coverage rows above
-are from commit 4840f5c. On the final RTL, `dv/tests/run_top.sh` passed the
-six `tr_*` cases `tr_passes_every_size`, `tr_wrap_peak`, `tr_early_exit`,
-`tr_kernel_reload`, `tr_deadline_reserve` and `tr_8k_accuracy`, four
-adaptation cases and two capture cases, with every DAC sample bit-exact.
 
 The closed-loop figures are measured by one procedure, given in the
 verification plan, on the amplifier output before the observation noise over
@@ -629,5 +614,5 @@ and feature not yet built, with its reason.
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
-CI_ROW_PENDING
+| CI run of this build | `.ci/run` on a fresh clone of commit 4a5db09 (the RTL of the final main; later commits change documents, stream lengths of long cases and the alignment section 2.7 tap order in the model) with an empty home folder, on a machine shared with three layouts and nine long simulations, closed with 238 passed, 4 failed in 4,079 s (3,992 s in the mutant table). Every lint, elaboration, formal, model, filter, TR review, unit and top-level step passed, with 104 runs and coverage as in the results table. The mutant table's baseline run of the sequencer unit test wrote an empty log and reached the runner's 1,800 s limit, so rows M41, M42 and M60 were not run, as in the previous build; the same baseline passed every check in 145 s when run alone right after. The model change after that commit (tap order) was run by the alignment unit test and eight capture cases, all passing |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
