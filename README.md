@@ -614,5 +614,5 @@ and feature not yet built, with its reason.
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
-| CI run of this build | `.ci/run` on a fresh clone of commit 4a5db09 (the RTL of the final main; later commits change documents, stream lengths of long cases and the alignment section 2.7 tap order in the model) with an empty home folder, on a machine shared with three layouts and nine long simulations, closed with 238 passed, 4 failed in 4,079 s (3,992 s in the mutant table). Every lint, elaboration, formal, model, filter, TR review, unit and top-level step passed, with 104 runs and coverage as in the results table. The mutant table's baseline run of the sequencer unit test wrote an empty log and reached the runner's 1,800 s limit, so rows M41, M42 and M60 were not run, as in the previous build; the same baseline passed every check in 145 s when run alone right after. The model change after that commit (tap order) was run by the alignment unit test and eight capture cases, all passing |
+| CI run of this build | `.ci/run` on a fresh clone of commit 4a5db09 (the RTL, tests and model of the final main; later commits change documents, layout settings of the alignment sequence part and the stream lengths of two long cases) with an empty home folder, on a machine shared with three layouts and nine long simulations, closed with 238 passed, 4 failed in 4,079 s (3,992 s in the mutant table). Every lint, elaboration, formal, model, filter, TR review, unit and top-level step passed, with 104 runs and coverage as in the results table. The mutant table's baseline run of the sequencer unit test wrote an empty log and reached the runner's 1,800 s limit, so rows M41, M42 and M60 were not run, as in the previous build; the same baseline passed every check in 145 s when run alone right after. |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
