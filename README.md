@@ -267,14 +267,15 @@ RTL of this build (commit cb4b06c), which keeps the modules of the large
 units and maps the intake, TR step control, guard insertion and registers
 flat. The flat DPD, regression and solver figures and the slack of the
 synthesis-only rows are from earlier RTL. The TR pass engine was placed whole from
-commit 06e1d79, before this build's longer store read, which adds a cycle in
+commit 06e1d79, before a later longer store read, which adds a cycle in
 the engine's sweep and leaves its kernel store unchanged. The TR parts, the
 DPD parts, the interpolator, the solver's placement and `tdv_adapt` were
 measured on earlier RTL, and `tdv_adapt` has since gained the phase register.
 
 `make synth DESIGN=tdv_top` maps every unit in a run of its own, two at a
 time, with the large units' modules kept, and times the units' netlists
-together. On the final RTL of this build (commit 3b4b7bd) it gives
+together. On the RTL of the previous build (commit 3b4b7bd), before the
+interpolator, alignment, kernel store and register changes of this build, it gives
 1,063,911 cells and 90 macros, 13.491 mm2 of logic and 29.673 mm2 of macros,
 and a worst setup slack of +1.581 ns before placement at the slow corner, with
 zero TNS. The TR step control, TR engine, alignment and regression were mapped
@@ -294,14 +295,6 @@ clock, the worst being the sequencer's path from `i_cmd_stop` to
 reset check (`make gate DESIGN=tdv_top GATE_BLOCK=reset`) ran on the
 netlist of cb4b06c; on that of 3b4b7bd it was not run, because its 10 GB
 build would have left less than 6 GiB free beside the layouts.
-
-The previous whole-block timing, on the RTL of commit 61393a3, gave a worst setup slack of +2.867 ns at the slow corner before
-placement, after `repair_design` on the unplaced netlists, and +5.814 ns on
-the worst path between registers of two units (intake to alignment). Every
-unit boundary that passes logic without a register met the clock there, the
-worst being the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` at
-+3.204 ns (architecture specification, section 10.2). That run took about
-52 minutes on an idle machine.
 
 The synthesized netlists of `tdv_dpd_gain`, `tdv_solver` (with its four
 macros) and `tdv_regress` (with its modules kept and its six two-port macros,
