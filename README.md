@@ -35,11 +35,12 @@ needs is a routed layout of every unit, whole or in parts, with setup and hold
 met at both corners under the present constraints. These now hold a hold
 uncertainty of 0.3 ns and a minimum delay of -0.5 ns on every output, so
 every layout made before them is signed off for setup, routing and DRC only.
-Under the present constraints the three half-band stages are routed with
-setup and hold met at both corners, and the kernel store, guard insertion,
-TR step control, solver store and registers have been laid out (see Layout
-for their figures and misses). Every other part, and the assemblies of the
-interpolator and the solver over their parts, must be laid out again. The
+Under the present constraints the three half-band stages, the alignment
+sequence and solve parts, guard insertion and TR step control are routed with setup and
+hold met at both corners. The registers and the kernel store miss setup and
+the solver store did not place (see Layout and known issues). Every other
+part, and the assemblies of the interpolator and the solver over their parts,
+must be laid out again. The
 whole-block netlist of commit cb4b06c is mapped, meets setup before placement
 and leaves reset from X with every control output known; the RTL has changed
 since, and no whole-block netlist has finished a top-level case. The
@@ -252,7 +253,7 @@ from the synthesis and placement reports in one build folder.
 | `tdv_dpd` | 234,497 with modules kept; 333,408 flat on earlier RTL | not placed whole | | `make synth DESIGN=tdv_dpd` |
 | parts: `tdv_dpd_fir` (input filter widths), `tdv_dpd_gain`, `tdv_dpd_bank`, `tdv_dpd_switch` | 148,683, 40,649, 21,970, 361 | 79,849, 39,539, 29,841, 451 | +0.267, +2.093, +1.780, +3.488 ns | `make place DESIGN=<part>` |
 | `tdv_obs_align` | 166,951 with modules kept (13 macros), on earlier RTL | not placed | +4.040 ns before placement with modules kept, on macro read paths, on earlier RTL | `make synth DESIGN=tdv_obs_align` with `SYNTH_HIERARCHICAL=1` |
-| parts changed by the second delay refinement: `tdv_align_sequence`, `tdv_align_solve` | | 2,637, 26,754 | +3.912, +2.248 ns | `make place DESIGN=<part>` |
+| parts changed by the second delay refinement: `tdv_align_sequence`, `tdv_align_solve` | | 2,637, 26,754 placed; 4,351, 30,521 routed | +3.912, +2.248 ns placed; +0.043, +0.679 ns routed (table under Layout) | `make place`, `make pnr` |
 | `tdv_regress` (6 two-port macros of 1024x32, 3 of 256x32) | 140,429 with modules kept; 229,590 flat on earlier RTL (121,212 of them buffers) | not placed on this RTL | -6.956 ns flat before placement on an unbuffered register of 596 loads, +4.751 ns with modules kept, both on earlier RTL | `make synth DESIGN=tdv_regress` |
 | `tdv_solver` | 109,393 with modules kept (4 macros); 201,856 flat on earlier RTL | 114,883 on earlier RTL | +1.745 ns on earlier RTL; -2.306 ns flat before placement on this RTL | `make place DESIGN=tdv_solver` |
 | `tdv_solver_ctrl`, with its gather, pivot check and commit | 37,939 | not placed | +3.777 ns before placement | `make synth DESIGN=tdv_solver_ctrl` |
@@ -403,10 +404,20 @@ inputs alone. `tdv_align_store`, `tdv_regress_lane`, `tdv_regress_filter`,
 
 The layouts made under these constraints are listed in the table below, as
 `make pnr-report` prints them (setup and hold at both corners, DRC count,
-cells). The first three were run with a repair margin of 0.1 ns and missed
-hold on output and register paths, which lost 0.12 to 0.21 ns between the
-repair's estimate after global route and the routed report, so the margin is
-now 0.35 ns.
+cells). The runs with a repair margin of 0.1 ns missed hold on output and
+register paths, which lost 0.12 to 0.21 ns between the repair's estimate
+after global route and the routed report, so the margin is now 0.35 ns, with
+which guard insertion and TR step control were laid out again and meet both
+checks at both corners. The registers and the kernel store miss setup for a
+reason the constraints themselves hold: every input's minimum delay is
+measured from the ideal clock at the port, while the unit's own clock tree
+reaches its registers later, so the hold repair delays every input by about
+that latency, and on the APB address into the read-data registers (registers)
+and on the sweep base into the row registers (kernel store, 6.8 mm wide) those
+delay cells cost more than the setup slack. A port model that accounts for
+the clock latency at both ends of a join, such as input and output delays
+measured from a clock with the units' insertion delay, is the fix. It was
+not made in this build.
 
 | Module | Commit | Repair margin | Setup slow | Setup fast | Hold slow | Hold fast | TNS | DRC | Cells |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -418,7 +429,11 @@ now 0.35 ns.
 | `tdv_guard` | 62843a9 | 0.1 ns | +0.968 ns | +3.522 ns | +0.225 ns | -0.057 ns | -0.501 ns | 0 | 11,485 |
 | `tdv_tr_step` | 62843a9 | 0.1 ns | +2.145 ns | +3.975 ns | +0.309 ns | -0.112 ns | -3.640 ns | 0 | 18,367 |
 | `tdv_solver_store` (4 macros) | 62843a9 | 0.1 ns | +1.262 ns | +3.550 ns | +0.300 ns | -0.135 ns | -1.113 ns | 0 | 19,272 |
-LAYOUT_ROWS_PENDING
+| `tdv_guard` | 46258b1 | 0.35 ns | +0.322 ns | +3.196 ns | +0.836 ns | +0.222 ns | 0 | 0 | 12,902 |
+| `tdv_tr_step` | 46258b1 | 0.35 ns | +0.744 ns | +3.367 ns | +1.081 ns | +0.167 ns | 0 | 0 | 20,374 |
+| `tdv_solver_store` (4 macros) | 46258b1 | 0.35 ns | stopped in detailed placement after the clock tree: its hold repair added 7,427 buffers, which its fixed die (87.5% used before) could not hold | | | | | | |
+| `tdv_regs` | 46258b1 | 0.35 ns | -1.834 ns | +2.451 ns | +0.970 ns | +0.243 ns | -12.067 ns | 0 | 14,222 |
+| `tdv_align_solve` | 46258b1 | 0.35 ns | +0.679 ns | +5.812 ns | +0.976 ns | +0.157 ns | 0 | 0 | 30,521 |
 
 Every other layout figure below was made under the earlier constraints, with
 no hold uncertainty and an output minimum delay of +0.5 ns, which asked no
@@ -599,7 +614,7 @@ and feature not yet built, with its reason.
 | Regression accumulator above its area target | 229,590 cells flat (`make synth DESIGN=tdv_regress`, 121,212 of them buffers) against 166,704, half of `tdv_dpd`'s 333,408 under the same mapping, down from 346,501. With its modules kept it maps to 138,804 cells. The unit now has 22 multipliers, two column units, its lag history in a 144-word two-port store and its scan bounds in even and odd banks. ABC maps the flat unit under the library's largest wire-load model and gives nearly every net of more than one load a chain of buffers; below about two thirds of the present logic it would fall to the smaller model, which would take fewer multipliers than the specified throughput allows |
 | Kernel store and intake store slice miss after route | `tdv_tr_kernel_store` was laid out once under the present constraints (`make pnr`, commit 46258b1): every net routed with no DRC violation, but setup -1.456 ns at the slow corner and hold -0.231 ns slow and -0.141 ns fast (TNS -19.394 ns). The setup miss runs from `i_rd_base` into the sweep row registers through ten hold delay cells that the hold repair put on that input, whose 0.5 ns minimum delay is measured at the ideal clock port while the store's clock tree over its 6.8 mm die reaches the registers later. The hold misses are on register paths into the macros' data pins, whose hold time is 1.01 ns at the slow corner. No second layout was run in this build. The fix is a model of the clock latency at the store's inputs (or a store cut so that its registers sit near one clock root) rather than more repair. The intake store slice, on the RTL before its role registers, routed with no DRC violation but missed hold (-0.402 ns slow, -0.135 ns fast) and setup by 1.019 ns at the slow corner under the earlier constraints; its present RTL places at +2.825 ns (`make place DESIGN=tdv_intake_store_slice`) and has not been routed again |
 | Whole-block netlist has not finished a top-level case | `make gate DESIGN=tdv_top GATE_BLOCK=case` runs a plain Icarus testbench against the model's files. On the one-symbol case `gate_tr_frozen_one` it ran about 8,000 of 16,414 cycles in two hours on a loaded machine and was stopped by its time limit. The last whole-block netlist (commit cb4b06c) leaves reset with every control output known, but the interpolator, alignment, kernel store and registers have changed since, and neither `make synth DESIGN=tdv_top` nor `make gate-top` was run on this build's RTL. The unit netlists of `make gate-top` in the Implementation section are from earlier RTL |
-| Layout under the present constraints | The constraints now hold a hold uncertainty of 0.3 ns and an output minimum delay of -0.5 ns. Routed under them with setup and hold met at both corners: the three half-band stages. LAYOUT_STATUS_PENDING Every other part was laid out, if at all, under the earlier constraints, which asked no output to hold and had no hold uncertainty, so none of them is signed off for hold. The intake assembly, both sequencer parts, the alignment's store and stream read control and the regression's lane, filter, bounds and control parts have no finished layout under any constraints. Each of the six changes of this build was made once in the constraints, and no unit was given a second attempt where the first missed |
+| Layout under the present constraints | The constraints now hold a hold uncertainty of 0.3 ns and an output minimum delay of -0.5 ns. Routed under them with setup and hold met at both corners: the three half-band stages, the alignment sequence and solve parts, guard insertion and TR step control (the last two at the second attempt). Missed: the registers (setup -1.834 ns at the slow corner, hold met) and the kernel store (setup -1.456 ns, hold -0.231 ns slow and -0.141 ns fast), both by hold delay on their inputs (see Layout), and the solver store, whose second attempt stopped in detailed placement after its hold repair added 7,427 buffers to its fixed die. Every other part was laid out, if at all, under the earlier constraints, which asked no output to hold and had no hold uncertainty, so none of them is signed off for hold. The intake assembly, both sequencer parts, the alignment's store and stream read control and the regression's lane, filter, bounds and control parts have no finished layout under any constraints. Each of the six changes of this build was made once in the constraints, and no unit was given a second attempt where the first missed |
 | Units not assembled over their routed parts | the interpolator and the solver were laid out over their routed parts under the earlier constraints, and the interpolator's parts have changed since (stage 1 now places 24,088 cells, and `syn/interp_floorplan.tcl` spaces the parts for the new dies without a run); the other units are not, so the wires between their parts are timed only in the whole-block synthesis before placement. The sequencer, alignment, regression, predistorter and TR engine have their assembly configured (`syn/designs/<unit>.mk` over the shared `syn/designs/part_assembly.mk`) and were run through floorplan, power grid and global placement over stand-in views of unrouted parts, with no wire parasitics in the part models. Worst setup between parts after that placement: alignment +1.784 ns (`i_abort` through the sequence part into the store), regression +2.963 ns, predistorter +1.973 ns (every group to sum to registering part path above +6.3 ns), TR engine -6.113 ns on the sample wires from the sweep to the far lanes, -0.469 ns once the library's transition limit was set on every net (now in the constraints of every unit over parts). The TR sweep now registers its gathered samples, which moves the lane's first sample register and keeps the pass timing; no placement over parts has run since. A short global route of the regression over stand-ins left 149,395 overflow after two iterations, mostly wires to the second lane over the first, and the full global route was not run to the end, so its routability is open. The shared include, the transition limit and the black-box script that now finds parts below wiring-only modules and maps parts laid out once per parameter value by path have not been run in the solver's and interpolator's assemblies. The power join between a part and its unit is checked geometrically only (`syn/part_power.tcl`), with no LVS or IR-drop check |
 | Sequencer cut not proved equivalent | the sequencer's new cut (two plane parts, the update engine in the control part) passes the sequencer unit test, the 21 adaptation and capture top-level cases, `loop_rollback_1k`, its mutant rows and both formal tasks, but `make equiv DESIGN=tdv_adapt EQUIV_BASE=2ffd5ba` is undecided and so fails: the one-step proof leaves 1,797 points open (the working set, the writer's word and two engine registers), the bounded run from reset found no difference in 10 cycles, and a 6-step induction gave no result in 35 minutes. Read against the old store, one input combination differs: a pair write masked to one plane in the same cycle as a knot extension of that pair extends the unmasked plane in the new cut and leaves it in the old. The engine's mode order appears to keep the two from meeting, but that has not been proved. All nine long closed-loop cases give the same figures on the new cut as on the old. On main against itself the check passes in 26 s, and it caught two of three planted test bugs with a trace (the third, an extra register on a round event, stayed undecided) |
 | Large input nets of the regression parts left to placement buffering | the lane's record valid (686 loads), the column filter's input valid (191), the Jacobian's input valid (179) and the bounds' clear (144) are buffered at placement, because a register there would add a cycle to every record and to the cycle table of the adaptation specification; resets and aborts act in the cycle they are asserted. A zero-latency alternative (the filter giving its done one cycle early and the control part registering copies of the record valid) was not tried |
