@@ -298,10 +298,12 @@ with the test or run that covers each fix.
        0.5 ns that the inputs assume, and the hold uncertainty of R17 covers
        the skew between the clock trees of two units.
      - ``make pnr`` under the constraints of the architecture
-       specification, section 11.1: the three half-band stages and the
-       alignment sequence meet setup and hold at both corners. The other
-       parts are not yet laid out under these constraints, and the kernel
-       store misses (listed among the known issues).
+       specification, section 11.1: the three half-band stages, the
+       alignment sequence and solve parts, guard insertion and TR step
+       control meet setup and hold at both corners. The registers and the
+       kernel store miss setup, the solver store did not place, and the
+       other parts are not yet laid out under these constraints (listed
+       among the known issues).
    * - R17
      - Hold was signed off with no clock uncertainty, though the layout
        settings give 0.3 ns. Most routed parts ended with 0.14 to 0.24 ns of
