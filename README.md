@@ -424,7 +424,7 @@ not made in this build.
 | `tdv_hb_stage` (stage 1) | 72f2dc7 | 0.35 ns | +2.473 ns | +6.603 ns | +1.081 ns | +0.190 ns | 0 | 0 | 29,265 |
 | `tdv_hb_stage` (stage 2) | 46258b1 | 0.35 ns | +4.017 ns | +7.187 ns | +0.852 ns | +0.201 ns | 0 | 0 | 13,167 |
 | `tdv_hb_stage` (stage 3) | 46258b1 | 0.35 ns | +4.397 ns | +7.338 ns | +0.789 ns | +0.239 ns | 0 | 0 | 10,062 |
-| `tdv_align_sequence` | 46258b1 | 0.35 ns | +0.043 ns | +3.045 ns | +0.745 ns | +0.279 ns | 0 | 0 | 4,351 |
+| `tdv_align_sequence` | 1cf19f3 | 0.35 ns | +0.043 ns | +3.045 ns | +0.745 ns | +0.279 ns | 0 | 0 | 4,351 |
 | `tdv_tr_kernel_store` (16 macros) | 46258b1 | 0.35 ns, 0.8 ns at the macros | -1.456 ns | +5.032 ns | -0.231 ns | -0.141 ns | -19.394 ns | 0 | 26,952 |
 | `tdv_guard` | 62843a9 | 0.1 ns | +0.968 ns | +3.522 ns | +0.225 ns | -0.057 ns | -0.501 ns | 0 | 11,485 |
 | `tdv_tr_step` | 62843a9 | 0.1 ns | +2.145 ns | +3.975 ns | +0.309 ns | -0.112 ns | -3.640 ns | 0 | 18,367 |
