@@ -180,7 +180,8 @@ The integer delay, the bank, the causes and P are exact. The other results
 may differ by no more than the bounds below from the same equations evaluated
 in double precision with h_k(mu), yr and z formed as section 2.7 states, for
 abs(G) from 1/4 to 2 with each part below 2 in magnitude. The delta bounds
-apply where E/P at the final delta is -20 dB or lower.
+apply where E/P at the final delta is -20 dB or lower. Above that level G, z
+and E are bounded against the same evaluation at the reported delta.
 
 .. list-table:: Alignment accuracy
    :header-rows: 1
