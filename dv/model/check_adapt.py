@@ -554,7 +554,7 @@ class Checker:
                                       search=False)
         observed = {"d0": dump.delay, "delta": dump.frac, "gain": dump.gain, "err": dump.err,
                     "pwr": dump.pwr}
-        for line in align_model.compare_results(reference, observed):
+        for line in align_model.compare_results(reference, observed, capture):
             self.error(f"capture {tag}: {line}")
         scope = align_model.scope_text(reference)
         self.note(f"ALIGN {tag}: d0 {dump.delay} ({reference['d0']}), delta {dump.frac:+.5f} "

@@ -1163,7 +1163,7 @@ class AdaptChecks:
                     self.checker.expected.get("check_capture_time"):
                 self.check_capture_time(label, capture, c0, coarse, corr_len, accepted)
             if accepted:
-                for line in align_model.compare_results(reference, observed):
+                for line in align_model.compare_results(reference, observed, capture):
                     self.report.error(f"{label}: {line}")
                 last_accepted = observed
             elif last_accepted is not None:

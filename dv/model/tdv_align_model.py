@@ -61,7 +61,8 @@ CAP_STATUS_CLIP_MASK = 0x7FFF
 
 # Bounds of the accuracy table and where they apply. Every bound needs a
 # reference gain in the stated range, and the delta bounds an E/P of
-# DELTA_NMSE_DB or lower at the final delta. The bound against the delay of
+# DELTA_NMSE_DB or lower at the final delta. Above that level G and E are held
+# against the reference at the reported delta. The bound against the delay of
 # least error also needs E/P of BEST_DELAY_NMSE_DB or lower there and delta_f
 # within BEST_DELAY_REACH of it.
 DELTA_BOUND = 2.0 ** -10
@@ -469,12 +470,22 @@ def best_bound_applies(reference):
         abs(reference["fitted"] - reference["best"]) <= BEST_DELAY_REACH
 
 
+def at_reported_delta(capture, reference, delta):
+    """The reference evaluated at the reported delta, for G, z and E."""
+    gain, z, error = reference_error_at(capture, reference["d0"] + delta)
+    result = dict(reference, delta=delta, gain=gain, z=z, err=error)
+    result["nmse_db"] = 10.0 * np.log10(error / reference["pwr"]) \
+        if error > 0 and reference["pwr"] > 0 else float("-inf")
+    return result
+
+
 def scope_text(reference):
     """Bounds that the capture is not held to, and why."""
+    if reference["nmse_db"] > DELTA_NMSE_DB:
+        return f"E/P {reference['nmse_db']:.2f} dB above {DELTA_NMSE_DB:.0f} dB, no delta bounds, " \
+               f"G and E at the reported delta where its gain is in range"
     if not bounds_apply(reference):
         return f"abs(G) {abs(reference['gain']):.4f} outside the range, no bounds on delta, G and E"
-    if not delta_bounds_apply(reference):
-        return f"E/P {reference['nmse_db']:.2f} dB above {DELTA_NMSE_DB:.0f} dB, no delta bounds"
     if reference.get("best") is not None and not best_bound_applies(reference):
         return "no bound against the delay of least error"
     return ""
@@ -485,23 +496,31 @@ def cause_text(causes):
     return "+".join(names) if names else "none"
 
 
-def compare_results(reference, observed):
+def compare_results(reference, observed, capture):
     """Differences beyond the accuracy table, as text lines."""
     errors = []
     if observed.get("d0") != reference["d0"]:
         errors.append(f"d0 {observed.get('d0')}, expected {reference['d0']}")
     if observed.get("pwr") != reference["pwr"]:
         errors.append(f"P {observed.get('pwr')}, expected {reference['pwr']}")
+
+    # Delta bounds, or an unbounded delta that G and E follow
+    if reference["nmse_db"] > DELTA_NMSE_DB:
+        if "delta" not in observed:
+            errors.append("delta not read, so G and E have no reference")
+            return errors
+        reference = at_reported_delta(capture, reference, observed["delta"])
+    elif delta_bounds_apply(reference):
+        if "delta" in observed and abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
+            errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
+                          f"within 2^-10")
+        if "delta" in observed and best_bound_applies(reference) and \
+                abs(observed["delta"] - reference["best"]) > BEST_DELAY_BOUND:
+            errors.append(f"delta {observed['delta']:+.6f}, the delay of least error is "
+                          f"{reference['best']:+.6f}, bound {BEST_DELAY_BOUND}")
     if not bounds_apply(reference):
         return errors
-    if "delta" in observed and delta_bounds_apply(reference) and \
-            abs(observed["delta"] - reference["delta"]) > DELTA_BOUND:
-        errors.append(f"delta {observed['delta']:+.6f}, expected {reference['delta']:+.6f} "
-                      f"within 2^-10")
-    if "delta" in observed and best_bound_applies(reference) and \
-            abs(observed["delta"] - reference["best"]) > BEST_DELAY_BOUND:
-        errors.append(f"delta {observed['delta']:+.6f}, the delay of least error is "
-                      f"{reference['best']:+.6f}, bound {BEST_DELAY_BOUND}")
+
     if "gain" in observed:
         bound = GAIN_BOUND * abs(reference["gain"])
         if abs(observed["gain"] - reference["gain"]) > bound:
@@ -533,7 +552,7 @@ def main(argv):
     if scope:
         print(f"scope:     {scope}")
     print(f"observed:  {observed}")
-    errors = compare_results(reference, observed)
+    errors = compare_results(reference, observed, capture)
     for line in errors:
         print(f"  error: {line}")
     return 1 if errors else 0

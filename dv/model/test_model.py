@@ -513,6 +513,33 @@ def test_align_reference_formats():
         assert align.gain_in_range(complex(value)) == inside, value
 
 
+def test_align_unbounded_delta():
+    # Observation noise as strong as the signal, so E/P stays above -20 dB.
+    # G and E are held at the reported delta, whatever delta that is.
+    rng = np.random.default_rng(17)
+    cap_len, lead = 256, 10
+    stream = np.round(rng.normal(0.0, 4000.0, (2, cap_len + align.Y_EXTRA + 64)))
+    stream = stream[0] + 1j * stream[1]
+    noise = np.round(rng.normal(0.0, 4000.0, (2, cap_len + align.Y_EXTRA)))
+    capture = align.Capture(length=cap_len)
+    capture.x = stream[32:32 + cap_len]
+    capture.u = capture.x.copy()
+    capture.y = stream[32 - align.Y_LEAD - lead:32 - align.Y_LEAD - lead + cap_len + align.Y_EXTRA] \
+        + noise[0] + 1j * noise[1]
+    reference = align.align(capture, 128, 0, search=False)
+    assert reference["nmse_db"] > align.DELTA_NMSE_DB and align.gain_in_range(reference["gain"])
+
+    reported = align.quantize_delta(reference["delta"] + 0.2)
+    gain, _, error = align.reference_error_at(capture, reference["d0"] + reported)
+    observed = {"d0": reference["d0"], "pwr": reference["pwr"], "delta": reported,
+                "gain": gain, "err": error}
+    assert align.compare_results(reference, observed, capture) == []
+    stale = dict(observed, gain=reference["gain"], err=reference["err"])
+    assert len(align.compare_results(reference, stale, capture)) == 2
+    unread = {key: value for key, value in observed.items() if key != "delta"}
+    assert align.compare_results(reference, unread, capture) != []
+
+
 # =============================================================================
 # Runner
 # =============================================================================

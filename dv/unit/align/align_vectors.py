@@ -27,8 +27,10 @@ cases.txt holds one line per case:
 
 with delta, g and best as reals and the rest integers. best is the delay of
 least error, or 9 where the case does not check it or the bound is not given.
-scope bit 0 is set where the delta bound against the reference applies and
-bit 1 where the G, z and E bounds apply.
+scope bit 0 is set where the delta bounds apply, and G, z and E are then held
+against the values given here. Bit 1 is set where E/P at the final delta is
+above -20 dB, and the testbench then evaluates G, z and E at the delta that the
+unit reports. Neither bit is set for a gain out of range below -20 dB.
 z_<id>.txt holds the expected z(n) in units of 2^-15, I and Q, one line per n.
 """
 
@@ -50,7 +52,7 @@ CAUSE_CLIP = 4
 CAUSE_BANK = 8
 NO_BEST = 9.0
 SCOPE_DELTA = 1
-SCOPE_GAIN = 2
+SCOPE_REPORTED = 2
 
 # Testbench amplifier defaults: 3-tap filters, Rapp curve, AM/PM, gain, phase
 AMP_IN_TAPS = np.array([1.0, 0.08 - 0.04j, -0.02 + 0.015j])
@@ -245,10 +247,10 @@ def reference(case, stim):
                               search=case.get("amplifier", False))
     result.update(d0=model["d0"], delta=model["delta"], g=model["gain"], err=model["err"],
                   pwr=model["pwr"], z=model["z"])
-    if align_model.bounds_apply(model):
-        result["scope"] |= SCOPE_GAIN
     if align_model.delta_bounds_apply(model):
         result["scope"] |= SCOPE_DELTA
+    elif model["nmse_db"] > align_model.DELTA_NMSE_DB:
+        result["scope"] |= SCOPE_REPORTED
     if align_model.best_bound_applies(model):
         result["best"] = model["best"]
     return result

@@ -15,12 +15,22 @@ module tb_align;
   localparam real BEST_BOUND = 0.003;
   localparam real NO_BEST = 9.0;
   localparam int SCOPE_DELTA = 1;
-  localparam int SCOPE_GAIN = 2;
+  localparam int SCOPE_REPORTED = 2;
   localparam real GAIN_SCALE = real'(1 << GAIN_FRAC);
   localparam real GAIN_BOUND = 1.0 / 4096.0;
   localparam real Z_BOUND = 1.0 / 1048576.0;
   localparam real E_RELATIVE = 0.02;
   localparam real E_POWER = 1.0 / 4194304.0;
+  localparam real GAIN_LOW = 0.25;
+  localparam real GAIN_HIGH = 2.0;
+  localparam int TAP_FRAC = 16;
+  localparam longint SIXTH = 43691;
+  localparam int SIXTH_SHIFT = 18;
+  localparam int TAP_W = 18;
+  localparam int YR_W = 18;
+  localparam int Z_W = 18;
+  localparam longint DIFF_MIN = -65536;
+  localparam longint DIFF_MAX = 65535;
   localparam int REPLAY_FIRST = 17;
   localparam int REJECT_CYCLES = 72;
   localparam int ALIGN_CAP_PASSES = 15;
@@ -132,6 +142,7 @@ module tb_align;
   real           z_ref_i      [  CAP_MAX];
   real           z_ref_q      [  CAP_MAX];
   int            loaded_rows;
+  bit            bounds_held;
 
   int            errors;
   int            checks;
@@ -351,15 +362,129 @@ module tb_align;
     if (!capture_done) fail($sformatf("%s: no capture done", case_name[index]));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Reference at the reported delay
+  // ---------------------------------------------------------------------------
+  // Above -20 dB E/P the delay is not bounded, so G, z and E are held against
+  // the double-precision equations at the delay that the unit reports, with
+  // the Farrow taps, yr and z in their internal formats.
+  function automatic longint saturate(input longint value, input int width);
+    longint high;
+    high = (longint'(1) <<< (width - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
+    return value;
+  endfunction
+
+  function automatic longint part(input logic [31:0] word, input bit quadrature);
+    return quadrature ? longint'($signed(word[31:16])) : longint'($signed(word[15:0]));
+  endfunction
+
+  task automatic reference_at(input int index, input longint total_code, output real g_i,
+                              output real g_q, output longint err);
+    longint one;
+    longint mu;
+    longint m;
+    longint square;
+    longint taps    [      4];
+    longint yr_i    [CAP_MAX];
+    longint yr_q    [CAP_MAX];
+    longint cross_i;
+    longint cross_q;
+    longint power;
+    real    g_norm;
+    one = longint'(1) <<< TAP_FRAC;
+    m = total_code >>> TAP_FRAC;
+    mu = total_code - (m <<< TAP_FRAC);
+
+    // Farrow taps
+    square = (mu * mu) >>> TAP_FRAC;
+    taps[0] = ((((square - mu) * (2 * one - mu)) >>> TAP_FRAC) * SIXTH) >>> SIXTH_SHIFT;
+    taps[1] = ((one - square) * (2 * one - mu)) >>> (TAP_FRAC + 1);
+    taps[2] = ((2 * mu - square) * (one + mu)) >>> (TAP_FRAC + 1);
+    taps[3] = ((((square - mu) * (one + mu)) >>> TAP_FRAC) * SIXTH) >>> SIXTH_SHIFT;
+    foreach (taps[k]) taps[k] = saturate(taps[k], TAP_W);
+
+    // Resampled observation and least-squares gain
+    cross_i = 0;
+    cross_q = 0;
+    power   = 0;
+    for (int n = 0; n < case_cap[index]; n++) begin
+      longint sum_i;
+      longint sum_q;
+      longint x_i;
+      longint x_q;
+      int     base;
+      sum_i = 0;
+      sum_q = 0;
+      base  = case_coarse[index] + n + int'(m) + 4 - 1;
+      for (int k = 0; k < 4; k++) begin
+        sum_i += taps[k] * part(row_obs[base+k], 1'b0);
+        sum_q += taps[k] * part(row_obs[base+k], 1'b1);
+      end
+      yr_i[n] = saturate((sum_i + (one >>> 1)) >>> TAP_FRAC, YR_W);
+      yr_q[n] = saturate((sum_q + (one >>> 1)) >>> TAP_FRAC, YR_W);
+      x_i     = part(row_x[n+4], 1'b0);
+      x_q     = part(row_x[n+4], 1'b1);
+      cross_i += yr_i[n] * x_i + yr_q[n] * x_q;
+      cross_q += yr_q[n] * x_i - yr_i[n] * x_q;
+      power += x_i * x_i + x_q * x_q;
+    end
+    g_i = 0.0;
+    g_q = 0.0;
+    if (cross_i != 0 || cross_q != 0) begin
+      g_i = real'(cross_i) / real'(power);
+      g_q = real'(cross_q) / real'(power);
+    end
+    g_norm = g_i * g_i + g_q * g_q;
+
+    // Normalized observation and error
+    err = 0;
+    for (int n = 0; n < case_cap[index]; n++) begin
+      longint z_i;
+      longint z_q;
+      longint d_i;
+      longint d_q;
+      z_i = 0;
+      z_q = 0;
+      if (g_norm > 0.0) begin
+        z_i = saturate(
+            longint'($floor((real'(yr_i[n]) * g_i + real'(yr_q[n]) * g_q) / g_norm + 0.5)), Z_W);
+        z_q = saturate(
+            longint'($floor((real'(yr_q[n]) * g_i - real'(yr_i[n]) * g_q) / g_norm + 0.5)), Z_W);
+      end
+      z_ref_i[n] = real'(z_i);
+      z_ref_q[n] = real'(z_q);
+      d_i = z_i - part(row_x[n+4], 1'b0);
+      d_q = z_q - part(row_x[n+4], 1'b1);
+      d_i = (d_i < DIFF_MIN) ? DIFF_MIN : (d_i > DIFF_MAX) ? DIFF_MAX : d_i;
+      d_q = (d_q < DIFF_MIN) ? DIFF_MIN : (d_q > DIFF_MAX) ? DIFF_MAX : d_q;
+      err += d_i * d_i + d_q * d_q;
+    end
+  endtask
+
+  function automatic bit gain_in_range(input real g_i, input real g_q);
+    real g_abs;
+    g_abs = $sqrt(g_i * g_i + g_q * g_q);
+    if (g_abs == 0.0) return 1'b1;
+    return g_abs >= GAIN_LOW && g_abs <= GAIN_HIGH && g_i < GAIN_HIGH && -g_i < GAIN_HIGH &&
+        g_q < GAIN_HIGH && -g_q < GAIN_HIGH;
+  endfunction
+
   task automatic check_result(input int index);
-    real   delta;
-    real   g_i;
-    real   g_q;
-    real   g_err;
-    real   g_abs;
-    real   e_err;
+    real delta;
+    real g_i;
+    real g_q;
+    real g_err;
+    real g_abs;
+    real e_err;
+    real held_g_i;
+    real held_g_q;
+    real held_err;
+    longint held_code;
     string name;
     name = case_name[index];
+    bounds_held = 1'b0;
     checks++;
     if (int'(result.cause) != exp_cause[index])
       fail($sformatf("%s: cause %0d, expected %0d", name, result.cause, exp_cause[index]));
@@ -369,11 +494,24 @@ module tb_align;
       fail($sformatf("%s: clip count %0d, expected %0d", name, result.clip_count, exp_clip[index]));
     if (exp_cause[index] != 0) return;
     delta = real'(result.frac) / 65536.0;
-    g_i   = real'(result.gain.i) / GAIN_SCALE;
-    g_q   = real'(result.gain.q) / GAIN_SCALE;
-    g_abs = $sqrt(exp_g_i[index] ** 2 + exp_g_q[index] ** 2);
-    g_err = $sqrt((g_i - exp_g_i[index]) ** 2 + (g_q - exp_g_q[index]) ** 2);
-    e_err = real'(result.err) - exp_err[index];
+    g_i = real'(result.gain.i) / GAIN_SCALE;
+    g_q = real'(result.gain.q) / GAIN_SCALE;
+
+    // Reference of G, z and E
+    held_g_i = exp_g_i[index];
+    held_g_q = exp_g_q[index];
+    held_err = exp_err[index];
+    bounds_held = (exp_scope[index] & SCOPE_DELTA) != 0;
+    if ((exp_scope[index] & SCOPE_REPORTED) != 0) begin
+      longint reported_err;
+      held_code = (longint'(exp_d0[index]) <<< TAP_FRAC) + longint'(result.frac);
+      reference_at(index, held_code, held_g_i, held_g_q, reported_err);
+      held_err = real'(reported_err);
+      bounds_held = gain_in_range(held_g_i, held_g_q);
+    end
+    g_abs = $sqrt(held_g_i ** 2 + held_g_q ** 2);
+    g_err = $sqrt((g_i - held_g_i) ** 2 + (g_q - held_g_q) ** 2);
+    e_err = real'(result.err) - held_err;
     if (e_err < 0) e_err = -e_err;
     if (int'(result.delay) != exp_d0[index])
       fail($sformatf("%s: d0 %0d, expected %0d", name, result.delay, exp_d0[index]));
@@ -385,20 +523,23 @@ module tb_align;
     if (exp_best[index] < NO_BEST &&
         ((delta - exp_best[index]) > BEST_BOUND || (exp_best[index] - delta) > BEST_BOUND))
       fail($sformatf("%s: delta %f, least error at %f", name, delta, exp_best[index]));
-    if ((exp_scope[index] & SCOPE_GAIN) != 0 && g_err > GAIN_BOUND * g_abs)
-      fail($sformatf(
-           "%s: G (%f, %f), expected (%f, %f)", name, g_i, g_q, exp_g_i[index], exp_g_q[index]));
-    if ((exp_scope[index] & SCOPE_GAIN) != 0 &&
-        e_err > E_RELATIVE * exp_err[index] + E_POWER * real'(exp_pwr[index]))
-      fail($sformatf("%s: E %0d, expected %f", name, result.err, exp_err[index]));
+    if (bounds_held && g_err > GAIN_BOUND * g_abs)
+      fail($sformatf("%s: G (%f, %f), expected (%f, %f)", name, g_i, g_q, held_g_i, held_g_q));
+    if (bounds_held && e_err > E_RELATIVE * held_err + E_POWER * real'(exp_pwr[index]))
+      fail($sformatf("%s: E %0d, expected %f", name, result.err, held_err));
     $display(
         "INFO %s: d0 %0d delta %f (ref %f, least error %f) G (%f, %f) err %0d (ref %.1f) P %0d",
         name, result.delay, delta, exp_delta[index], exp_best[index], g_i, g_q, result.err,
         exp_err[index], result.pwr);
-    if ((exp_scope[index] & SCOPE_DELTA) == 0)
-      $display("INFO %s: E/P above -20 dB or gain out of range, no delta bound", name);
-    if ((exp_scope[index] & SCOPE_GAIN) == 0)
-      $display("INFO %s: gain out of range, no G, z or E bound", name);
+    if ((exp_scope[index] & SCOPE_REPORTED) != 0)
+      $display(
+          "INFO %s: E/P above -20 dB, no delta bound, G (%f, %f) and E %.1f at the reported delta",
+          name,
+          held_g_i,
+          held_g_q,
+          held_err
+      );
+    if (!bounds_held) $display("INFO %s: gain out of range, no G, z or E bound", name);
   endtask
 
   task automatic run_replay(input int index, input int ready_percent);
@@ -445,7 +586,7 @@ module tb_align;
     if (bad_fields != 0)
       fail($sformatf("%s: replay x, u or flags wrong on %0d triples", case_name[index], bad_fields
            ));
-    if ((exp_scope[index] & SCOPE_GAIN) != 0 && error_sum > Z_BOUND * ref_sum)
+    if (bounds_held && error_sum > Z_BOUND * ref_sum)
       fail($sformatf(
            "%s: z error %e of the reference power, bound %e",
            case_name[index],
