@@ -324,3 +324,19 @@ with the test or run that covers each fix.
      - ``unit_tr`` mid-sweep case (64 writes during a 32K sweep), top cases
        ``tr_kernel_load_32k_sweep``, ``tr_review_kernel_reload_8k`` and
        ``reg_kernel_readback``, each with the wait bounds checked.
+   * - R19
+     - Frozen mode, a software capture of 64 pairs with ``CORR_LEN`` = 64
+       whose correlation is nearly flat over the lags, so d0 = 0 and E/P at
+       the final delta is -0.5 dB. The second vertex is ill-conditioned, the
+       reference's delta lies 0.035 samples from the reported one, and G
+       then differs from the reference by 23 times the 2^-12 bound, although
+       G and E are exact for the delta reported.
+     - low
+     - Above -20 dB of E/P, G, z and E are bounded against the same
+       evaluation at the reported delta (adaptation specification,
+       section 2.6).
+     - ``unit_align`` cases ``clip_at_limit`` and ``flat_fit`` (the
+       testbench evaluates the reference at the reported delta), the model
+       self-test ``test_align_unbounded_delta``, and the top-level capture
+       checks of ``capture_least_error``, ``capture_clip_limit`` and
+       ``capture_clip_partial``.

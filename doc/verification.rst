@@ -443,12 +443,17 @@ unrounded gain. E is exact on the saturated differences.
 The unit test ``unit_align`` and the alignment check of ``check_adapt.py`` use
 the same reference.
 
-d0, P, the clip count, the causes and the bank are compared exactly. delta, G
-and E are held to the bounds of section 2.6 where the reference gain lies in
-the range of that section, and the delta bounds apply only where the E/P of
-the reference at its final delta is -20 dB or lower. A zero gain, for which G
-and every z(n) are zero by rule, is held to those exact values. A capture
-outside these conditions is printed with the bounds that it is not held to.
+d0, P, the clip count, the causes and the bank are compared exactly. Where the
+E/P of the reference at its final delta is -20 dB or lower, delta, G and E are
+held to the bounds of section 2.6 against that reference. Above that level
+delta is not bounded, and G and E are held against the same evaluation at the
+delta that the design reports. The unit test writes its expected values before
+the run, so for such a capture its testbench evaluates h_k(mu), yr, G, z and E
+at the reported delta itself, in the same formats. Every bound needs the gain
+of the evaluation that it is held against to lie in the range of section 2.6.
+A zero gain, for which G and every z(n) are zero by rule, is held to those
+exact values. A capture outside these conditions is printed with the bounds
+that it is not held to.
 The delay of least error is found without the roundings of section 2.7, on a
 grid of 0.002 samples over the whole range of delta, and refined to
 5 10^-5 by golden sections. delta is held within 0.003 samples of it where
