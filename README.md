@@ -160,8 +160,8 @@ RTL of this build unless the row says otherwise.
 | --- | --- | --- | --- |
 | DPD bit-exact to the fixed-point model (four tests, 40K samples with switches, stalls and reset) | `make dpd-figures` | bit-exact | bit-exact |
 | DPD NMSE against the floating-point model | `make dpd-figures` | -80.6 dB | -65 dB or better |
-| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready, adaptive mode and the six short closed-loop cases | `make test` | 69 of 69 on commit 4a5db09 (`.ci/run`) | bit-exact |
-| Register map, APB error responses, kernel and capture readback during adaptation, interrupt, every ordered pair of FFT sizes (`reg_reset_values`, `reg_access_errors`, `reg_kernel_readback`, `capture_read_adapt`, `size_change_pairs`) | `make test` | 5 of 5 on commit 4a5db09, every DAC sample and read compared | pass |
+| Whole DAC stream bit-exact to the model, top-level cases including random DAC ready, adaptive mode and the six short closed-loop cases | `make test` | 69 of 69 on commit 236bc90 (`.ci/run`) | bit-exact |
+| Register map, APB error responses, kernel and capture readback during adaptation, interrupt, every ordered pair of FFT sizes (`reg_reset_values`, `reg_access_errors`, `reg_kernel_readback`, `capture_read_adapt`, `size_change_pairs`) | `make test` | 5 of 5 on commit 236bc90, every DAC sample and read compared | pass |
 | TR data-carrier error, 8K, 1% reserved, 16 passes (`tr_8k_accuracy`) | `make test` | -74.55 dB | -55 dB or lower |
 | TR PAPR at CCDF 1e-3 against the floating-point model, same case | `make test` | 7.688 dB for both | within 0.1 dB |
 | TR time for 32 passes at 1K, guard 1/128 (`tr_review_passes_half_period`) | `make test` | 3,474 cycles | 4,128 (half the symbol period) |
@@ -182,12 +182,12 @@ RTL of this build unless the row says otherwise.
 | Regression Gram and cross-vector error, worst case (unit test) | `make test` | 0.580 of the bound | 1 |
 | Regression cycles for the three problems at a 16K capture | `dv/unit/regress/run.sh` | 3,641,122 | 4,000,000 or fewer |
 | Regression multipliers, each with a registered output | adaptation specification, section 3.8 | 22 | 64 or fewer |
-| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,907 of 5,940) on commit 4a5db09 | 90% |
-| Branch coverage of `rtl/`, same runs | `make coverage` | 97.5% (2,073 of 2,127) on commit 4a5db09 | 90% |
-| Test-plan cover points hit | `make coverage` | 68 of 68 on commit 4a5db09 | all |
-| Mutants killed or proved equivalent | `make mutants` | 63 rows on commit 4a5db09: 58 killed and 2 waived; M41, M42 and M60 not run there (see known issues), killed on the same sequencer RTL in the previous build | all, at most two waived |
+| Line coverage of `rtl/`, unit and top-level tests, after listed exclusions | `make coverage` | 99.4% (5,907 of 5,940) on commit 236bc90 | 90% |
+| Branch coverage of `rtl/`, same runs | `make coverage` | 97.5% (2,073 of 2,127) on commit 236bc90 | 90% |
+| Test-plan cover points hit | `make coverage` | 68 of 68 on commit 236bc90 | all |
+| Mutants killed or proved equivalent | `make mutants` | 63 rows on commit 236bc90: 61 killed and 2 waived | all, at most two waived |
 | Formal proofs (k-induction, depth 3 or 4) and cover tasks | `make formal` | 6 of 6 tasks pass | all |
-| CI wall time, clean clone with an empty home folder | `.ci/run` (`make ci`) | 4,079 s on commit 4a5db09 beside three layouts and nine long simulations (load average 10 to 39), 238 passed and 4 failed (the sequencer's mutant baseline, see known issues); the last run on an idle machine, of the previous build, took 1,813 s | 30 minutes |
+| CI wall time, clean clone with an empty home folder | `.ci/run` (`make ci`) | 1,338 s on commit 236bc90 on an otherwise idle machine, 242 passed and 0 failed | 30 minutes |
 | Half-band passband ripple, cascade, up to 0.425 of the input rate | `make test` | 0.00055 dB p-p | 0.01 dB or less |
 | Gain flatness and images of 20 tones from 0.012 to 0.414 of the input rate, measured on the DAC stream (`interp_band_multitone`) | `make test` | 0.00054 dB, images 93.3 dB down | 0.01 dB, 85 dB |
 | Half-band image attenuation, cascade, up to 0.425 of the input rate | `make test` | 93.4 dB | 85 dB or more |
@@ -204,8 +204,10 @@ All nine long cases ran on the final RTL (commits 72f2dc7 and 7852a1b, whose
 RTL is the same) in two groups of four and five, beside three layouts and
 CI, with the closing-operation check and every DAC sample equal to the
 model. The first group was judged by the checker before its alignment
-reference took the section 2.7 roundings. Wall times are of the simulation
-alone. The stream margin is the part of the stream left after the closing
+reference took the section 2.7 roundings. All nine were judged before the
+checker held G and E at the reported delta for captures above -20 dB of E/P
+(commit 8c87532), and none has run with that checker. Wall times are of the
+simulation alone. The stream margin is the part of the stream left after the closing
 operations, as the loop checker prints it.
 
 | Case | Command | Commit | Result | Stream margin | Wall time |
@@ -622,5 +624,4 @@ and feature not yet built, with its reason.
 | Gate-level unit tests run in Verilator | Icarus 13 cannot compile the unit testbenches (associative arrays, queues of structs), so the unit test runs on the netlist in Verilator with the cells' Liberty functions, and Icarus runs a reset check from X on the same netlist. The guard test leaves out the time-base wrap phase, which forces an internal register. The DPD gain stage, solver and regression ran only on their synthesized netlists, which have no clock tree; the kernel store and the solver store ran on their routed netlists |
 | TR pass latency above the architecture's 32 cycles | L is 54 with the registered intake store read ports, so a pass takes N/16 + 44 cycles; 32 passes still fit in half the symbol period at every size and guard (3,474 of 4,128 cycles at 1K with guard 1/128) |
 | Unit boundaries left combinational | `o_tr_take`, `o_drain_start`, `o_slot_busy`, the guard's valid and marker outputs and the sequencer's path from `i_cmd_stop` to `o_coef_wr_en` pass logic between units without a register, because a register there would move a buffer hand-over or add a cycle, and the intake's TR and drain requests enter its bank registers through a decode without an input register. The buffer manager's next-state role bits, which follow `i_tr_take`, `i_tr_done`, `i_drain_start` and `i_drain_done` in the same cycle, reach the role registers of the slices without one. Each meets the clock in the whole-block timing of the final RTL before placement (`make synth DESIGN=tdv_top`, commit cb4b06c, +3.227 ns worst, +7.648 ns worst through the four intake request inputs), which has no wires |
-| CI run of this build | `.ci/run` on a fresh clone of commit 4a5db09 (the RTL, tests and model of the final main; later commits change documents, layout settings of the alignment sequence part and the stream lengths of two long cases) with an empty home folder, on a machine shared with three layouts and nine long simulations, closed with 238 passed, 4 failed in 4,079 s (3,992 s in the mutant table). Every lint, elaboration, formal, model, filter, TR review, unit and top-level step passed, with 104 runs and coverage as in the results table. The mutant table's baseline run of the sequencer unit test wrote an empty log and reached the runner's 1,800 s limit, so rows M41, M42 and M60 were not run, as in the previous build; the same baseline passed every check in 145 s when run alone right after. |
 | Top-level mutant rows run a short case set | the three top-level rows run six top-level cases (`dv/tests/run_top_mutant.sh`), not the whole suite, to keep CI inside its time budget |
