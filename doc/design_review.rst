@@ -337,6 +337,5 @@ with the test or run that covers each fix.
        section 2.6).
      - ``unit_align`` cases ``clip_at_limit`` and ``flat_fit`` (the
        testbench evaluates the reference at the reported delta), the model
-       self-test ``test_align_unbounded_delta``, and the top-level capture
-       checks of ``capture_least_error``, ``capture_clip_limit`` and
-       ``capture_clip_partial``.
+       self-test ``test_align_unbounded_delta``, and two captures of the
+       top case ``capture_least_error``.
